@@ -1,0 +1,39 @@
+// =============================================================================
+// kd_sync.sv : multi-flop synchronizer, the one clock-domain crossing cell
+// =============================================================================
+
+module kd_sync #(
+  parameter int unsigned         WIDTH       = 1,
+  parameter int unsigned         STAGES      = 2,
+  parameter logic [WIDTH-1:0]    RESET_VALUE = '0
+) (
+  input  logic             i_clk,
+  input  logic             i_rst_n,
+  input  logic [WIDTH-1:0] i_d,
+  output logic [WIDTH-1:0] o_q
+);
+
+  // Each bit is synchronized on its own; a multi-bit value must be
+  // quasi-static or Gray coded when it crosses.
+  logic [STAGES-1:0][WIDTH-1:0] stage_r;
+
+  always_ff @(posedge i_clk or negedge i_rst_n) begin
+    if (!i_rst_n) begin
+      stage_r <= {STAGES{RESET_VALUE}};
+    end else begin
+      stage_r <= {stage_r[STAGES-2:0], i_d};
+    end
+  end
+
+  assign o_q = stage_r[STAGES-1];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert (STAGES >= 2) else $fatal(1, "kd_sync needs at least two stages");
+  end
+`endif
+
+endmodule
