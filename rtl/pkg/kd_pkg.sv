@@ -261,6 +261,7 @@ package kd_pkg;
   localparam int unsigned NUM_GROUPS    = 16;
   localparam int unsigned PKT_LEN_W     = 20;
   localparam int unsigned LINK_ROUND_TRIP = 4;
+  localparam int unsigned SYNC_TAG_W    = 16;
 
   typedef struct packed {
     logic              last;
@@ -333,6 +334,13 @@ package kd_pkg;
     logic        capture;
     logic [2:0]  flags;
   } pkt_spec_t;
+
+  // Header request from the processor to the root; mask is used by DEST_MASK only
+  typedef struct packed {
+    pkt_spec_t              spec;
+    logic [PKT_LEN_W-1:0]   length;
+    logic [NUM_EPS-1:0]     mask;
+  } pkt_req_t;
 
   typedef enum logic [1:0] {
     PSEL_CONFIG  = 2'd0,
@@ -407,6 +415,10 @@ package kd_pkg;
   localparam int unsigned RA_TABLE_DEPTH  = 16;
   localparam int unsigned MLOG_DEPTH      = 32;
   localparam int unsigned RB_W            = 8;
+  localparam int unsigned RB_BYTES        = DATA_W / RB_W;
+  localparam int unsigned MOP_FAIL_DELAY  = 8;
+  localparam int unsigned MOP_RB_DELAY_MAX = 8;
+
 
   typedef enum logic [1:0] {
     MOP_W0 = 2'd0,
@@ -472,6 +484,30 @@ package kd_pkg;
     logic [2:0]     index;
     logic           is_col;
   } set_spare_arg_t;
+
+  // Collar read-back word indices (MCMD_READBACK argument)
+  typedef enum logic [3:0] {
+    RB_STATUS     = 4'h0,
+    RB_SPARE_ROW0 = 4'h1,
+    RB_SPARE_ROW1 = 4'h2,
+    RB_SPARE_ROW2 = 4'h3,
+    RB_SPARE_ROW3 = 4'h4,
+    RB_SPARE_COL0 = 4'h5,
+    RB_SPARE_COL1 = 4'h6,
+    RB_FIRST_ADDR = 4'h7,
+    RB_FIRST_BITS = 4'h8,
+    RB_GEOMETRY   = 4'hF
+  } rb_index_e;
+
+  // Read-back word of one spare (RB_SPARE_ROWn, RB_SPARE_COLn)
+  typedef struct packed {
+    logic [11:0]            reserved;
+    logic                   dirty;
+    spare_origin_e          origin;
+    spare_state_e           state;
+    logic [1:0]             reserved_b;
+    logic [MEM_ADDR_W-1:0]  target;
+  } rb_spare_t;
 
   typedef enum logic [1:0] {
     MMODE_MARCH   = 2'd0,
