@@ -1,0 +1,87 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests, mutants and synthesis
+# =============================================================================
+
+BUILD      ?= build
+VERILATOR  ?= verilator
+YOSYS      ?= yosys
+SLANG      ?= slang
+PYTHON     ?= python3
+JOBS       ?= 2
+
+SHIPPED_TOPS := kd_top kd_net_router kd_scan_ep kd_mem_collar
+
+RTL_PKGS   := rtl/pkg/kd_pkg.sv $(filter-out rtl/pkg/kd_pkg.sv,$(sort $(wildcard rtl/pkg/*.sv)))
+RTL_COMMON := $(sort $(wildcard rtl/common/*.sv))
+
+LINT_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD -Wno-SYNCASYNCNET
+SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+                -Wno-MULTIDRIVEN -O2 --x-assign unique --x-initial unique
+
+# Suites run by `make test`, each printing one PASS or FAIL line per case
+TEST_SUITES ?= test-fuse
+
+.PHONY: all lint elab test ci mutants synth clean
+all: lint elab test
+
+# CI: every check as one suite, ending with the pass/fail summary
+ci:
+	@$(PYTHON) dv/run_suites.py lint elab $(TEST_SUITES) mutants
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on each shipped top, Verible style lint
+# -----------------------------------------------------------------------------
+lint:
+	@mkdir -p $(BUILD)/lint
+	@for top in $(SHIPPED_TOPS); do \
+	  if $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f rtl/$$top.f --top-module $$top \
+	       > $(BUILD)/lint/$$top.verilator.log 2>&1; then echo "PASS lint-verilator-$$top"; \
+	  else cat $(BUILD)/lint/$$top.verilator.log | head -40; echo "FAIL lint-verilator-$$top"; fi; \
+	  if $(SLANG) -q -f rtl/$$top.f --top $$top > $(BUILD)/lint/$$top.slang.log 2>&1 \
+	       && ! grep -q "warning" $(BUILD)/lint/$$top.slang.log; then echo "PASS lint-slang-$$top"; \
+	  else head -40 $(BUILD)/lint/$$top.slang.log; echo "FAIL lint-slang-$$top"; fi; \
+	done
+	@if verible-verilog-lint --rules_config .rules.verible_lint $$(cat rtl/*.f | grep '\.sv$$' | sort -u) \
+	     > $(BUILD)/lint/verible.log 2>&1; then echo "PASS lint-verible"; \
+	  else head -40 $(BUILD)/lint/verible.log; echo "FAIL lint-verible"; fi
+
+# -----------------------------------------------------------------------------
+# Elaboration: Yosys read_slang, no latch, loop, undriven or multiple driver
+# -----------------------------------------------------------------------------
+ELAB_CONFIGS := kd_top kd_net_router kd_scan_ep kd_mem_collar:64x8 kd_mem_collar:4096x72 \
+                kd_mem_collar:16384x144
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for config in $(ELAB_CONFIGS); do \
+	  top=$${config%%:*}; params=""; \
+	  case $$config in \
+	    *:64x8)      params="-G DEPTH=64 -G WIDTH=8 -G RD_LAT=1 -G SPARE_ROWS=1 -G SPARE_COLS=0";; \
+	    *:4096x72)   params="-G DEPTH=4096 -G WIDTH=72 -G RD_LAT=2 -G SPARE_ROWS=2 -G SPARE_COLS=1";; \
+	    *:16384x144) params="-G DEPTH=16384 -G WIDTH=144 -G RD_LAT=3 -G SPARE_ROWS=4 -G SPARE_COLS=2";; \
+	  esac; \
+	  name=$$(echo $$config | tr ':' '-'); \
+	  if $(YOSYS) -q -l $(BUILD)/elab/$$name.log -p "read_slang -f rtl/$$top.f --top $$top $$params; \
+	       hierarchy -top $$top; proc; flatten; opt_clean; check -assert; \
+	       select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" > /dev/null 2>&1; \
+	  then echo "PASS elab-$$name"; \
+	  else grep -iE "error|warning" $(BUILD)/elab/$$name.log | head -20; echo "FAIL elab-$$name"; fi; \
+	done
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test:
+	@$(PYTHON) dv/run_suites.py $(TEST_SUITES)
+
+include $(sort $(wildcard dv/unit/*/*.mk))
+include $(sort $(wildcard dv/tests/*/*.mk))
+
+# -----------------------------------------------------------------------------
+# Mutants: deliberate test bugs applied to copies of the RTL
+# -----------------------------------------------------------------------------
+mutants:
+	@$(PYTHON) dv/mutants/run_mutants.py
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,146 @@
+Fuse controller
+===============
+
+The fuse controller ``kd_fuse_ctrl`` sequences the digital interface of an
+eFuse macro of ``FUSE_WORDS`` 32-bit words. It reads the lifecycle state and
+the repair blocks at boot, broadcasts the fused repair to the collars over the
+March op buses, releases ``o_func_rst_n``, and appends new repair blocks on
+command. Its formats and registers are in ``kd_fuse_pkg``.
+
+10.F.1 Macro interface
+----------------------
+
+The macro pins are given in the following table.
+
+==============  ======  ======================================================
+Port            Dir     Description
+==============  ======  ======================================================
+o_fuse_addr     out     Word address, stable while read or program is high
+o_fuse_bit      out     Bit within the word for programming
+o_fuse_read     out     High for ``T_READ`` cycles; data is sampled in the
+                        last of them
+o_fuse_prog     out     High for ``T_PULSE`` cycles to program one bit to 1
+i_fuse_rdata    in      Read data, valid after the macro's access time
+==============  ======  ======================================================
+
+Read and program are never high together. After a read the controller leaves
+one idle cycle. After a program pulse it leaves ``T_RECOVER`` idle cycles
+before the next read or pulse. A blank fuse reads 0 and programming sets a bit
+to 1, once.
+
+10.F.2 Fuse map
+---------------
+
+Words 0 to 3 hold four copies of the lifecycle word. A consistent blank
+lifecycle (all four copies ``LC_BLANK``, 0) reads as unlocked. Any other value,
+or copies that differ, reads as locked. The lifecycle lock command programs
+every copy to ``LC_LOCKED`` (all ones).
+
+Words 4 to 511 hold the repair region, a sequence of blocks starting at
+word 4. A block is a header word, ``ceil(bits/32)`` payload words and a CRC
+word. A header of zero ends the region. The header is given in the following
+table.
+
+=======  ========  ===========================================================
+Bits     Field     Meaning
+=======  ========  ===========================================================
+31:24    marker    ``BLOCK_MARKER`` (0xB5)
+23:16    records   Number of records, for software
+15:0     bits      Payload length in bits
+=======  ========  ===========================================================
+
+The CRC word is the CRC-32 of IEEE 802.3 (reflected polynomial 0xEDB88320,
+initial value all ones, final inversion) over the header and payload words,
+each word fed least significant bit first. Payload bits after ``bits`` are
+zero and are covered by the CRC.
+
+The payload is a bit stream, least significant bit of the first payload word
+first. It holds records one after another. A record is a 7-bit memory id
+(bits 6:5 the March controller, bits 4:0 the collar), a 3-bit entry count,
+and that many entries. An entry is ``is_col`` (1 bit), the spare index
+(2 bits), ``retired`` (1 bit), and, when not retired, the target: a 14-bit
+row for a spare row or an 8-bit data bit for a spare column.
+
+10.F.3 Boot
+-----------
+
+The boot starts one cycle after the functional reset is released. It reads
+the four lifecycle copies and reports the result to the lock logic (see the
+lock section of the control path). It then walks the repair region block by
+block. For each block it reads the header, the payload and the CRC word and
+checks the CRC. A block with a good CRC is read a second time and decoded.
+Each entry becomes one ``MCMD_SET_SPARE`` on the op bus of its controller,
+with origin ``ORIGIN_FUSE`` and state ``SPARE_USED`` or ``SPARE_RETIRED``.
+Blocks are applied in order, so a later entry for a spare overrides an
+earlier one.
+
+A block that fails its CRC is skipped. It sets the sticky CRC error and pulses
+``o_irq_crc``, and the walk continues with the next block. A header with a
+wrong marker, or a length that runs past the end of the region, also sets the
+sticky error and the interrupt, and ends the walk with the region closed: no
+block can be appended after it.
+
+When the walk ends, ``o_boot_done`` rises, and ``o_func_rst_n`` is released
+one cycle later. The op-bus commands wait for each controller's injection
+port, which is ready while no March runs. The boot does not depend on the
+lock and runs on a locked die.
+
+10.F.4 Programming
+------------------
+
+The program command appends one block with every soft change. It is refused,
+with an error answer and a status code, while locked, while the boot or an
+earlier command runs, while a boot CRC or region error is sticky, and when
+fewer than three words remain. Otherwise the controller:
+
+1. Reads every spare word (``RB_SPARE_ROW0`` to ``RB_SPARE_COL1``) of every
+   collar, controller 0 collar 0 first. A collar that gives no answer within
+   ``RB_TIMEOUT`` cycles is absent. A spare whose ``dirty`` bit is set and
+   whose state is not free is a change. It counts the payload bits.
+2. Ends with code ``PROG_NOTHING`` when there is no change, or
+   ``PROG_ERR_FULL`` when the block does not fit.
+3. Programs the header, then walks the collars again and programs the
+   records of the changed spares (retirements of fused spares included), the
+   zero fill and the CRC word. Only the bits that are 1 are pulsed.
+4. Reads the block back and checks the header and the CRC (``PROG_ERR_VERIFY``
+   on a mismatch).
+5. Walks the collars a third time and sends ``MCMD_SET_SPARE`` with origin
+   ``ORIGIN_FUSE`` for each changed spare, which clears its dirty bit.
+
+A change between the walks that alters the length ends the command with
+``PROG_ERR_CHANGED``. March runs must not be started while a program command
+runs. The command ends with ``o_irq_program``. After an error the next free
+word moves past the partly written block.
+
+10.F.5 Registers
+----------------
+
+The registers are given in the following table. Offsets are within
+``BLOCK_FUSE``.
+
+======  ===========  ======  ========  ========================================
+Offset  Name         Access  Reset     Fields
+======  ===========  ======  ========  ========================================
+0x00    CTRL         WO      0         Bit 0 program, bit 1 lifecycle lock,
+                                       bit 2 clear program status
+0x04    STATUS       RO      0         Bit 0 boot done, 1 boot busy, 2 CRC
+                                       error, 3 region error, 4 program busy,
+                                       5 program done, 6 program error,
+                                       11:8 ``prog_code_e``
+0x08    BOOT_CYCLES  RO      0         Cycles from reset release to boot done
+0x0C    BLOCKS       RO      0         7:0 found, 15:8 applied, 23:16 failed
+0x10    NEXT_FREE    RO      4         Word where the next block goes
+0x14    T_READ       RW      4         7:0 read cycles
+0x18    T_PULSE      RW      64        15:0 program pulse cycles
+0x1C    T_RECOVER    RW      8         15:0 recovery cycles
+0x20    ARRAY_ADDR   RW      0         8:0 window address, one per master
+0x24    ARRAY_DATA   RO      \-        Reads the addressed word, then
+                                       increments that master's address
+0x28    LIFECYCLE    RO      0         Bit 0 read, 1 consistent, 2 unlocked
+0x2C    PROG_BITS    RO      0         Payload bits of the last command
+======  ===========  ======  ========  ========================================
+
+Writes to the timing registers and reads of ARRAY_DATA answer error while the
+boot or a command runs. The timing registers return to their defaults at
+functional reset, so the boot always runs with the defaults. A CTRL write
+with more than one command bit set performs the lowest one.

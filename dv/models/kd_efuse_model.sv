@@ -1,0 +1,102 @@
+// =============================================================================
+// kd_efuse_model.sv : eFuse macro model with access and pulse checks
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module kd_efuse_model #(
+  parameter int unsigned WORDS         = kd_pkg::FUSE_WORDS,
+  parameter int unsigned ACCESS_CYCLES = 3,
+  parameter int unsigned PULSE_MIN     = 32,
+  parameter int unsigned PULSE_MAX     = 256,
+  parameter int unsigned RECOVER_MIN   = 4
+) (
+  input  logic                              i_clk,
+  input  logic [kd_pkg::FUSE_AW-1:0]        i_addr,
+  input  logic [kd_pkg::FUSE_BIT_W-1:0]     i_bit,
+  input  logic                              i_read,
+  input  logic                              i_prog,
+  output logic [kd_pkg::DATA_W-1:0]         o_rdata
+);
+
+  logic [kd_pkg::DATA_W-1:0] array [WORDS];
+  int unsigned               read_cycles;
+  int unsigned               pulse_cycles;
+  int unsigned               idle_cycles;
+  int unsigned               violations;
+  int unsigned               bits_programmed;
+  bit                        after_prog;
+  logic                      prog_q;
+  logic                      read_q;
+  logic [kd_pkg::FUSE_AW-1:0]    addr_q;
+  logic [kd_pkg::FUSE_BIT_W-1:0] bit_q;
+
+  initial begin
+    for (int i = 0; i < WORDS; i++) begin
+      array[i] = '0;
+    end
+    read_cycles     = 0;
+    pulse_cycles    = 0;
+    idle_cycles     = RECOVER_MIN;
+    violations      = 0;
+    bits_programmed = 0;
+    after_prog      = 1'b0;
+    prog_q          = 1'b0;
+    read_q          = 1'b0;
+    addr_q          = '0;
+    bit_q           = '0;
+  end
+
+  // Before the access time the sense amplifiers give garbage
+  assign o_rdata = (i_read && (read_cycles >= ACCESS_CYCLES)) ? array[i_addr] : 32'hDEAD_BEEF;
+
+  function automatic void violation(input string what);
+    violations++;
+    $display("EFUSE VIOLATION at %0t: %s", $time, what);
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (i_read && i_prog) begin
+      violation("read and program together");
+    end
+    if ((i_read && !read_q) || (i_prog && !prog_q)) begin
+      if (after_prog && (idle_cycles < RECOVER_MIN)) begin
+        violation($sformatf("recovery %0d cycles", idle_cycles));
+      end
+      after_prog = 1'b0;
+    end
+    if (i_read && read_q && (i_addr != addr_q)) begin
+      violation("address changed during read");
+    end
+    if (i_prog && prog_q && ((i_addr != addr_q) || (i_bit != bit_q))) begin
+      violation("address changed during program pulse");
+    end
+
+    read_cycles  <= i_read ? read_cycles + 1 : 0;
+    pulse_cycles <= i_prog ? pulse_cycles + 1 : 0;
+    idle_cycles  <= (i_read || i_prog) ? 0 : idle_cycles + 1;
+
+    if (!i_prog && prog_q) begin
+      after_prog = 1'b1;
+      if (pulse_cycles < PULSE_MIN || pulse_cycles > PULSE_MAX) begin
+        violation($sformatf("pulse width %0d cycles", pulse_cycles));
+      end else begin
+        array[addr_q][bit_q] <= 1'b1;
+        bits_programmed++;
+      end
+    end
+    prog_q <= i_prog;
+    read_q <= i_read;
+    addr_q <= i_addr;
+    bit_q  <= i_bit;
+  end
+
+  function automatic void preload(input int unsigned addr, input logic [31:0] value);
+    array[addr] = value;
+  endfunction
+
+  function automatic logic [31:0] peek(input int unsigned addr);
+    return array[addr];
+  endfunction
+
+endmodule

@@ -1,0 +1,80 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_suites.py : runs the test suites and prints the pass/fail summary
+# =============================================================================
+"""Each suite is a make target whose output carries one line per test case,
+"PASS <name>" or "FAIL <name>". A suite that exits nonzero without a FAIL
+line, prints no result at all or runs out of time counts as one failure.
+Names listed in dv/known_issues.txt are reported as known failures and are
+not counted as failures; every one of them is listed in the README."""
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+RESULT = re.compile(r"^\s*(PASS|FAIL)\b[:\s]+(\S+)")
+
+
+def known_issues():
+    path = ROOT / "dv" / "known_issues.txt"
+    names = set()
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                names.add(line.split()[0])
+    return names
+
+
+def main(argv):
+    timeout = 3600
+    suites = argv[1:]
+    known = known_issues()
+    passed, failed, known_failed = [], [], []
+    log_dir = ROOT / "build" / "logs"
+    log_dir.mkdir(parents=True, exist_ok=True)
+    for suite in suites:
+        start = time.time()
+        try:
+            proc = subprocess.run(["make", "--no-print-directory", "-C", str(ROOT), suite],
+                                  stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                  text=True, timeout=timeout)
+            out, code = proc.stdout, proc.returncode
+        except subprocess.TimeoutExpired as exc:
+            out = (exc.stdout or b"").decode() if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+            code = None
+        (log_dir / f"{suite}.log").write_text(out)
+        results = [RESULT.match(line) for line in out.splitlines()]
+        results = [m for m in results if m]
+        for m in results:
+            name = f"{suite}/{m.group(2)}"
+            if m.group(1) == "PASS":
+                passed.append(name)
+            elif m.group(2) in known or name in known:
+                known_failed.append(name)
+            else:
+                failed.append(name)
+        has_fail = any(m.group(1) == "FAIL" for m in results)
+        if code is None:
+            failed.append(f"{suite}/timeout")
+        elif code != 0 and not has_fail:
+            failed.append(f"{suite}/exit-{code}")
+        elif not results:
+            failed.append(f"{suite}/no-result")
+        print(f"{suite}: {sum(1 for m in results if m.group(1) == 'PASS')} passed, "
+              f"{sum(1 for m in results if m.group(1) == 'FAIL')} failed, "
+              f"{time.time() - start:.0f} s", flush=True)
+    for name in failed:
+        print(f"FAILED {name}")
+    for name in known_failed:
+        print(f"KNOWN  {name}")
+    if known_failed:
+        print(f"{len(known_failed)} known failures, listed in the README")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

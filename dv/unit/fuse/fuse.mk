@@ -1,0 +1,19 @@
+# =============================================================================
+# fuse.mk : fuse controller unit tests
+# =============================================================================
+
+FUSE_TESTS := boot_apply boot_crc lifecycle program lc_lock
+FUSE_SEEDS := 1 7
+
+FUSE_BIN := $(BUILD)/fuse/obj/Vtb_fuse
+
+$(FUSE_BIN): rtl/pkg/kd_pkg.sv rtl/pkg/kd_fuse_pkg.sv $(RTL_COMMON) $(wildcard rtl/fuse/*.sv) dv/ref/kd_fuse_ref_pkg.sv \
+             dv/models/kd_efuse_model.sv dv/unit/fuse/tb_fuse.sv
+	$(VERILATOR) $(SIM_FLAGS) --top-module tb_fuse -Mdir $(BUILD)/fuse/obj $^ > $(BUILD)/fuse.build.log 2>&1 \
+	  || (tail -30 $(BUILD)/fuse.build.log; exit 1)
+
+.PHONY: test-fuse
+test-fuse: $(FUSE_BIN)
+	@for t in $(FUSE_TESTS); do for s in $(FUSE_SEEDS); do \
+	  $(FUSE_BIN) +test=$$t +seed=$$s | grep -E '^(PASS|FAIL|ERROR)' || echo "FAIL fuse_$$t seed=$$s no-result"; \
+	done; done

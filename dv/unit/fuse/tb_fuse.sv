@@ -1,0 +1,524 @@
+// =============================================================================
+// tb_fuse.sv : fuse controller bench with eFuse and collar models
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_fuse;
+
+  import kd_pkg::*;
+  import kd_fuse_pkg::*;
+  import kd_fuse_ref_pkg::*;
+
+  localparam int unsigned COLLARS_PRESENT = 8;
+  localparam int unsigned WATCHDOG_CYCLES = 4_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic lock = 1'b0;
+  always #1.3 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // DUT and models
+  // ---------------------------------------------------------------------------
+  logic                              reg_valid;
+  reg_req_t                          reg_req;
+  logic                              reg_rsp_valid;
+  reg_rsp_t                          reg_rsp;
+  logic [FUSE_AW-1:0]                fuse_addr;
+  logic [FUSE_BIT_W-1:0]             fuse_bit;
+  logic                              fuse_read;
+  logic                              fuse_prog;
+  logic [DATA_W-1:0]                 fuse_rdata;
+  logic [NUM_MBIST-1:0]              mop_valid;
+  logic [NUM_MBIST-1:0]              mop_ready;
+  mop_t                              mop;
+  logic [NUM_MBIST-1:0]              rb_valid;
+  logic [NUM_MBIST-1:0][DATA_W-1:0]  rb_data;
+  logic                              lc_valid;
+  logic                              lc_unlocked;
+  logic                              boot_done;
+  logic                              boot_error;
+  logic                              busy;
+  logic                              func_rst_n;
+  logic                              irq_crc;
+  logic                              irq_program;
+
+  kd_fuse_ctrl dut (
+    .i_clk           (clk),
+    .i_rst_n         (rst_n),
+    .i_lock          (lock),
+    .i_reg_valid     (reg_valid),
+    .i_reg_req       (reg_req),
+    .o_reg_rsp_valid (reg_rsp_valid),
+    .o_reg_rsp       (reg_rsp),
+    .o_fuse_addr     (fuse_addr),
+    .o_fuse_bit      (fuse_bit),
+    .o_fuse_read     (fuse_read),
+    .o_fuse_prog     (fuse_prog),
+    .i_fuse_rdata    (fuse_rdata),
+    .o_mop_valid     (mop_valid),
+    .i_mop_ready     (mop_ready),
+    .o_mop           (mop),
+    .i_rb_valid      (rb_valid),
+    .i_rb_data       (rb_data),
+    .o_lc_valid      (lc_valid),
+    .o_lc_unlocked   (lc_unlocked),
+    .o_boot_done     (boot_done),
+    .o_boot_error    (boot_error),
+    .o_busy          (busy),
+    .o_func_rst_n    (func_rst_n),
+    .o_irq_crc       (irq_crc),
+    .o_irq_program   (irq_program)
+  );
+
+  kd_efuse_model #(
+    .ACCESS_CYCLES (3),
+    .PULSE_MIN     (32),
+    .PULSE_MAX     (256),
+    .RECOVER_MIN   (4)
+  ) u_efuse (
+    .i_clk   (clk),
+    .i_addr  (fuse_addr),
+    .i_bit   (fuse_bit),
+    .i_read  (fuse_read),
+    .i_prog  (fuse_prog),
+    .o_rdata (fuse_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Collar repair registers behind each op bus
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    spare_state_e  state;
+    spare_origin_e origin;
+    bit            dirty;
+    int unsigned   target;
+  } spare_t;
+
+  spare_t      spares [NUM_MBIST][COLLARS_PER_MBIST][SPARES_PER_MEM];
+  int unsigned seed;
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned irq_crc_count;
+  int unsigned irq_program_count;
+  int unsigned lc_valid_count;
+  bit          last_lc_unlocked;
+
+  function automatic void clear_spares();
+    foreach (spares[c, k, s]) begin
+      spares[c][k][s] = '{state: SPARE_FREE, origin: ORIGIN_FUSE, dirty: 1'b0, target: 0};
+    end
+  endfunction
+
+  function automatic int unsigned spare_slot(input set_spare_arg_t arg);
+    return arg.is_col ? MAX_SPARE_ROWS + 32'(arg.index) : 32'(arg.index);
+  endfunction
+
+  for (genvar c = 0; c < NUM_MBIST; c++) begin : g_ctrl
+    int unsigned rb_delay;
+    logic [DATA_W-1:0] rb_word;
+    bit          rb_pending;
+
+    always @(posedge clk) begin
+      mop_ready[c] <= ($urandom % 4) != 0;
+      rb_valid[c]  <= 1'b0;
+      if (rb_pending) begin
+        if (rb_delay == 0) begin
+          rb_valid[c] <= 1'b1;
+          rb_data[c]  <= rb_word;
+          rb_pending  = 1'b0;
+        end else begin
+          rb_delay--;
+        end
+      end
+      if (rst_n && mop_valid[c] && mop_ready[c]) begin
+        set_spare_arg_t arg;
+        arg = set_spare_arg_t'(mop.arg);
+        case (mop.cmd)
+          MCMD_SET_SPARE: begin
+            int unsigned slot;
+            slot = spare_slot(arg);
+            if (mop.collar < COLLARS_PRESENT && slot < SPARES_PER_MEM) begin
+              spares[c][mop.collar][slot].state  = arg.state;
+              spares[c][mop.collar][slot].origin = arg.origin;
+              spares[c][mop.collar][slot].target = 32'(mop.addr);
+              if (arg.origin == ORIGIN_FUSE) begin
+                spares[c][mop.collar][slot].dirty = 1'b0;
+              end
+            end
+          end
+          MCMD_READBACK: begin
+            if (mop.collar < COLLARS_PRESENT) begin
+              rb_spare_t w;
+              spare_t    sp;
+              sp = spares[c][mop.collar][mop.arg - 16'(RB_SPARE_ROW0)];
+              w  = '0;
+              w.dirty  = sp.dirty;
+              w.origin = sp.origin;
+              w.state  = sp.state;
+              w.target = MEM_ADDR_W'(sp.target);
+              rb_word    = 32'(w);
+              rb_delay   = 1 + ($urandom % 5);
+              rb_pending = 1'b1;
+            end
+          end
+          default: begin
+            errors++;
+            $display("ERROR unexpected op-bus command %0d on controller %0d", mop.cmd, c);
+          end
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watchdog and event counters
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL watchdog: cycle limit %0d reached", WATCHDOG_CYCLES);
+      $fatal(1);
+    end
+    if (irq_crc) irq_crc_count++;
+    if (irq_program) irq_program_count++;
+    if (lc_valid) begin
+      lc_valid_count++;
+      last_lc_unlocked = lc_unlocked;
+    end
+    if (!boot_done && func_rst_n) begin
+      errors++;
+      $display("ERROR functional reset released before boot done");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register access
+  // ---------------------------------------------------------------------------
+  task automatic reg_access(input bit write, input logic [7:0] offset, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit error);
+    @(posedge clk);
+    reg_valid         <= 1'b1;
+    reg_req.master    <= MASTER_APB;
+    reg_req.write     <= write;
+    reg_req.addr      <= {BLOCK_FUSE, offset};
+    reg_req.wdata     <= wdata;
+    reg_req.wstrb     <= '1;
+    @(posedge clk);
+    reg_valid <= 1'b0;
+    while (!reg_rsp_valid) @(posedge clk);
+    rdata = reg_rsp.rdata;
+    error = reg_rsp.error;
+  endtask
+
+  task automatic reg_read(input logic [7:0] offset, output logic [31:0] rdata);
+    bit error;
+    reg_access(1'b0, offset, '0, rdata, error);
+    if (error) begin
+      errors++;
+      $display("ERROR read of 0x%02h answered error", offset);
+    end
+  endtask
+
+  task automatic check(input bit cond, input string what);
+    if (!cond) begin
+      errors++;
+      $display("ERROR at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Fuse image helpers
+  // ---------------------------------------------------------------------------
+  int unsigned next_word;
+
+  task automatic fuse_blank();
+    for (int i = 0; i < FUSE_WORDS; i++) u_efuse.preload(i, '0);
+    next_word = REPAIR_BASE;
+  endtask
+
+  task automatic fuse_lifecycle(input logic [31:0] copy0, input logic [31:0] copy_rest);
+    u_efuse.preload(0, copy0);
+    for (int i = 1; i < LIFECYCLE_COPIES; i++) u_efuse.preload(i, copy_rest);
+  endtask
+
+  task automatic fuse_append(input ref_entry_t entries[$], input bit corrupt);
+    logic [31:0] block[$];
+    build_block(entries, block);
+    if (corrupt) begin
+      block[1] ^= 32'h0000_0100;
+    end
+    foreach (block[i]) u_efuse.preload(next_word + i, block[i]);
+    next_word += block.size();
+  endtask
+
+  // Expected collar state after applying entries in order
+  spare_t expect_spares [NUM_MBIST][COLLARS_PER_MBIST][SPARES_PER_MEM];
+
+  function automatic void expect_clear();
+    foreach (expect_spares[c, k, s]) begin
+      expect_spares[c][k][s] = '{state: SPARE_FREE, origin: ORIGIN_FUSE, dirty: 1'b0, target: 0};
+    end
+  endfunction
+
+  function automatic void expect_apply(input ref_entry_t entries[$]);
+    foreach (entries[i]) begin
+      int unsigned c;
+      int unsigned k;
+      int unsigned s;
+      c = entries[i].mem_id >> 5;
+      k = entries[i].mem_id & 31;
+      s = entries[i].is_col ? MAX_SPARE_ROWS + entries[i].index : entries[i].index;
+      expect_spares[c][k][s].state  = entries[i].retired ? SPARE_RETIRED : SPARE_USED;
+      expect_spares[c][k][s].origin = ORIGIN_FUSE;
+      expect_spares[c][k][s].dirty  = 1'b0;
+      expect_spares[c][k][s].target = entries[i].retired ? 0 : entries[i].target;
+    end
+  endfunction
+
+  task automatic compare_spares(input string where);
+    foreach (spares[c, k, s]) begin
+      if (k < COLLARS_PRESENT) begin
+        if (spares[c][k][s].state != expect_spares[c][k][s].state
+            || (spares[c][k][s].state == SPARE_USED
+                && spares[c][k][s].target != expect_spares[c][k][s].target)
+            || spares[c][k][s].dirty != expect_spares[c][k][s].dirty) begin
+          errors++;
+          $display("ERROR %s: controller %0d collar %0d spare %0d state %0d target %0d dirty %0d, expected %0d %0d %0d",
+                   where, c, k, s, spares[c][k][s].state, spares[c][k][s].target, spares[c][k][s].dirty,
+                   expect_spares[c][k][s].state, expect_spares[c][k][s].target, expect_spares[c][k][s].dirty);
+        end
+      end
+    end
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_boot();
+    int unsigned start;
+    start = cycle;
+    while (!boot_done) @(posedge clk);
+    repeat (3) @(posedge clk);
+    check(func_rst_n, "functional reset released after boot");
+    $display("boot took %0d cycles", cycle - start);
+  endtask
+
+  task automatic wait_program(output logic [31:0] status);
+    do begin
+      repeat (50) @(posedge clk);
+      reg_read(FUSE_STATUS, status);
+    end while (status[ST_PROG_BUSY_BIT]);
+  endtask
+
+  function automatic ref_entry_t entry(input int unsigned mem_id, input bit is_col,
+                                       input int unsigned index, input bit retired,
+                                       input int unsigned target);
+    return '{mem_id: mem_id, is_col: is_col, index: index, retired: retired, target: target};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  task automatic test_boot_apply();
+    ref_entry_t a[$];
+    ref_entry_t b[$];
+    logic [31:0] value;
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    a = '{entry(0, 0, 0, 0, 100), entry(0, 1, 1, 0, 71), entry(33, 0, 3, 0, 16383),
+          entry(66, 1, 0, 0, 143), entry(99, 0, 2, 0, 5)};
+    b = '{entry(0, 0, 0, 1, 0), entry(0, 0, 1, 0, 100), entry(99, 0, 2, 0, 6)};
+    fuse_append(a, 1'b0);
+    fuse_append(b, 1'b0);
+    expect_clear();
+    expect_apply(a);
+    expect_apply(b);
+    do_reset();
+    wait_boot();
+    compare_spares("boot");
+    check(lc_valid_count == 1 && last_lc_unlocked, "blank lifecycle reads unlocked");
+    check(!boot_error, "no boot error");
+    reg_read(FUSE_BLOCKS, value);
+    check(value[23:0] == 24'h00_0202, $sformatf("blocks found/applied/failed 0x%06h", value[23:0]));
+    reg_read(FUSE_NEXT_FREE, value);
+    check(value == next_word, $sformatf("next free %0d, expected %0d", value, next_word));
+  endtask
+
+  task automatic test_boot_crc();
+    ref_entry_t a[$];
+    ref_entry_t b[$];
+    ref_entry_t c[$];
+    logic [31:0] value;
+    bit error;
+    fuse_blank();
+    fuse_lifecycle(LC_LOCKED, LC_LOCKED);
+    a = '{entry(1, 0, 0, 0, 10)};
+    b = '{entry(2, 0, 0, 0, 20), entry(2, 0, 1, 0, 21)};
+    c = '{entry(3, 1, 1, 0, 7)};
+    fuse_append(a, 1'b0);
+    fuse_append(b, 1'b1);
+    fuse_append(c, 1'b0);
+    expect_clear();
+    expect_apply(a);
+    expect_apply(c);
+    do_reset();
+    wait_boot();
+    compare_spares("boot with CRC error");
+    check(boot_error, "CRC error sticky");
+    check(irq_crc_count == 1, $sformatf("one CRC interrupt, saw %0d", irq_crc_count));
+    check(lc_valid_count == 1 && !last_lc_unlocked, "locked lifecycle reads locked");
+    reg_read(FUSE_BLOCKS, value);
+    check(value[23:0] == 24'h01_0203, $sformatf("blocks found/applied/failed 0x%06h", value[23:0]));
+    reg_access(1'b1, FUSE_CTRL, 32'h1, value, error);
+    check(error, "program refused after a boot CRC error");
+    reg_read(FUSE_STATUS, value);
+    check(value[ST_PROG_CODE_LSB +: 4] == PROG_ERR_CRC, "refusal code is CRC");
+  endtask
+
+  task automatic test_lifecycle();
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, 32'h0000_0001);
+    do_reset();
+    wait_boot();
+    check(!last_lc_unlocked, "inconsistent lifecycle reads locked");
+    fuse_lifecycle(32'h0000_0010, 32'h0000_0010);
+    do_reset();
+    wait_boot();
+    check(!last_lc_unlocked, "unknown lifecycle value reads locked");
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    do_reset();
+    wait_boot();
+    check(last_lc_unlocked, "blank lifecycle reads unlocked");
+  endtask
+
+  task automatic test_program();
+    ref_entry_t a[$];
+    ref_entry_t soft_entries[$];
+    ref_entry_t merged[$];
+    logic [31:0] block[$];
+    logic [31:0] status;
+    logic [31:0] value;
+    bit          error;
+    int unsigned base;
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    a = '{entry(5, 0, 0, 0, 100), entry(40, 1, 0, 0, 3)};
+    fuse_append(a, 1'b0);
+    expect_clear();
+    expect_apply(a);
+    do_reset();
+    wait_boot();
+    compare_spares("boot before program");
+    base = next_word;
+
+    // Field retest: memory 5 retires fused row spare 0 and moves row 100 to
+    // spare 1; memory 70 gains a soft column; memory 127 is absent.
+    spares[0][5][0].state = SPARE_RETIRED;
+    spares[0][5][0].dirty = 1'b1;
+    spares[0][5][1] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 100};
+    spares[2][6][5] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 130};
+    soft_entries = '{entry(5, 0, 0, 1, 0), entry(5, 0, 1, 0, 100), entry(70, 1, 1, 0, 130)};
+
+    reg_access(1'b1, FUSE_CTRL, 32'h1, value, error);
+    check(!error, "program accepted");
+    wait_program(status);
+    check(status[ST_PROG_DONE_BIT] && !status[ST_PROG_ERROR_BIT]
+          && status[ST_PROG_CODE_LSB +: 4] == PROG_OK,
+          $sformatf("program status 0x%08h", status));
+    check(irq_program_count == 1, "program interrupt");
+    check(u_efuse.violations == 0, "no eFuse timing violations");
+
+    build_block(soft_entries, block);
+    foreach (block[i]) begin
+      check(u_efuse.peek(base + i) == block[i],
+            $sformatf("fuse word %0d is 0x%08h, expected 0x%08h", base + i, u_efuse.peek(base + i), block[i]));
+    end
+    reg_read(FUSE_NEXT_FREE, value);
+    check(value == base + block.size(), "next free after program");
+
+    expect_apply(soft_entries);
+    compare_spares("commit after program");
+
+    // A reboot reproduces the merged repair
+    clear_spares();
+    do_reset();
+    wait_boot();
+    merged = a;
+    foreach (soft_entries[i]) merged.push_back(soft_entries[i]);
+    expect_clear();
+    expect_apply(merged);
+    compare_spares("reboot after program");
+    check(!boot_error, "no boot error after program");
+
+    // Nothing soft_entries left: the command has nothing to write
+    reg_access(1'b1, FUSE_CTRL, 32'h1, value, error);
+    check(!error, "second program accepted");
+    wait_program(status);
+    check(status[ST_PROG_CODE_LSB +: 4] == PROG_NOTHING, "nothing to program");
+  endtask
+
+  task automatic test_lc_lock_and_window();
+    logic [31:0] value;
+    bit          error;
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    u_efuse.preload(200, 32'h1234_5678);
+    u_efuse.preload(201, 32'h9ABC_DEF0);
+    do_reset();
+    wait_boot();
+    reg_access(1'b1, FUSE_ARRAY_ADDR, 32'd200, value, error);
+    reg_read(FUSE_ARRAY_DATA, value);
+    check(value == 32'h1234_5678, $sformatf("window word 200 0x%08h", value));
+    reg_read(FUSE_ARRAY_DATA, value);
+    check(value == 32'h9ABC_DEF0, $sformatf("window word 201 0x%08h", value));
+    lc_valid_count = 0;
+    reg_access(1'b1, FUSE_CTRL, 32'h2, value, error);
+    check(!error, "lifecycle lock accepted");
+    repeat (200) @(posedge clk);
+    while (busy) @(posedge clk);
+    check(lc_valid_count == 1 && !last_lc_unlocked, "lifecycle lock reports locked");
+    for (int i = 0; i < LIFECYCLE_COPIES; i++) begin
+      check(u_efuse.peek(i) == LC_LOCKED, "lifecycle copy programmed");
+    end
+    check(u_efuse.violations == 0, "no eFuse timing violations");
+  endtask
+
+  initial begin
+    string test;
+    reg_valid = 1'b0;
+    reg_req   = '0;
+    rb_valid  = '0;
+    rb_data   = '0;
+    mop_ready = '0;
+    errors    = 0;
+    cycle     = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test)) test = "boot_apply";
+    clear_spares();
+    case (test)
+      "boot_apply":    test_boot_apply();
+      "boot_crc":      test_boot_crc();
+      "lifecycle":     test_lifecycle();
+      "program":       test_program();
+      "lc_lock":       test_lc_lock_and_window();
+      default: begin
+        $display("FAIL %s: unknown test", test);
+        $fatal(1);
+      end
+    endcase
+    check(u_efuse.violations == 0, "no eFuse timing violations");
+    if (errors == 0) begin
+      $display("PASS fuse_%s seed=%0d", test, seed);
+    end else begin
+      $display("FAIL fuse_%s seed=%0d errors=%0d", test, seed, errors);
+    end
+    $finish;
+  end
+
+endmodule
