@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_mutants.py : applies each deliberate test bug to a copy and runs its test
+# =============================================================================
+"""Every row of mutants.tsv is a deliberate test bug. Each is applied to a copy
+of the repository under build/mutants/<id>/ and the row's suite is run there
+with the row's make variables. A FAIL line from the tests (a check or the
+cycle watchdog) kills the mutant. A build error is no kill: such a row is
+reported as not built. A wall-clock time-out is no kill either. Rows listed
+in waivers.tsv are reported as waived survivors with their reason."""
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+WORK = ROOT / "build" / "mutants"
+TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "900"))
+
+
+def load_rows():
+    lines = TABLE.read_text().splitlines()
+    keys = lines[0].split("\t")
+    return [dict(zip(keys, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def load_waivers():
+    waived = {}
+    if WAIVERS.exists():
+        for line in WAIVERS.read_text().splitlines()[1:]:
+            if line.strip():
+                mutant_id, reason = line.split("\t", 1)
+                waived[mutant_id] = reason
+    return waived
+
+
+def run_one(row):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for item in ("rtl", "dv", "Makefile"):
+        src = ROOT / item
+        if src.is_dir():
+            shutil.copytree(src, copy / item)
+        else:
+            shutil.copy(src, copy / item)
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return row, "line-gone", ""
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    args = ["make", "--no-print-directory", "-C", str(copy), row["suite"], "BUILD=build", "JOBS=1"]
+    args += [a for a in row["target_args"].split() if a]
+    try:
+        out = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                             timeout=TIMEOUT).stdout
+    except subprocess.TimeoutExpired:
+        return row, "timeout", ""
+    (WORK / f"{row['id']}.log").write_text(out)
+    if re.search(r"^\s*FAIL\b", out, re.M) and not re.search(r"no-result|build failed", out):
+        verdict = "killed"
+    elif re.search(r"build failed|%Error", out):
+        verdict = "not-built"
+    else:
+        verdict = "survived"
+    shutil.rmtree(copy, ignore_errors=True)
+    return row, verdict, out
+
+
+def main(argv):
+    rows = load_rows()
+    if len(argv) > 1:
+        rows = [r for r in rows if r["unit"] in argv[1:] or r["id"] in argv[1:]]
+    waived = load_waivers()
+    WORK.mkdir(parents=True, exist_ok=True)
+    jobs = int(os.environ.get("MUTANT_JOBS", "2"))
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, verdict, _ in pool.map(run_one, rows):
+            results.append((row, verdict))
+            if verdict == "killed":
+                print(f"PASS mutant-{row['id']} killed ({row['unit']} {row['file']}:{row['line']})",
+                      flush=True)
+            elif verdict == "survived" and row["id"] in waived:
+                print(f"PASS mutant-{row['id']} survived, waived: {waived[row['id']]}", flush=True)
+            else:
+                print(f"FAIL mutant-{row['id']} {verdict} ({row['unit']} {row['file']}:{row['line']} "
+                      f"{row['operator']})", flush=True)
+    killed = sum(1 for _, v in results if v == "killed")
+    print(f"mutants: {killed} of {len(results)} killed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
