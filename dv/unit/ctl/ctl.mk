@@ -1,0 +1,43 @@
+# =============================================================================
+# ctl.mk : unit tests of the control path (TAP, register bus, APB, globals)
+# =============================================================================
+# make -f dv/unit/ctl/ctl.mk ctl-test [SEED=n]   (run from the repository root)
+
+SEED       ?= 1
+CTL_BUILD  ?= build/ctl
+VERILATOR  ?= verilator
+CTL_VFLAGS  = --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+              --top-module $(1) -Mdir $(CTL_BUILD)/$(1) -o $(1)
+CTL_RTL    := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ctl_pkg.sv rtl/common/kd_sync.sv \
+              rtl/common/kd_rst_sync.sv rtl/tap/kd_tap.sv rtl/tap/kd_tap_bridge.sv \
+              rtl/regbus/kd_regbus.sv rtl/regbus/kd_apb_slave.sv rtl/regbus/kd_glb_regs.sv
+
+.PHONY: ctl-test ctl-tap ctl-regbus ctl-lint
+
+ctl-test: ctl-tap ctl-regbus
+
+define CTL_BUILD_RULE
+$(CTL_BUILD)/$(1)/$(1): $(CTL_RTL) dv/unit/ctl/$(1).sv
+	@mkdir -p $(CTL_BUILD)
+	$(VERILATOR) $(call CTL_VFLAGS,$(1)) $(CTL_RTL) dv/unit/ctl/$(1).sv > $(CTL_BUILD)/$(1).build.log 2>&1 \
+	  || (tail -40 $(CTL_BUILD)/$(1).build.log; false)
+endef
+
+$(eval $(call CTL_BUILD_RULE,tb_kd_tap))
+$(eval $(call CTL_BUILD_RULE,tb_kd_regbus))
+
+ctl-tap: $(CTL_BUILD)/tb_kd_tap/tb_kd_tap
+	@$< +seed=$(SEED) > $(CTL_BUILD)/tb_kd_tap.log 2>&1; \
+	  grep -E "^(PASS|FAIL|ERROR)" $(CTL_BUILD)/tb_kd_tap.log | head -40; \
+	  grep -q "^PASS" $(CTL_BUILD)/tb_kd_tap.log || (echo "FAIL tb_kd_tap (see $(CTL_BUILD)/tb_kd_tap.log)"; false)
+
+ctl-regbus: $(CTL_BUILD)/tb_kd_regbus/tb_kd_regbus
+	@$< +seed=$(SEED) > $(CTL_BUILD)/tb_kd_regbus.log 2>&1; \
+	  grep -E "^(PASS|FAIL|ERROR)" $(CTL_BUILD)/tb_kd_regbus.log | head -40; \
+	  grep -q "^PASS" $(CTL_BUILD)/tb_kd_regbus.log || (echo "FAIL tb_kd_regbus (see $(CTL_BUILD)/tb_kd_regbus.log)"; false)
+
+ctl-lint:
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD -Wno-SYNCASYNCNET \
+	  rtl/pkg/kd_pkg.sv rtl/pkg/kd_ctl_pkg.sv rtl/common/*.sv rtl/tap/*.sv rtl/regbus/*.sv \
+	  --top-module $(TOP)
+	slang rtl/pkg/kd_pkg.sv rtl/pkg/kd_ctl_pkg.sv rtl/common/*.sv rtl/tap/*.sv rtl/regbus/*.sv

@@ -1,0 +1,862 @@
+// =============================================================================
+// tb_kd_tap.sv : unit test of kd_tap and kd_tap_bridge
+// =============================================================================
+
+`timescale 1ps / 1ps
+
+module tb_kd_tap;
+
+  import kd_pkg::*;
+
+  // ===========================================================================
+  // Parameters and clocks
+  // ===========================================================================
+  localparam int unsigned CLK_PERIOD_PS = 2604;
+  localparam int unsigned N_BSR         = 6;
+  localparam longint     WATCHDOG      = 3_000_000;
+  localparam logic [10:0] MFR           = 11'h123;
+  localparam logic [1:0]  INST          = 2'd2;
+
+  logic clk = 1'b0;
+  always #(CLK_PERIOD_PS / 2) clk = !clk;
+
+  int unsigned tck_half_ps = 10417;
+  int unsigned errors      = 0;
+  int unsigned seed        = 1;
+  int unsigned rng_state;
+  longint      cycles      = 0;
+  string       test_name   = "setup";
+
+  // Seeded generator, independent of the simulator's own
+  function automatic int unsigned rnd(input int unsigned range);
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return (range == 0) ? 0 : rng_state % range;
+  endfunction
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("ERROR [%s] %s at %0t", test_name, msg, $time);
+  endtask
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) begin
+      $display("FAIL tb_kd_tap: watchdog after %0d cycles in %s", cycles, test_name);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic               por_n;
+  logic               rst_n_pin;
+  logic               trst_n;
+  logic               tck;
+  logic               tms;
+  logic               tdi;
+  logic               tdo;
+  logic               tdo_en;
+  logic               bsr_capture;
+  logic               bsr_shift;
+  logic               bsr_update;
+  logic               bsr_mode;
+  logic               bsr_highz;
+  logic               bsr_tdi;
+  logic               bsr_tdo;
+  logic               lock_r;
+  bist_status_t       bist_r;
+  logic               req_tgl;
+  logic [REGACC_W-1:0] req_word;
+  logic               ack_tgl;
+  reg_rsp_t           ack_rsp;
+  logic               rst_n;
+  logic               m_valid;
+  reg_req_t           m_req;
+  logic               m_grant;
+  logic               m_rsp_valid;
+  reg_rsp_t           m_rsp;
+
+  kd_rst_sync u_rst_sync (
+    .i_clk   (clk),
+    .i_rst_n (rst_n_pin & por_n),
+    .o_rst_n (rst_n)
+  );
+
+  kd_tap #(
+    .MFR_ID (MFR)
+  ) u_tap (
+    .i_tck         (tck),
+    .i_trst_n      (trst_n),
+    .i_por_n       (por_n),
+    .i_rst_n       (rst_n_pin),
+    .i_instance    (INST),
+    .i_tms         (tms),
+    .i_tdi         (tdi),
+    .o_tdo         (tdo),
+    .o_tdo_en      (tdo_en),
+    .o_bsr_capture (bsr_capture),
+    .o_bsr_shift   (bsr_shift),
+    .o_bsr_update  (bsr_update),
+    .o_bsr_mode    (bsr_mode),
+    .o_bsr_highz   (bsr_highz),
+    .o_bsr_tdi     (bsr_tdi),
+    .i_bsr_tdo     (bsr_tdo),
+    .i_lock        (lock_r),
+    .i_bist_status (bist_r),
+    .o_req_tgl     (req_tgl),
+    .o_req_word    (req_word),
+    .i_ack_tgl     (ack_tgl),
+    .i_ack_rsp     (ack_rsp)
+  );
+
+  kd_tap_bridge u_bridge (
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .i_req_tgl     (req_tgl),
+    .i_req_word    (req_word),
+    .o_ack_tgl     (ack_tgl),
+    .o_ack_rsp     (ack_rsp),
+    .o_m_valid     (m_valid),
+    .o_m_req       (m_req),
+    .i_m_grant     (m_grant),
+    .i_m_rsp_valid (m_rsp_valid),
+    .i_m_rsp       (m_rsp)
+  );
+
+  // ===========================================================================
+  // Boundary register model (pad ring)
+  // ===========================================================================
+  logic [N_BSR-1:0] bsr_sr;
+  logic [N_BSR-1:0] bsr_upd;
+  logic [N_BSR-1:0] bsr_pins = 6'b101101;
+  int unsigned      bsr_updates  = 0;
+  int unsigned      bsr_captures = 0;
+
+  always @(posedge tck) begin
+    if (bsr_capture) begin
+      bsr_sr <= bsr_pins;
+      bsr_captures++;
+    end else if (bsr_shift) begin
+      bsr_sr <= {bsr_tdi, bsr_sr[N_BSR-1:1]};
+    end
+    if (bsr_update) begin
+      bsr_upd <= bsr_sr;
+      bsr_updates++;
+    end
+  end
+  assign bsr_tdo = bsr_sr[0];
+
+  // ===========================================================================
+  // Register-bus target model
+  // ===========================================================================
+  typedef struct {
+    logic                  write;
+    logic [REG_ADDR_W-1:0] addr;
+    logic [DATA_W-1:0]     wdata;
+  } access_t;
+
+  logic [DATA_W-1:0] mem [256];
+  access_t           seen [$];
+  int unsigned       grant_max = 3;
+  int unsigned       rsp_min   = 1;
+  int unsigned       rsp_max   = 6;
+
+  // Addresses in blocks 0xF0 and above answer error
+  function automatic logic addr_err(input logic [REG_ADDR_W-1:0] a);
+    return a[15:12] == 4'hF;
+  endfunction
+
+  initial begin
+    reg_req_t    req;
+    int unsigned d;
+    logic        aborted;
+    m_grant     = 1'b0;
+    m_rsp_valid = 1'b0;
+    m_rsp       = '0;
+    foreach (mem[i]) mem[i] = 32'hA000_0000 + i;
+    forever begin
+      @(negedge clk);
+      if (m_valid === 1'b1 && rst_n) begin
+        d = rnd(grant_max + 1);
+        repeat (d) @(negedge clk);
+        req     = m_req;
+        m_grant = 1'b1;
+        @(negedge clk);
+        m_grant = 1'b0;
+        if (req.master != MASTER_TAP) fail("bridge request not from MASTER_TAP");
+        if (req.write && req.wstrb != 4'hF) fail("bridge wstrb not all ones");
+        seen.push_back('{req.write, req.addr, req.wdata});
+        d = rsp_min + rnd(rsp_max - rsp_min + 1);
+        aborted = 1'b0;
+        repeat (d - 1) begin
+          @(negedge clk);
+          if (!rst_n) aborted = 1'b1;
+        end
+        if (aborted || !rst_n) continue;
+        m_rsp.error = addr_err(req.addr);
+        m_rsp.rdata = 32'hDEAD_0000;
+        if (!m_rsp.error) begin
+          if (req.write) mem[req.addr[9:2]] = req.wdata;
+          else m_rsp.rdata = mem[req.addr[9:2]];
+        end
+        m_rsp_valid = 1'b1;
+        @(negedge clk);
+        m_rsp_valid = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // JTAG driver and reference state machine
+  // ===========================================================================
+  tap_state_e ref_state = TAP_TEST_LOGIC_RESET;
+
+  // Written from IEEE 1149.1, independent of the RTL package
+  function automatic tap_state_e ref_next(input tap_state_e s, input logic m);
+    case (s)
+      TAP_TEST_LOGIC_RESET: return m ? TAP_TEST_LOGIC_RESET : TAP_RUN_TEST_IDLE;
+      TAP_RUN_TEST_IDLE:    return m ? TAP_SELECT_DR_SCAN : TAP_RUN_TEST_IDLE;
+      TAP_SELECT_DR_SCAN:   return m ? TAP_SELECT_IR_SCAN : TAP_CAPTURE_DR;
+      TAP_CAPTURE_DR:       return m ? TAP_EXIT1_DR : TAP_SHIFT_DR;
+      TAP_SHIFT_DR:         return m ? TAP_EXIT1_DR : TAP_SHIFT_DR;
+      TAP_EXIT1_DR:         return m ? TAP_UPDATE_DR : TAP_PAUSE_DR;
+      TAP_PAUSE_DR:         return m ? TAP_EXIT2_DR : TAP_PAUSE_DR;
+      TAP_EXIT2_DR:         return m ? TAP_UPDATE_DR : TAP_SHIFT_DR;
+      TAP_UPDATE_DR:        return m ? TAP_SELECT_DR_SCAN : TAP_RUN_TEST_IDLE;
+      TAP_SELECT_IR_SCAN:   return m ? TAP_TEST_LOGIC_RESET : TAP_CAPTURE_IR;
+      TAP_CAPTURE_IR:       return m ? TAP_EXIT1_IR : TAP_SHIFT_IR;
+      TAP_SHIFT_IR:         return m ? TAP_EXIT1_IR : TAP_SHIFT_IR;
+      TAP_EXIT1_IR:         return m ? TAP_UPDATE_IR : TAP_PAUSE_IR;
+      TAP_PAUSE_IR:         return m ? TAP_EXIT2_IR : TAP_PAUSE_IR;
+      TAP_EXIT2_IR:         return m ? TAP_UPDATE_IR : TAP_SHIFT_IR;
+      TAP_UPDATE_IR:        return m ? TAP_SELECT_DR_SCAN : TAP_RUN_TEST_IDLE;
+      default:              return TAP_TEST_LOGIC_RESET;
+    endcase
+  endfunction
+
+  function automatic logic in_shift(input tap_state_e s);
+    return (s == TAP_SHIFT_DR) || (s == TAP_SHIFT_IR);
+  endfunction
+
+  // TCK is low between cycles; TMS and TDI change while it is low
+  task automatic clock(input logic m, input logic d, output logic q);
+    tms = m;
+    tdi = d;
+    #(tck_half_ps);
+    q = tdo;
+    if (tdo_en !== in_shift(ref_state)) fail($sformatf("tdo_en %b in %s", tdo_en, ref_state.name()));
+    if (!in_shift(ref_state) && tdo !== 1'b0) fail("tdo not 0 outside shift");
+    tck = 1'b1;
+    ref_state = ref_next(ref_state, m);
+    #1;
+    if (u_tap.state_r !== ref_state) begin
+      fail($sformatf("state %s expected %s", u_tap.state_r.name(), ref_state.name()));
+    end
+    #(tck_half_ps - 1);
+    tck = 1'b0;
+  endtask
+
+  task automatic clocks(input logic m, input int unsigned n);
+    logic q;
+    repeat (n) clock(m, 1'b0, q);
+  endtask
+
+  task automatic tlr();
+    clocks(1'b1, 5);
+    if (ref_state != TAP_TEST_LOGIC_RESET) fail("TLR not reached");
+  endtask
+
+  task automatic to_idle();
+    logic q;
+    if (ref_state != TAP_RUN_TEST_IDLE) begin
+      tlr();
+      clock(1'b0, 1'b0, q);
+    end
+  endtask
+
+  task automatic idle(input int unsigned n);
+    to_idle();
+    clocks(1'b0, n);
+  endtask
+
+  task automatic shift(input int unsigned n, input logic [127:0] din, output logic [127:0] dout);
+    logic q;
+    dout = '0;
+    for (int unsigned i = 0; i < n; i++) begin
+      clock(i == n - 1, din[i], q);
+      dout[i] = q;
+    end
+  endtask
+
+  task automatic ir_scan(input logic [IR_W-1:0] code, output logic [IR_W-1:0] cap);
+    logic        q;
+    logic [127:0] dout;
+    to_idle();
+    clock(1'b1, 1'b0, q);
+    clock(1'b1, 1'b0, q);
+    clock(1'b0, 1'b0, q);
+    clock(1'b0, 1'b0, q);
+    shift(IR_W, 128'(code), dout);
+    cap = dout[IR_W-1:0];
+    clock(1'b1, 1'b0, q);
+    clock(1'b0, 1'b0, q);
+  endtask
+
+  task automatic ir_load(input logic [IR_W-1:0] code);
+    logic [IR_W-1:0] cap;
+    ir_scan(code, cap);
+    if (cap !== IR_CAPTURE_VALUE) fail($sformatf("IR capture %b", cap));
+  endtask
+
+  task automatic dr_scan(input int unsigned n, input logic [127:0] din, output logic [127:0] dout);
+    logic q;
+    to_idle();
+    clock(1'b1, 1'b0, q);
+    clock(1'b0, 1'b0, q);
+    clock(1'b0, 1'b0, q);
+    shift(n, din, dout);
+    clock(1'b1, 1'b0, q);
+    clock(1'b0, 1'b0, q);
+  endtask
+
+  // DR length: shift a marker through and find it
+  task automatic dr_length(output int unsigned len);
+    logic [127:0] din;
+    logic [127:0] dout;
+    logic [15:0] marker = 16'hC3A5;
+    din = 128'(marker);
+    len = 999;
+    dr_scan(120, din, dout);
+    for (int unsigned k = 0; k < 100; k++) begin
+      if (dout[k +: 16] == marker && (dout[119:0] >> (k + 16)) == '0) begin
+        len = k;
+        break;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // REGACC helpers and reference view
+  // ===========================================================================
+  function automatic logic [127:0] regacc_cmd(input logic w, input logic [15:0] a,
+                                              input logic [31:0] d);
+    logic [127:0] v = '0;
+    v[REGACC_WRITE_BIT] = w;
+    v[REGACC_ADDR_LSB +: 16] = a;
+    v[REGACC_DATA_LSB +: 32] = d;
+    return v;
+  endfunction
+
+  typedef struct {
+    logic        done;
+    logic        error;
+    logic        overrun;
+    logic [13:0] zero;
+    logic [31:0] rdata;
+  } cap_t;
+
+  function automatic cap_t unpack(input logic [127:0] v);
+    cap_t c;
+    c.done    = v[REGACC_DONE_BIT];
+    c.error   = v[REGACC_ERROR_BIT];
+    c.overrun = v[REGACC_OVERRUN_BIT];
+    c.zero    = v[16:3];
+    c.rdata   = v[REGACC_DATA_LSB +: 32];
+    return c;
+  endfunction
+
+  task automatic regacc(input logic w, input logic [15:0] a, input logic [31:0] d,
+                        output cap_t c);
+    logic [127:0] dout;
+    dr_scan(REGACC_W, regacc_cmd(w, a, d), dout);
+    c = unpack(dout);
+    if (c.zero !== '0) fail("REGACC zero field not zero");
+  endtask
+
+  task automatic expect_cap(input cap_t c, input logic done, input logic err,
+                            input logic ovr, input logic [31:0] rdata, input string what);
+    if (c.done !== done || c.error !== err || c.overrun !== ovr ||
+        (done && c.rdata !== rdata)) begin
+      fail($sformatf("%s: capture done %b err %b ovr %b rdata %h, expected %b %b %b %h",
+                     what, c.done, c.error, c.overrun, c.rdata, done, err, ovr, rdata));
+    end
+  endtask
+
+  task automatic wait_clk(input int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  function automatic logic [31:0] exp_idcode();
+    return {IDCODE_VERSION, IDCODE_PART_HIGH, INST, MFR, 1'b1};
+  endfunction
+
+  task automatic t_reset_idcode();
+    logic [127:0] dout;
+    test_name = "reset_idcode";
+    // IDCODE after power-on
+    dr_scan(32, '0, dout);
+    if (dout[31:0] !== exp_idcode()) fail($sformatf("IDCODE %h after POR", dout[31:0]));
+    // IDCODE after TRST, TCK stopped
+    ir_load(IR_BYPASS);
+    trst_n = 1'b0;
+    #(3 * tck_half_ps);
+    if (u_tap.state_r !== TAP_TEST_LOGIC_RESET) fail("TRST did not reset state");
+    trst_n = 1'b1;
+    ref_state = TAP_TEST_LOGIC_RESET;
+    #(tck_half_ps);
+    clocks(1'b1, 2);
+    dr_scan(32, '0, dout);
+    if (dout[31:0] !== exp_idcode()) fail($sformatf("IDCODE %h after TRST", dout[31:0]));
+    // IDCODE after TMS reset
+    ir_load(IR_BYPASS);
+    tlr();
+    dr_scan(32, '0, dout);
+    if (dout[31:0] !== exp_idcode()) fail($sformatf("IDCODE %h after TLR", dout[31:0]));
+  endtask
+
+  task automatic t_fsm_walk();
+    logic        q;
+    logic        walk [19] = '{0, 1, 0, 0, 1, 0, 1, 1, 1, 1, 0, 0, 1, 0, 1, 1, 1, 1, 1};
+    bit          visited [16];
+    int unsigned caps_before;
+    int unsigned upds_before;
+    test_name = "fsm_walk";
+    tlr();
+    visited[ref_state] = 1'b1;
+    for (int i = 0; i < 19; i++) begin
+      clock(walk[i], 1'b0, q);
+      visited[ref_state] = 1'b1;
+    end
+    foreach (visited[s]) if (!visited[s]) fail($sformatf("state %0h not visited", s));
+    // Boundary strobes follow the state under SAMPLE
+    ir_load(IR_SAMPLE);
+    caps_before = bsr_captures;
+    upds_before = bsr_updates;
+    for (int i = 0; i < 400; i++) begin
+      logic m;
+      m = rnd(3) == 0;
+      // Stay on the DR side so SAMPLE remains the instruction
+      if (ref_state == TAP_SELECT_DR_SCAN) m = 1'b0;
+      clock(m, rnd(2) == 1, q);
+      #1;
+      if (bsr_capture !== (ref_state == TAP_CAPTURE_DR) ||
+          bsr_shift !== (ref_state == TAP_SHIFT_DR) ||
+          bsr_update !== (ref_state == TAP_UPDATE_DR)) begin
+        fail($sformatf("boundary strobes wrong in %s", ref_state.name()));
+      end
+    end
+    if (bsr_captures == caps_before) fail("no boundary capture seen in walk");
+    // Random walk with state check in every cycle
+    for (int i = 0; i < 2000; i++) clock(rnd(2) == 1, rnd(2) == 1, q);
+    tlr();
+  endtask
+
+  task automatic t_ir_capture();
+    logic        q;
+    logic [127:0] dout;
+    test_name = "ir_capture";
+    to_idle();
+    clock(1'b1, 1'b0, q);
+    clock(1'b1, 1'b0, q);
+    clock(1'b0, 1'b0, q);
+    clock(1'b0, 1'b0, q);
+    // 12 bits: five captured, then the first seven shifted in
+    shift(12, 128'b1011_0011_1010, dout);
+    clock(1'b1, 1'b0, q);
+    clock(1'b0, 1'b0, q);
+    if (dout[4:0] !== IR_CAPTURE_VALUE) fail($sformatf("IR capture %b", dout[4:0]));
+    if (dout[11:5] !== 7'b0111010) fail($sformatf("IR shift path %b", dout[11:5]));
+    if (u_tap.ir_r !== 5'b10110) fail($sformatf("IR holds %b", u_tap.ir_r));
+  endtask
+
+  task automatic t_bypass();
+    logic [127:0] din;
+    logic [127:0] dout;
+    logic [IR_W-1:0] codes [3] = '{IR_BYPASS, 5'h15, 5'h0B};
+    test_name = "bypass";
+    foreach (codes[i]) begin
+      ir_load(codes[i]);
+      din = {32'(rnd(32'hFFFF_FFFF)), 32'(rnd(32'hFFFF_FFFF)), 32'(rnd(32'hFFFF_FFFF)),
+             32'(rnd(32'hFFFF_FFFF))};
+      dr_scan(40, din, dout);
+      if (dout[0] !== 1'b0) fail("BYPASS capture not 0");
+      if (dout[39:1] !== din[38:0]) fail($sformatf("BYPASS path wrong for code %h", codes[i]));
+    end
+  endtask
+
+  task automatic t_decode(input logic locked);
+    int unsigned len;
+    int unsigned exp_len;
+    logic        exp_mode;
+    logic        exp_highz;
+    int unsigned upd_before;
+    logic [127:0] dout;
+    logic [IR_W-1:0] codes [9] = '{IR_EXTEST, IR_SAMPLE, IR_IDCODE, IR_CLAMP, IR_HIGHZ,
+                                   IR_REGACC, IR_BIST_STATUS, IR_BYPASS, 5'h11};
+    int unsigned n_before;
+    test_name = locked ? "locked_decode" : "decode";
+    n_before  = seen.size();
+    foreach (codes[i]) begin
+      ir_load(codes[i]);
+      case (codes[i])
+        IR_EXTEST, IR_SAMPLE: exp_len = locked ? 1 : N_BSR;
+        IR_IDCODE:            exp_len = 32;
+        IR_REGACC:            exp_len = locked ? 1 : REGACC_W;
+        IR_BIST_STATUS:       exp_len = BIST_STATUS_W;
+        default:              exp_len = 1;
+      endcase
+      exp_mode  = !locked && (codes[i] == IR_EXTEST || codes[i] == IR_CLAMP);
+      exp_highz = !locked && (codes[i] == IR_HIGHZ);
+      if (bsr_mode !== exp_mode || bsr_highz !== exp_highz) begin
+        fail($sformatf("code %h: mode %b highz %b", codes[i], bsr_mode, bsr_highz));
+      end
+      upd_before = bsr_updates;
+      dr_length(len);
+      if (len != exp_len) fail($sformatf("code %h: DR length %0d expected %0d", codes[i], len,
+                                         exp_len));
+      if ((codes[i] == IR_EXTEST || codes[i] == IR_SAMPLE) && !locked) begin
+        if (bsr_updates != upd_before + 1) fail("boundary update missing");
+      end else if (bsr_updates != upd_before) begin
+        fail($sformatf("boundary update under code %h", codes[i]));
+      end
+    end
+    // SAMPLE captures the pins
+    if (!locked) begin
+      ir_load(IR_SAMPLE);
+      dr_scan(N_BSR, '0, dout);
+      if (dout[N_BSR-1:0] !== bsr_pins) fail("SAMPLE capture wrong");
+    end
+    if (locked && seen.size() != n_before) fail("REGACC reached the bus while locked");
+    tlr();
+    if (bsr_mode !== 1'b0) fail("mode after TLR");
+  endtask
+
+  task automatic t_regacc_traffic();
+    cap_t        c;
+    logic        w;
+    logic [15:0] a;
+    logic [31:0] d;
+    logic        prev_w;
+    logic [15:0] prev_a;
+    logic [31:0] ref_mem [256];
+    logic [31:0] exp_rdata;
+    logic        exp_err;
+    int unsigned n_before;
+    test_name = "regacc_traffic";
+    foreach (ref_mem[i]) ref_mem[i] = mem[i];
+    grant_max = 3;
+    rsp_min   = 1;
+    rsp_max   = 6;
+    ir_load(IR_REGACC);
+    n_before = seen.size();
+    prev_w = 1'b0;
+    prev_a = 16'h0000;
+    regacc(1'b0, 16'h0000, '0, c);
+    for (int i = 0; i <= 60; i++) begin
+      idle(8);
+      w = rnd(2) == 1;
+      a = (rnd(8) == 0) ? {4'hF, 12'(rnd(4096)) & 12'hFFC} : {6'b0, 8'(rnd(256)), 2'b00};
+      d = rnd(32'hFFFF_FFFF);
+      if (i == 60) begin
+        w = 1'b0;
+        a = 16'h0000;
+      end
+      regacc(w, a, d, c);
+      // The capture reports the previous command
+      exp_err   = addr_err(prev_a);
+      exp_rdata = (prev_w || exp_err) ? 32'h0 : ref_mem[prev_a[9:2]];
+      expect_cap(c, 1'b1, exp_err, 1'b0, exp_rdata, $sformatf("access %0d", i));
+      prev_w = w;
+      prev_a = a;
+      if (w && !addr_err(a)) ref_mem[a[9:2]] = d;
+    end
+    idle(8);
+    if (seen.size() != n_before + 62) fail($sformatf("%0d accesses seen, expected %0d",
+                                                     seen.size() - n_before, 62));
+  endtask
+
+  task automatic t_regacc_latency();
+    cap_t c;
+    test_name = "regacc_latency";
+    grant_max = 0;
+    rsp_min   = 1;
+    rsp_max   = 1;
+    ir_load(IR_REGACC);
+    for (int i = 0; i < 20; i++) begin
+      regacc(1'b1, 16'h0040, 32'h5A5A_0000 + i, c);
+      idle(8);
+      regacc(1'b0, 16'h0040, '0, c);
+      expect_cap(c, 1'b1, 1'b0, 1'b0, 32'h0, "latency write");
+      idle(8);
+      regacc(1'b0, 16'h0000, '0, c);
+      expect_cap(c, 1'b1, 1'b0, 1'b0, 32'h5A5A_0000 + i, "latency read");
+      // Random TCK phase against i_clk
+      #(rnd(CLK_PERIOD_PS));
+    end
+    idle(8);
+  endtask
+
+  task automatic t_overrun();
+    cap_t        c;
+    int unsigned n_before;
+    test_name = "overrun";
+    grant_max = 0;
+    rsp_min   = 2000;
+    rsp_max   = 2000;
+    ir_load(IR_REGACC);
+    n_before = seen.size();
+    regacc(1'b1, 16'h0080, 32'h1111_2222, c);
+    // In flight at the next two captures: both commands are dropped
+    regacc(1'b1, 16'h0084, 32'h3333_4444, c);
+    expect_cap(c, 1'b0, 1'b0, 1'b0, '0, "first capture while in flight");
+    regacc(1'b1, 16'h0084, 32'h3333_4444, c);
+    expect_cap(c, 1'b0, 1'b0, 1'b1, '0, "second capture while in flight");
+    wait_clk(2500);
+    idle(2);
+    regacc(1'b0, 16'h0080, '0, c);
+    expect_cap(c, 1'b1, 1'b0, 1'b1, 32'h0, "capture after the write");
+    wait_clk(2500);
+    idle(2);
+    regacc(1'b0, 16'h0000, '0, c);
+    expect_cap(c, 1'b1, 1'b0, 1'b0, 32'h1111_2222, "read after overrun");
+    wait_clk(2500);
+    if (seen.size() != n_before + 3) fail($sformatf("overrun: %0d accesses, expected 3",
+                                                    seen.size() - n_before));
+    if (mem[8'h21] === 32'h3333_4444) fail("dropped write reached the target");
+    // Finished between the capture and the update of the next scan: still dropped
+    rsp_min = 200;
+    rsp_max = 200;
+    n_before = seen.size();
+    regacc(1'b1, 16'h0088, 32'h5555_6666, c);
+    regacc(1'b1, 16'h008C, 32'h7777_8888, c);
+    expect_cap(c, 1'b0, 1'b0, 1'b0, '0, "capture before the answer");
+    idle(2);
+    regacc(1'b0, 16'h0000, '0, c);
+    expect_cap(c, 1'b1, 1'b0, 1'b1, 32'h0, "answer arrived before the dropping update");
+    wait_clk(300);
+    idle(2);
+    if (seen.size() != n_before + 2) fail($sformatf("late answer: %0d accesses, expected 2",
+                                                    seen.size() - n_before));
+    if (mem[8'h23] === 32'h7777_8888) fail("write dropped at capture reached the target");
+    rsp_min = 1;
+    rsp_max = 6;
+  endtask
+
+  task automatic t_tlr_no_replay();
+    cap_t        c;
+    int unsigned n_before;
+    test_name = "tlr_no_replay";
+    grant_max = 2;
+    rsp_min   = 1;
+    rsp_max   = 4;
+    ir_load(IR_REGACC);
+    // Odd number of writes leaves both toggles at 1 or 0 against reset
+    for (int i = 0; i < 3; i++) begin
+      regacc(1'b1, 16'h00C0, 32'hC0DE_0000 + i, c);
+      idle(8);
+    end
+    n_before = seen.size();
+    tlr();
+    idle(10);
+    wait_clk(200);
+    trst_n = 1'b0;
+    #(2 * tck_half_ps);
+    trst_n = 1'b1;
+    ref_state = TAP_TEST_LOGIC_RESET;
+    #(tck_half_ps);
+    clocks(1'b1, 2);
+    idle(10);
+    wait_clk(200);
+    if (seen.size() != n_before) fail("TLR or TRST replayed an access");
+    // The host view is cleared
+    ir_load(IR_REGACC);
+    regacc(1'b0, 16'h0000, '0, c);
+    expect_cap(c, 1'b0, 1'b0, 1'b0, '0, "capture after TLR");
+    idle(8);
+    // TLR while an access is in flight: its answer is discarded
+    n_before = seen.size();
+    rsp_min   = 3000;
+    rsp_max   = 3000;
+    grant_max = 0;
+    regacc(1'b0, 16'h00C0, '0, c);
+    expect_cap(c, 1'b1, 1'b0, 1'b0, mem[0], "read before mid-access TLR");
+    idle(2);
+    tlr();
+    ir_load(IR_REGACC);
+    regacc(1'b1, 16'h00C4, 32'hBAD0_BAD0, c);
+    expect_cap(c, 1'b0, 1'b0, 1'b0, '0, "capture after mid-access TLR");
+    regacc(1'b0, 16'h0000, '0, c);
+    expect_cap(c, 1'b0, 1'b0, 1'b1, '0, "update during dropped access");
+    wait_clk(3500);
+    idle(2);
+    regacc(1'b0, 16'h0000, '0, c);
+    expect_cap(c, 1'b0, 1'b0, 1'b1, '0, "stale answer after TLR");
+    wait_clk(3500);
+    idle(2);
+    rsp_min = 1;
+    rsp_max = 4;
+    regacc(1'b0, 16'h0000, '0, c);
+    expect_cap(c, 1'b1, 1'b0, 1'b0, mem[0], "first answer after TLR");
+    idle(8);
+    if (seen.size() != n_before + 3) fail($sformatf("mid-access TLR: %0d accesses, expected 3",
+                                                    seen.size() - n_before));
+    if (mem[8'h31] === 32'hBAD0_BAD0) fail("dropped write reached the target");
+  endtask
+
+  task automatic set_lock(input logic v);
+    @(posedge clk);
+    lock_r <= v;
+    @(posedge clk);
+  endtask
+
+  task automatic t_lock_tck_stopped();
+    test_name = "lock_tck_stopped";
+    ir_load(IR_EXTEST);
+    if (bsr_mode !== 1'b1) fail("EXTEST mode not set");
+    // TCK is stopped from here
+    set_lock(1'b1);
+    #100;
+    if (bsr_mode !== 1'b0) fail("mode not dropped with TCK stopped");
+    wait_clk(50);
+    if (bsr_mode !== 1'b0 || bsr_update !== 1'b0) fail("boundary active while locked");
+    set_lock(1'b0);
+    wait_clk(50);
+    if (bsr_mode !== 1'b0) fail("lock released without TCK");
+    idle(3);
+    if (bsr_mode !== 1'b1) fail("EXTEST not back after unlock");
+    ir_load(IR_HIGHZ);
+    if (bsr_highz !== 1'b1) fail("HIGHZ not set");
+    set_lock(1'b1);
+    #100;
+    if (bsr_highz !== 1'b0) fail("highz not dropped with TCK stopped");
+    set_lock(1'b0);
+    idle(3);
+    tlr();
+  endtask
+
+  task automatic t_bist_status();
+    logic [127:0] dout;
+    bist_status_t v;
+    test_name = "bist_status";
+    ir_load(IR_BIST_STATUS);
+    for (int i = 0; i < 20; i++) begin
+      v = bist_status_t'(16'(rnd(65536)) & 16'h0FFF);
+      @(posedge clk);
+      bist_r <= v;
+      wait_clk(20);
+      // The synchronizers and the done delay move on TCK edges only
+      idle(3);
+      dr_scan(BIST_STATUS_W, '0, dout);
+      if (dout[15:0] !== v) fail($sformatf("BIST_STATUS %h expected %h", dout[15:0], v));
+    end
+    // Done and pass rise together at a random phase: done never reads with a false fail
+    for (int i = 0; i < 200; i++) begin
+      @(posedge clk);
+      bist_r <= '0;
+      wait_clk(30);
+      tck_half_ps = 10417 + rnd(20000);
+      fork
+        begin
+          wait_clk(rnd(40));
+          bist_r <= '{reserved: '0, fuse_boot_ok: 1'b1, fuse_boot_done: 1'b1,
+                      ict_pass: 1'b1, ict_done: 1'b1, mbist_pass: 4'hF, mbist_done: 4'hF};
+        end
+        begin
+          for (int k = 0; k < 4; k++) begin
+            bist_status_t s;
+            dr_scan(BIST_STATUS_W, '0, dout);
+            s = dout[15:0];
+            if ((s.mbist_done & ~s.mbist_pass) != 0 || (s.ict_done && !s.ict_pass) ||
+                (s.fuse_boot_done && !s.fuse_boot_ok)) begin
+              fail($sformatf("done without pass: %h", dout[15:0]));
+            end
+          end
+        end
+      join
+      tck_half_ps = 10417;
+    end
+  endtask
+
+  task automatic t_func_reset();
+    cap_t c;
+    test_name = "func_reset";
+    grant_max = 0;
+    rsp_min   = 300;
+    rsp_max   = 300;
+    ir_load(IR_REGACC);
+    regacc(1'b1, 16'h0100, 32'h7777_0000, c);
+    idle(2);
+    // Functional reset mid-access; TAP keeps REGACC
+    rst_n_pin = 1'b0;
+    wait_clk(5);
+    rst_n_pin = 1'b1;
+    wait_clk(400);
+    rsp_min = 1;
+    rsp_max = 3;
+    idle(4);
+    regacc(1'b0, 16'h0000, '0, c);
+    expect_cap(c, 1'b0, 1'b0, 1'b0, '0, "capture after functional reset");
+    idle(8);
+    regacc(1'b0, 16'h0000, '0, c);
+    expect_cap(c, 1'b1, 1'b0, 1'b0, mem[0], "access after functional reset");
+    // Functional reset leaves EXTEST in place
+    ir_load(IR_EXTEST);
+    rst_n_pin = 1'b0;
+    idle(4);
+    wait_clk(5);
+    rst_n_pin = 1'b1;
+    idle(4);
+    if (bsr_mode !== 1'b1) fail("functional reset dropped EXTEST");
+    if (u_tap.ir_r !== IR_EXTEST) fail("functional reset changed the instruction");
+    tlr();
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = (seed == 0) ? 32'h1234_5678 : seed * 32'h9E37_79B9 + 1;
+    $display("tb_kd_tap: seed %0d", seed);
+    tck       = 1'b0;
+    tms       = 1'b1;
+    tdi       = 1'b0;
+    trst_n    = 1'b1;
+    por_n     = 1'b0;
+    rst_n_pin = 1'b0;
+    lock_r    = 1'b0;
+    bist_r    = '0;
+    bsr_sr    = '0;
+    bsr_upd   = '0;
+    #(20 * CLK_PERIOD_PS);
+    por_n     = 1'b1;
+    rst_n_pin = 1'b1;
+    #(tck_half_ps);
+    clocks(1'b1, 2);
+    t_reset_idcode();
+    t_fsm_walk();
+    t_ir_capture();
+    t_bypass();
+    t_decode(1'b0);
+    set_lock(1'b1);
+    t_decode(1'b1);
+    set_lock(1'b0);
+    t_regacc_traffic();
+    t_regacc_latency();
+    t_overrun();
+    t_tlr_no_replay();
+    t_lock_tck_stopped();
+    t_bist_status();
+    t_func_reset();
+    if (errors == 0) $display("PASS tb_kd_tap seed %0d (%0d bus accesses)", seed, seen.size());
+    else $display("FAIL tb_kd_tap seed %0d: %0d errors", seed, errors);
+    $finish;
+  end
+
+endmodule
