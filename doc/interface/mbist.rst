@@ -1,0 +1,416 @@
+========================================
+March controller and memory collar
+========================================
+
+Each quadrant has four March controllers (``kd_mbist_ctrl``) inside
+``kd_top``. Controller ``c`` owns register block ``BLOCK_MBIST0 + c`` and one
+op bus (see the March op bus section of the interface specification) to 32
+memory collars (``kd_mem_collar``). A collar sits beside one SRAM. It holds
+the test multiplexer, the data generator and comparator, the redundancy
+analyser ``kd_ra`` and the repair register of its memory. Register offsets and
+field positions are in ``kd_mbist_pkg``.
+
+1. Controller
+=============
+
+1.1 Ports
+---------
+
+The controller ports are given in the following table.
+
+==================  ======  ==============================  ====================
+Port                Dir     Type                            Description
+==================  ======  ==============================  ====================
+i_clk               in      logic                           Clock
+i_rst_n             in      logic                           Functional reset
+i_lock              in      logic                           Effective lock
+i_reg_valid         in      logic                           Register request
+i_reg_req           in      reg_req_t                       Register request
+o_reg_rsp_valid     out     logic                           Register answer
+o_reg_rsp           out     reg_rsp_t                       Register answer
+o_mop               out     mop_t                           Op bus, a flop
+i_mfail             in      logic [31:0]                    Collar fail bits
+i_mrb_valid         in      logic [31:0]                    Collar read-back
+i_mrb_data          in      logic [31:0][7:0]               Collar read-back
+i_ext_mop_valid     in      logic                           Injection port
+o_ext_mop_ready     out     logic                           Injection port
+i_ext_mop           in      mop_t                           Injection port
+o_ext_rb_valid      out     logic                           Injected read-back
+o_ext_rb_data       out     logic [31:0]                    Injected read-back
+o_done              out     logic                           Run finished (level)
+o_fail              out     logic                           Run failed (level)
+o_irq_done          out     logic                           Done event
+o_irq_fail          out     logic                           Fail event
+==================  ======  ==============================  ====================
+
+``o_mop`` is connected to the 32 collars with no further stage. Collar ``k``
+drives ``i_mfail[k]``, ``i_mrb_valid[k]`` and ``i_mrb_data[k]``. The
+controller registers these inputs and ORs the read-back bytes of all collars.
+
+1.2 Registers
+-------------
+
+The registers are given in the following table. A write to a register marked
+"idle" while a run is active answers error and changes nothing. A write to a
+read-only register, a read of a write-only register and any access to an
+unmapped offset answer error. Reads
+have no side effects. Byte strobes are ignored, so every write writes the
+whole register. Every answer arrives one cycle after the request, except a
+write to RB_SEL (see 1.7).
+
+======  =========  ======  =======  ===========================================
+Offset  Name       Access  Reset    Fields
+======  =========  ======  =======  ===========================================
+0x00    CTRL       WO      0        Bit 0 start, bit 1 abort, bit 2 apply,
+                                    bit 3 clear soft repair, bit 4 clear log.
+                                    Reads answer error.
+0x04    STATUS     RO      0        Bit 0 running, bit 1 done, bit 2 fail,
+                                    bit 3 aborted, bit 4 log not empty, bit 5
+                                    read-back busy, bits 11:8 current or last
+                                    pass (0 first), bits 21:16 log entries
+0x08    MODE       RW      0        Bits 1:0 ``mbist_mode_e``; value 3 answers
+                                    error (idle)
+0x0C    PASSES     RW      1        Bits 3:0 maximum passes of a repair run,
+                                    1 to 15; 0 answers error (idle)
+0x10    DEPTH      RW      64       Bits 14:0 addresses swept, 64 to 16,384;
+                                    other values answer error (idle)
+0x14    BG         RW      0        Bits 1:0 ``background_e`` (idle)
+0x18    NELEM      RW      1        Bits 4:0 elements, 1 to 16; other values
+                                    answer error (idle)
+0x1C    FAIL_MASK  RO      0        Sticky failing-memory mask of the run
+0x20    LOG_TAG    RO      0        Oldest log entry: bits 13:0 address, bits
+                                    17:16 operation, bits 23:20 element, bits
+                                    27:24 pass, bit 31 valid
+0x24    LOG_MASK   RO      0        Oldest log entry: failing-memory mask
+0x28    LOG_POP    WO      0        Bit 0 removes the oldest entry (no effect
+                                    on an empty log)
+0x2C    LOG_OVF    RO      0        Entries dropped because the log was full,
+                                    saturating
+0x30    RB_SEL     RW      0        Bits 3:0 ``rb_index_e``, bits 12:8
+                                    collar. Bit 16 (RO) is set when the last
+                                    read-back had no answer (idle, per
+                                    master)
+0x34    RB_DATA    RO      0        Last read-back word (per master)
+0x40    UCODE0     RW      0        Element 0 (idle), see 1.3; reset is one
+                                    W0 upwards
+...     ...        RW      0        Elements 1 to 14
+0x7C    UCODE15    RW      0        Element 15 (idle)
+======  =========  ======  =======  ===========================================
+
+CTRL start while a run is active, while a read-back is in flight, while
+locked or while the fuse controller is busy (boot or a program command)
+answers error. CTRL apply and clear soft repair issue one ``APPLY`` or
+``CLEAR_SOFT`` broadcast and answer error while a run or a read-back is
+active or the fuse controller is busy. CTRL abort is ignored when no run is active. Clear log empties the log
+and zeroes LOG_OVF. A write with abort set does nothing else. A write with
+more than one of start, apply and clear soft repair set answers error and
+does nothing.
+
+1.3 Microcode
+-------------
+
+Register UCODE\ *n* holds element *n*. The fields are given in the following
+table.
+
+=====  ========  ==============================================================
+Bits   Field     Meaning
+=====  ========  ==============================================================
+1:0    order     ``march_order_e``; ``ORDER_EITHER`` and code 3 run up
+3:2    last_op   Number of operations minus one
+5:4    op0       ``march_op_e`` of the first operation
+7:6    op1       Second operation
+9:8    op2       Third operation
+11:10  op3       Fourth operation
+=====  ========  ==============================================================
+
+A run executes elements 0 to NELEM-1. Within an element the address sweeps
+0 to DEPTH-1 (up) or DEPTH-1 to 0 (down), and at each address the operations
+op0 to op\ *last_op* are issued on consecutive cycles. The next element starts
+on the cycle after the last operation of the previous one, so a run of *E*
+operations per address summed over the elements issues exactly *E* × DEPTH
+consecutive WRITE or READ commands. ``W0`` and ``R0`` carry ``invert = 0``,
+``W1`` and ``R1`` carry ``invert = 1``. Every WRITE and READ carries
+``bcast = 1``, ``collar = 0``, ``arg = 0`` and ``bg`` from BG.
+
+1.4 Runs and modes
+------------------
+
+A run starts with CTRL start. DEPTH, NELEM, MODE, PASSES, BG and the
+microcode are read while the run is active and cannot change. The start
+clears FAIL_MASK, the log, LOG_OVF, done, fail and aborted. A pass issues the
+following op-bus commands back to back:
+
+#. ``RUN_START`` with ``arg[1:0]`` = MODE.
+#. The WRITE and READ commands of every element (1.3).
+#. ``RUN_END``.
+
+Then the controller waits ``WAIT_MARCH`` (11) cycles in mode ``MMODE_MARCH``
+and ``WAIT_ANALYSE`` (52) cycles in the other modes, so every fail bit has
+returned and every analyser has its verdict.
+
+``MMODE_MARCH`` and ``MMODE_ANALYSE`` run one pass and ignore PASSES.
+``MMODE_REPAIR`` runs up
+to PASSES passes. After a pass with no fail the run ends with a pass. After a
+pass with a fail the controller issues ``APPLY`` and waits ``WAIT_APPLY`` (4)
+cycles. If fewer than PASSES passes have run it starts the next pass, else the
+run ends with a fail. The repair register then holds the last allocation,
+which no pass has checked.
+
+When a run ends, fail is set to the run's result on one cycle and done rises
+on the next, so ``o_fail`` is final at least one cycle before ``o_done``.
+``o_irq_done`` pulses for one cycle as done rises, and ``o_irq_fail`` pulses
+in the same cycle when fail is set. The run result is a fail when any READ of
+the run failed in ``MMODE_MARCH`` and ``MMODE_ANALYSE``, when the last pass
+failed in ``MMODE_REPAIR``, and when the run was aborted. ``o_done`` and
+``o_fail`` hold until the next start.
+
+1.5 Fail return and log
+-----------------------
+
+A READ issued on ``o_mop`` in cycle *t* has its failing-memory mask on
+``i_mfail`` in cycle *t* + ``MOP_FAIL_DELAY``. The controller tags the mask
+with the pass, the element, the operation index and the address of that READ.
+Every mask bit ORs into FAIL_MASK. A nonzero mask writes one entry into the
+32-entry log (``MLOG_DEPTH``). When the log is full the entry is dropped and
+LOG_OVF increments. The log is one queue shared by every register master.
+
+1.6 Abort and lock
+------------------
+
+CTRL abort, or ``i_lock`` while a run is active, ends the run at once. The
+controller issues ``ABORT`` on the next op-bus cycle, sets fail and aborted,
+and raises done one cycle later with both event pulses. Fails still returning
+from earlier READs are ignored. While ``i_lock`` is high CTRL start answers
+error. The injection port and read-back stay available while locked, because
+boot repair runs while locked. The controller issues one ``ABORT`` after
+every reset, so collars left in test by a controller reset return to
+functional.
+
+1.7 Read-back
+-------------
+
+A write to RB_SEL issues ``READBACK`` with ``collar`` and ``arg[3:0]`` from
+the written value and ``bcast = 0``. It answers error while a run is active or
+a read-back is in flight, including an injected READBACK accepted in the
+same cycle. The write is answered once the fourth byte has arrived, or after ``RB_TIMEOUT`` (16) cycles with bit 16 (no answer)
+set and RB_DATA zero. The word is stored in the writing master's RB_DATA and
+that master's RB_SEL. Bytes arrive least significant first. A byte arriving
+with no read-back in flight is ignored.
+
+1.8 Injection port
+------------------
+
+The fuse controller uses the injection port to send ``SET_SPARE``,
+``READBACK``, ``APPLY`` and ``CLEAR_SOFT`` to the collars. ``o_ext_mop_ready``
+is high when no run is active, no read-back is in flight, no register
+command is waiting and the controller is out of reset. A command accepted in
+cycle *t* is on ``o_mop`` in cycle *t* + 1, unchanged. An injected
+``READBACK`` delivers its word on ``o_ext_rb_data`` with a one-cycle
+``o_ext_rb_valid`` pulse, or a zero word after ``RB_TIMEOUT`` cycles. An
+injected ``WRITE``, ``READ``, ``RUN_START`` or ``RUN_END`` is forwarded like
+any other command, and its fails are not logged.
+
+1.9 Reset
+---------
+
+A reset of the controller alone stops a run without done, returns every
+register to its reset value, empties the log and then issues one ``ABORT``.
+The collars keep their repair registers.
+
+2. Collar
+=========
+
+2.1 Parameters and ports
+------------------------
+
+Parameters and ports are those of the interface specification (section
+3.4). The SRAM behind the collar holds its own spare rows and columns,
+selected by ``o_srow_*`` and ``o_scol_*``. The collar compares the data the
+SRAM returns, whichever cells supplied it.
+
+2.2 Test multiplexer
+--------------------
+
+``RUN_START`` puts the collar in test, unless ``i_lock`` is high.
+``RUN_END``, ``ABORT`` and ``i_lock`` return it to functional. In test the
+SRAM port carries only collar requests, and functional requests are dropped.
+Out of test, ``o_sram_*`` equal the functional inputs in the same cycle.
+``i_lock`` switches the port to the functional inputs in the cycle it rises,
+without a register, so no test write reaches the SRAM while it is high.
+``o_func_rdata`` always equals ``i_sram_rdata``.
+
+2.3 Data generation
+-------------------
+
+Rows are word addresses and columns are data bits. Bit *b* of the pattern for
+address *a* is given in the following table, then XORed with ``invert``.
+
+==================  ===================
+Background          Bit *b* of word *a*
+==================  ===================
+BG_SOLID            0
+BG_CHECKERBOARD     a[0] XOR b[0]
+BG_ROW_STRIPE       a[0]
+BG_COL_STRIPE       b[0]
+==================  ===================
+
+A WRITE or READ whose ``addr`` is ``DEPTH`` or more does nothing and never
+fails. A WRITE or READ out of test does nothing.
+
+2.4 Timing
+----------
+
+A WRITE or READ on ``i_mop`` in cycle *t* drives the SRAM port in cycle
+*t* + 2. The read data, valid ``RD_LAT`` cycles later, is delayed so that
+every latency compares at the same point. ``o_fail`` is high in cycle
+*t* + ``MOP_FAIL_DELAY`` when any bit of the word read differs from the
+pattern, and low in every other cycle. A READBACK on ``i_mop`` in cycle *t*
+drives its four bytes in cycles *t* + 3 to *t* + 6.
+
+2.5 Commands
+------------
+
+A command applies to this collar when ``bcast`` is 1 or ``collar`` equals
+``i_collar_id``. ``READBACK`` is answered only with ``bcast = 0``.
+
+* ``RUN_START`` clears the fail state, the first fail, the blame bits, the
+  unrepairable flag and the analyser, samples the free spares as the
+  analyser's spares and stores ``arg[1:0]`` as the mode.
+* ``RUN_END`` leaves test. After the last READ before it has been compared,
+  the analyser gets its finish pulse (modes other than ``MMODE_MARCH``).
+* ``ABORT`` leaves test and discards every compare in flight. The analyser
+  gets no finish.
+* ``APPLY`` merges repair (2.7).
+* ``SET_SPARE`` writes spare ``index`` (``set_spare_arg_t``) with state,
+  origin and target ``addr``. The dirty bit becomes 1 for origin soft and 0
+  for origin fuse. An index beyond ``SPARE_ROWS`` or ``SPARE_COLS`` is
+  ignored.
+* ``CLEAR_SOFT`` sets every spare of origin soft to free, origin fuse,
+  target 0 and dirty 0.
+* ``READBACK`` returns word ``arg[3:0]`` (2.8). An index not in
+  ``rb_index_e`` returns zero. A second READBACK before the first has ended
+  restarts the answer.
+
+Commands meet the collar one per cycle, in order, so no two commands meet on
+one spare in one cycle. ``SET_SPARE`` does not check that two spares name
+distinct targets. When two used spare rows name one row, both are blamed for
+its fails. A ``RUN_START`` while ``i_lock`` is high clears the collar state
+but leaves it functional, so the run finds no fail in it.
+
+2.6 Spares and blame
+--------------------
+
+Each spare has a state (``spare_state_e``), an origin (``spare_origin_e``), a
+target row or column and a dirty bit. A spare drives its enable only when
+used. A spare row replaces the whole word of its row. A spare column replaces
+its bit in every row not replaced by a spare row. Spares beyond the
+parameters stay free and disabled.
+
+In every mode other than ``MMODE_MARCH``, each failing READ is examined:
+
+* At an address replaced by used spare row *i*, spare row *i* is blamed and
+  nothing goes to the analyser.
+* Otherwise each failing bit replaced by used spare column *j* blames spare
+  column *j*. The remaining failing bits, when any, go to the analyser as one
+  failing read.
+
+Blame bits stay set until the next ``RUN_START``.
+
+2.7 APPLY
+---------
+
+``APPLY`` changes the repair register in one cycle, in this order:
+
+#. When the analyser is done and not unrepairable, each spare it chose
+   becomes used, origin soft, dirty, with its row or bit. When it is done and
+   unrepairable, the unrepairable flag is set and nothing is merged.
+#. Each blamed used spare becomes retired, origin soft, dirty. Its target
+   moves to the lowest free spare of the same kind left after step 1 (used,
+   origin soft, dirty), lower blamed indices first. When no free spare is
+   left the unrepairable flag is set.
+
+A retired spare never matches. Spares set by ``SET_SPARE`` with origin fuse
+start as used and clean.
+
+2.8 Read-back words
+-------------------
+
+Read-back words are given in the following table.
+
+================  ============================================================
+Word              Contents
+================  ============================================================
+RB_STATUS         Bit 0 fail since RUN_START, bit 1 analyser done, bit 2
+                  unrepairable (flag, or analyser done and unrepairable), bit
+                  3 in test, bit 4 any blame, bits 10:8 free spare rows, bits
+                  14:12 used spare rows, bits 18:16 retired spare rows, bits
+                  21:20 free spare columns, bits 25:24 used, bits 29:28
+                  retired
+RB_SPARE_ROWn     ``rb_spare_t`` of spare row *n*
+RB_SPARE_COLn     ``rb_spare_t`` of spare column *n* (target is the bit)
+RB_FIRST_ADDR     Bit 31 valid, bits 13:0 address of the first failing READ
+                  since RUN_START
+RB_FIRST_BITS     Bit 31 valid, bits 7:0 lowest and bits 15:8 highest failing
+                  bit of that READ
+RB_GEOMETRY       Bits 15:0 DEPTH, bits 23:16 WIDTH, bits 25:24 RD_LAT, bits
+                  28:26 SPARE_ROWS, bits 30:29 SPARE_COLS
+================  ============================================================
+
+2.9 Reset
+---------
+
+A reset of the collar alone returns it to functional, frees every spare and
+clears every flag. Its repair is lost until the fuse controller broadcasts it
+again at the next boot. A collar reset during a run leaves the collar out of
+test until the next ``RUN_START``, so it reports no fail for the rest of the
+run.
+
+3. Verification and measured results
+====================================
+
+``make test-mbist`` builds one bench with Verilator (``--assert``, random
+initial state) and runs each case below in its own process with a fixed
+seed. The bench holds one controller and five collars with their SRAM models,
+given in the following table.
+
+======  =======  =====  ======  ==========  =============
+Collar  Depth    Width  RD_LAT  Spare rows  Spare columns
+======  =======  =====  ======  ==========  =============
+0       64       8      1       2           1
+1       4,096    72     3       4           2
+2       1,024    144    2       4           2
+3       512      16     2       0           0
+4       16,384   32     1       1           1
+======  =======  =====  ======  ==========  =============
+
+The SRAM model carries stuck-at, transition, inversion and idempotent
+coupling, and address-decoder faults (no cell, wrong cell, two cells read as
+wired-AND), in main cells and inside spare rows and columns, which it selects
+from the collar's repair outputs. A reference model of the March, written
+from this section, runs the same faults on its own copy of each memory and
+predicts the log, FAIL_MASK and first fails. A monitor checks every SRAM
+request against the op that caused it and the data generation table, and
+another checks that no test access reaches an SRAM while locked. The cases
+are given in the following table.
+
+=========  ===================================================================
+Case       Checks
+=========  ===================================================================
+marchc     March C- in ``MMODE_ANALYSE`` over 4,096 words, log overflow,
+           analyser verdicts, cycle count
+march_a    March A in ``MMODE_MARCH``, checkerboard, fused spares with faults
+           inside, injected SET_SPARE and READBACK, geometry words
+march_y    March Y over 16,384 words, row stripe
+repair     ``MMODE_REPAIR`` with a fault inside the chosen spare row and the
+           chosen spare column, retire and move, CLEAR_SOFT
+lock       Lock in mid-March, functional access while locked, start refused
+regs       Register errors, busy rules, abort, read-back timeout, per-master
+           read-back, log overflow and clear
+reset      Controller reset alone and collar reset alone in mid-run, an access
+           in the first cycle after reset
+random     Random faults, fused spares, algorithm, background and depth
+=========  ===================================================================
+
+March C- on 4,096 words, with the 4,096×72 collar on the bus, measured
+41,019 cycles from the start write to done, including the analyser wait
+(case marchc, printed as ``MARCHC_CYCLES``). The target is 41,060 cycles.

@@ -1,0 +1,1023 @@
+// =============================================================================
+// kd_mbist_tb.sv : March controller with five collars, self-checking
+// =============================================================================
+
+module kd_mbist_tb;
+
+  import kd_pkg::*;
+  import kd_mbist_pkg::*;
+  import kd_mbist_tb_pkg::*;
+
+  localparam int NCOL = 5;
+  localparam logic [15:0] BASE = {BLOCK_MBIST0, 8'h00};
+
+  // Geometry of the collars on the bus
+  localparam int C_DEPTH [NCOL] = '{64, 4096, 1024, 512, 16384};
+  localparam int C_WIDTH [NCOL] = '{8, 72, 144, 16, 32};
+  localparam int C_LAT   [NCOL] = '{1, 3, 2, 2, 1};
+  localparam int C_SROWS [NCOL] = '{2, 4, 4, 0, 1};
+  localparam int C_SCOLS [NCOL] = '{1, 2, 2, 0, 1};
+  localparam int C_SEED  [NCOL] = '{11, 12, 13, 14, 15};
+
+  // ===========================================================================
+  // Clock, reset, watchdog
+  // ===========================================================================
+  logic        clk;
+  logic        rst_n;
+  logic        rst_ctrl_n;
+  logic        rst_col_n;
+  logic        lock;
+  longint      cycle;
+  longint      watchdog_limit;
+  int          errors;
+  string       test_name;
+  int          seed;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_limit) begin
+      $display("FAIL %s: watchdog at cycle %0d", test_name, cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic                                       reg_valid;
+  reg_req_t                                   reg_req;
+  logic                                       rsp_valid;
+  reg_rsp_t                                   rsp;
+  mop_t                                       mop;
+  logic [COLLARS_PER_MBIST-1:0]               mfail;
+  logic [COLLARS_PER_MBIST-1:0]               mrb_valid;
+  logic [COLLARS_PER_MBIST-1:0][RB_W-1:0]     mrb_data;
+  logic                                       ext_valid;
+  logic                                       ext_ready;
+  mop_t                                       ext_mop;
+  logic                                       ext_rb_valid;
+  logic [DATA_W-1:0]                          ext_rb_data;
+  logic                                       done;
+  logic                                       fail;
+  logic                                       irq_done;
+  logic                                       irq_fail;
+
+  logic [NCOL-1:0]                            func_en;
+  logic [NCOL-1:0]                            func_we;
+  logic [MEM_ADDR_W-1:0]                      func_addr;
+  logic [MEM_WIDTH_MAX-1:0]                   func_wdata;
+  logic [NCOL-1:0][MEM_WIDTH_MAX-1:0]         func_rdata;
+  int unsigned                                lock_viol [NCOL];
+
+  kd_mbist_ctrl u_ctrl (
+    .i_clk           (clk),
+    .i_rst_n         (rst_n && rst_ctrl_n),
+    .i_lock          (lock),
+    .i_reg_valid     (reg_valid),
+    .i_reg_req       (reg_req),
+    .o_reg_rsp_valid (rsp_valid),
+    .o_reg_rsp       (rsp),
+    .o_mop           (mop),
+    .i_mfail         (mfail),
+    .i_mrb_valid     (mrb_valid),
+    .i_mrb_data      (mrb_data),
+    .i_ext_mop_valid (ext_valid),
+    .o_ext_mop_ready (ext_ready),
+    .i_ext_mop       (ext_mop),
+    .o_ext_rb_valid  (ext_rb_valid),
+    .o_ext_rb_data   (ext_rb_data),
+    .i_hold          (1'b0),
+    .o_done          (done),
+    .o_fail          (fail),
+    .o_irq_done      (irq_done),
+    .o_irq_fail      (irq_fail)
+  );
+
+  assign mfail[COLLARS_PER_MBIST-1:NCOL]     = '0;
+  assign mrb_valid[COLLARS_PER_MBIST-1:NCOL] = '0;
+  for (genvar g = NCOL; g < COLLARS_PER_MBIST; g++) begin : g_empty
+    assign mrb_data[g] = '0;
+  end
+
+  for (genvar g = 0; g < NCOL; g++) begin : g_slot
+    kd_collar_slot #(
+      .DEPTH      (C_DEPTH[g]),
+      .WIDTH      (C_WIDTH[g]),
+      .RD_LAT     (C_LAT[g]),
+      .SPARE_ROWS (C_SROWS[g]),
+      .SPARE_COLS (C_SCOLS[g]),
+      .SEED       (C_SEED[g])
+    ) u_slot (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n && rst_col_n),
+      .i_lock            (lock),
+      .i_collar_id       (COLLAR_ID_W'(g)),
+      .i_mop             (mop),
+      .o_fail            (mfail[g]),
+      .o_rb_valid        (mrb_valid[g]),
+      .o_rb_data         (mrb_data[g]),
+      .i_func_en         (func_en[g]),
+      .i_func_we         (func_we[g]),
+      .i_func_addr       (func_addr),
+      .i_func_wdata      (func_wdata),
+      .o_func_rdata      (func_rdata[g]),
+      .o_lock_violations (lock_viol[g])
+    );
+  end
+
+  // Handles of the SRAM models, for fault insertion
+  function automatic fault_mem sram(int k);
+    case (k)
+      0:       return g_slot[0].u_slot.u_sram.mem;
+      1:       return g_slot[1].u_slot.u_sram.mem;
+      2:       return g_slot[2].u_slot.u_sram.mem;
+      3:       return g_slot[3].u_slot.u_sram.mem;
+      default: return g_slot[4].u_slot.u_sram.mem;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Event monitors
+  // ===========================================================================
+  int   irq_done_count;
+  int   irq_fail_count;
+  logic fail_q;
+
+  always @(posedge clk) begin
+    fail_q <= fail;
+    if (rst_n && rst_ctrl_n && irq_done) irq_done_count++;
+    if (rst_n && rst_ctrl_n && irq_fail) irq_fail_count++;
+    if (rst_n && rst_ctrl_n && irq_fail && !irq_done) begin
+      $error("fail event without done event");
+      errors++;
+    end
+    if (rst_n && done && !$past(done) && (fail != fail_q)) begin
+      $error("o_fail changed in the cycle o_done rose");
+      errors++;
+    end
+  end
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  task automatic fail_check(string what);
+    errors++;
+    $display("ERROR [%0d] %s", cycle, what);
+  endtask
+
+  task automatic expect_eq(string what, longint got, longint exp);
+    if (got !== exp) fail_check($sformatf("%s: got 0x%0h expected 0x%0h", what, got, exp));
+  endtask
+
+  task automatic tick(int n = 1);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Register bus master: one transaction at a time
+  task automatic reg_xfer(bit write, logic [7:0] off, logic [31:0] wdata, output logic [31:0] rdata,
+                          output bit err, input reg_master_e master = MASTER_APB);
+    int t;
+    @(negedge clk);
+    reg_valid      = 1'b1;
+    reg_req.master = master;
+    reg_req.write  = write;
+    reg_req.addr   = BASE | 16'(off);
+    reg_req.wdata  = wdata;
+    reg_req.wstrb  = '1;
+    @(negedge clk);
+    reg_valid = 1'b0;
+    t = 0;
+    while (!rsp_valid) begin
+      @(negedge clk);
+      t++;
+      if (t > 100) begin
+        $display("FAIL %s: register answer missing at 0x%0h", test_name, off);
+        $fatal(1, "register timeout");
+      end
+    end
+    rdata = rsp.rdata;
+    err   = rsp.error;
+  endtask
+
+  task automatic wr(logic [7:0] off, logic [31:0] data, reg_master_e master = MASTER_APB);
+    logic [31:0] r;
+    bit e;
+    reg_xfer(1'b1, off, data, r, e, master);
+    if (e) fail_check($sformatf("write 0x%0h answered error", off));
+  endtask
+
+  task automatic wr_err(logic [7:0] off, logic [31:0] data);
+    logic [31:0] r;
+    bit e;
+    reg_xfer(1'b1, off, data, r, e);
+    if (!e) fail_check($sformatf("write 0x%0h = 0x%0h did not answer error", off, data));
+  endtask
+
+  task automatic rd(logic [7:0] off, output logic [31:0] data,
+                    input reg_master_e master = MASTER_APB);
+    bit e;
+    reg_xfer(1'b0, off, '0, data, e, master);
+    if (e) fail_check($sformatf("read 0x%0h answered error", off));
+  endtask
+
+  task automatic rd_err(logic [7:0] off);
+    logic [31:0] r;
+    bit e;
+    reg_xfer(1'b0, off, '0, r, e);
+    if (!e) fail_check($sformatf("read 0x%0h did not answer error", off));
+  endtask
+
+  // Injection port
+  task automatic ext_send(mop_t m);
+    int t;
+    @(negedge clk);
+    ext_valid = 1'b1;
+    ext_mop   = m;
+    t = 0;
+    @(posedge clk);
+    while (!ext_ready) begin
+      @(posedge clk);
+      t++;
+      if (t > 1000) $fatal(1, "injection port never ready");
+    end
+    @(negedge clk);
+    ext_valid = 1'b0;
+  endtask
+
+  task automatic ext_readback(int collar, rb_index_e idx, output logic [31:0] word);
+    mop_t m;
+    int t;
+    m        = '0;
+    m.cmd    = MCMD_READBACK;
+    m.collar = COLLAR_ID_W'(collar);
+    m.arg    = 16'(idx);
+    ext_send(m);
+    t = 0;
+    while (!ext_rb_valid) begin
+      @(posedge clk);
+      t++;
+      if (t > 40) $fatal(1, "injected read-back never answered");
+    end
+    word = ext_rb_data;
+  endtask
+
+  task automatic set_spare(int collar, bit is_col, int index, spare_state_e st, spare_origin_e org,
+                           int target);
+    mop_t m;
+    set_spare_arg_t a;
+    a        = '0;
+    a.is_col = is_col;
+    a.index  = 3'(index);
+    a.state  = st;
+    a.origin = org;
+    m        = '0;
+    m.cmd    = MCMD_SET_SPARE;
+    m.collar = COLLAR_ID_W'(collar);
+    m.addr   = MEM_ADDR_W'(target);
+    m.arg    = 16'(a);
+    ext_send(m);
+  endtask
+
+  task automatic readback(int collar, rb_index_e idx, output logic [31:0] word,
+                          input reg_master_e master = MASTER_APB);
+    logic [31:0] sel;
+    wr(MB_RB_SEL, (32'(collar) << RBSEL_COLLAR_LSB) | 32'(idx), master);
+    rd(MB_RB_SEL, sel, master);
+    if (sel[RBSEL_TIMEOUT_BIT]) fail_check($sformatf("read-back of collar %0d timed out", collar));
+    rd(MB_RB_DATA, word, master);
+  endtask
+
+  // Algorithms
+  function automatic void alg_march_c(ref elem_t el[$]);
+    el = {};
+    el.push_back(mk_elem(ORDER_EITHER, 1, MOP_W0));
+    el.push_back(mk_elem(ORDER_UP, 2, MOP_R0, MOP_W1));
+    el.push_back(mk_elem(ORDER_UP, 2, MOP_R1, MOP_W0));
+    el.push_back(mk_elem(ORDER_DOWN, 2, MOP_R0, MOP_W1));
+    el.push_back(mk_elem(ORDER_DOWN, 2, MOP_R1, MOP_W0));
+    el.push_back(mk_elem(ORDER_EITHER, 1, MOP_R0));
+  endfunction
+
+  function automatic void alg_march_a(ref elem_t el[$]);
+    el = {};
+    el.push_back(mk_elem(ORDER_EITHER, 1, MOP_W0));
+    el.push_back(mk_elem(ORDER_UP, 4, MOP_R0, MOP_W1, MOP_W0, MOP_W1));
+    el.push_back(mk_elem(ORDER_UP, 3, MOP_R1, MOP_W0, MOP_W1));
+    el.push_back(mk_elem(ORDER_DOWN, 4, MOP_R1, MOP_W0, MOP_W1, MOP_W0));
+    el.push_back(mk_elem(ORDER_DOWN, 3, MOP_R0, MOP_W1, MOP_W0));
+  endfunction
+
+  function automatic void alg_march_y(ref elem_t el[$]);
+    el = {};
+    el.push_back(mk_elem(ORDER_EITHER, 1, MOP_W0));
+    el.push_back(mk_elem(ORDER_UP, 3, MOP_R0, MOP_W1, MOP_R1));
+    el.push_back(mk_elem(ORDER_DOWN, 3, MOP_R1, MOP_W0, MOP_R0));
+    el.push_back(mk_elem(ORDER_EITHER, 1, MOP_R0));
+  endfunction
+
+  task automatic load_alg(elem_t el[$]);
+    foreach (el[e]) wr(MB_UCODE0 + 8'(4 * e), ucode_word(el[e]));
+    wr(MB_NELEM, 32'(el.size()));
+  endtask
+
+  // Start a run and wait for done; returns start-write-to-done cycles
+  task automatic run(mbist_mode_e mode, int depth, background_e bg, int passes,
+                     output longint cycles);
+    longint t0;
+    wr(MB_MODE, 32'(mode));
+    wr(MB_DEPTH, 32'(depth));
+    wr(MB_BG, 32'(bg));
+    wr(MB_PASSES, 32'(passes));
+    @(negedge clk);
+    t0 = cycle;
+    wr(MB_CTRL, 32'(1) << CTRL_START_BIT);
+    while (!done) @(posedge clk);
+    cycles = cycle - t0;
+  endtask
+
+  // Reference state
+  fault_mem ref_mem [$];
+  repair_t  ref_rep [$];
+
+  task automatic ref_reset();
+    ref_mem = {};
+    ref_rep = {};
+    for (int k = 0; k < NCOL; k++) begin
+      fault_mem m;
+      m = new(C_DEPTH[k], C_WIDTH[k], C_SEED[k]);
+      ref_mem.push_back(m);
+      ref_rep.push_back(no_repair());
+    end
+  endtask
+
+  // The same fault goes into the SRAM model and the reference
+  task automatic add_fault(int k, fault_t f);
+    fault_mem s;
+    s = sram(k);
+    s.add(f);
+    ref_mem[k].add(f);
+  endtask
+
+  function automatic fault_t cell_fault(fault_kind_e kind, cell_t c);
+    fault_t f;
+    f        = '0;
+    f.kind   = kind;
+    f.site   = c;
+    f.victim = c;
+    f.row    = -1;
+    f.other  = -1;
+    return f;
+  endfunction
+
+  function automatic fault_t coupling(fault_kind_e kind, cell_t agg, cell_t vic, bit rise, bit val);
+    fault_t f;
+    f        = cell_fault(kind, agg);
+    f.victim = vic;
+    f.rise   = rise;
+    f.val    = val;
+    return f;
+  endfunction
+
+  function automatic fault_t addr_fault(fault_kind_e kind, int row, int other);
+    fault_t f;
+    f       = cell_fault(kind, mk_cell(CELL_MAIN, -1, -1));
+    f.row   = row;
+    f.other = other;
+    return f;
+  endfunction
+
+  // Compare the log, FAIL_MASK and first fails against the reference
+  task automatic check_log(log_t exp[$], int first_addr[$]);
+    logic [31:0] tag;
+    logic [31:0] mask;
+    logic [31:0] ovf;
+    logic [31:0] sticky;
+    logic [31:0] exp_sticky;
+    int n;
+    exp_sticky = '0;
+    foreach (exp[i]) exp_sticky |= exp[i].mask;
+    rd(MB_FAIL_MASK, sticky);
+    expect_eq("FAIL_MASK", sticky, exp_sticky);
+    n = (exp.size() > MLOG_DEPTH) ? MLOG_DEPTH : exp.size();
+    for (int i = 0; i < n; i++) begin
+      rd(MB_LOG_TAG, tag);
+      rd(MB_LOG_MASK, mask);
+      if (!tag[LOG_VALID_BIT]) begin
+        fail_check($sformatf("log entry %0d missing", i));
+        break;
+      end
+      expect_eq($sformatf("log %0d address", i), tag[LOG_ADDR_LSB+:MEM_ADDR_W], exp[i].addr);
+      expect_eq($sformatf("log %0d operation", i), tag[LOG_OP_LSB+:OP_IDX_W], exp[i].op);
+      expect_eq($sformatf("log %0d element", i), tag[LOG_ELEM_LSB+:ELEM_IDX_W], exp[i].elem);
+      expect_eq($sformatf("log %0d pass", i), tag[LOG_PASS_LSB+:PASS_W], exp[i].pass);
+      expect_eq($sformatf("log %0d mask", i), mask, exp[i].mask);
+      wr(MB_LOG_POP, 32'd1);
+    end
+    rd(MB_LOG_TAG, tag);
+    if (tag[LOG_VALID_BIT]) fail_check("log holds more entries than the reference");
+    rd(MB_LOG_OVF, ovf);
+    expect_eq("LOG_OVF", ovf, (exp.size() > MLOG_DEPTH) ? exp.size() - MLOG_DEPTH : 0);
+    for (int k = 0; k < NCOL; k++) begin
+      logic [31:0] w;
+      readback(k, RB_FIRST_ADDR, w);
+      expect_eq($sformatf("collar %0d first-fail valid", k), w[FIRST_VALID_BIT], first_addr[k] >= 0);
+      if (first_addr[k] >= 0) begin
+        int lo;
+        int hi;
+        expect_eq($sformatf("collar %0d first-fail address", k), w[MEM_ADDR_W-1:0], first_addr[k]);
+        lo = -1;
+        hi = -1;
+        for (int b = 0; b < C_WIDTH[k]; b++) begin
+          if (ref_first_bits[k][b]) begin
+            if (lo < 0) lo = b;
+            hi = b;
+          end
+        end
+        readback(k, RB_FIRST_BITS, w);
+        expect_eq($sformatf("collar %0d first-fail bits valid", k), w[FIRST_VALID_BIT], 1);
+        expect_eq($sformatf("collar %0d lowest failing bit", k), w[FIRST_LO_LSB+:8], lo);
+        expect_eq($sformatf("collar %0d highest failing bit", k), w[FIRST_HI_LSB+:8], hi);
+      end
+    end
+    $display("INFO %s: %0d log entries, sticky mask 0x%0h", test_name, exp.size(), exp_sticky);
+  endtask
+
+  task automatic check_done(bit exp_fail, string what);
+    logic [31:0] st;
+    rd(MB_STATUS, st);
+    expect_eq({what, " done"}, st[ST_DONE_BIT], 1);
+    expect_eq({what, " running"}, st[ST_RUNNING_BIT], 0);
+    expect_eq({what, " fail"}, st[ST_FAIL_BIT], exp_fail);
+    expect_eq({what, " o_fail"}, fail, exp_fail);
+  endtask
+
+  // Reference run of one pass on every collar
+  logic [MAXW-1:0] ref_first_bits [$];
+
+  task automatic ref_pass(elem_t el[$], int depth, int bg, int pass, ref log_t exp[$],
+                          ref int first_addr[$]);
+    first_addr     = {};
+    ref_first_bits = {};
+    for (int k = 0; k < NCOL; k++) begin
+      first_addr.push_back(-1);
+      ref_first_bits.push_back('0);
+    end
+    ref_march(ref_mem, ref_rep, el, depth, bg, pass, exp, first_addr, ref_first_bits);
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  task automatic test_marchc();
+    elem_t el[$];
+    log_t exp[$];
+    int first[$];
+    longint cycles;
+    logic [31:0] w;
+
+    // Faults of every kind across the collars
+    add_fault(0, cell_fault(F_SA0, mk_cell(CELL_MAIN, 5, 3)));
+    for (int r = 1; r <= 3; r++) begin
+      add_fault(0, cell_fault(F_SA0, mk_cell(CELL_MAIN, 20 + r, 0)));
+      add_fault(0, cell_fault(F_SA1, mk_cell(CELL_MAIN, 20 + r, 1)));
+    end
+    add_fault(1, cell_fault(F_TF_UP, mk_cell(CELL_MAIN, 100, 7)));
+    add_fault(1, coupling(F_CF_INV, mk_cell(CELL_MAIN, 200, 1), mk_cell(CELL_MAIN, 201, 60), 1, 0));
+    add_fault(2, coupling(F_CF_ID, mk_cell(CELL_MAIN, 300, 143), mk_cell(CELL_MAIN, 5, 0), 0, 1));
+    add_fault(2, addr_fault(F_AF_NONE, 777, 0));
+    add_fault(2, cell_fault(F_SA1, mk_cell(CELL_MAIN, 1023, 143)));
+    add_fault(3, addr_fault(F_AF_MULTI, 3, 400));
+    add_fault(4, addr_fault(F_AF_WRONG, 4000, 17));
+
+    alg_march_c(el);
+    load_alg(el);
+    run(MMODE_ANALYSE, 4096, BG_SOLID, 1, cycles);
+    ref_pass(el, 4096, BG_SOLID, 0, exp, first);
+    check_done(exp.size() != 0, "March C-");
+    check_log(exp, first);
+    $display("MARCHC_CYCLES %0d (target 41060)", cycles);
+    if (cycles > 41060) fail_check("March C- cycle target missed");
+
+    // Verdicts: collar 0 cannot cover three double-bit rows
+    for (int k = 0; k < NCOL; k++) begin
+      readback(k, RB_STATUS, w);
+      expect_eq($sformatf("collar %0d analyser done", k), w[CST_RA_DONE_BIT], 1);
+    end
+    readback(0, RB_STATUS, w);
+    expect_eq("collar 0 analyser done", w[CST_RA_DONE_BIT], 1);
+    expect_eq("collar 0 unrepairable", w[CST_UNREP_BIT], 1);
+    expect_eq("collar 0 fail", w[CST_FAIL_BIT], 1);
+    readback(1, RB_STATUS, w);
+    expect_eq("collar 1 analyser done", w[CST_RA_DONE_BIT], 1);
+    expect_eq("collar 1 unrepairable", w[CST_UNREP_BIT], 0);
+    readback(3, RB_STATUS, w);
+    expect_eq("collar 3 fail", w[CST_FAIL_BIT], first[3] >= 0);
+    expect_eq("collar 3 in test", w[CST_TEST_BIT], 0);
+  endtask
+
+  task automatic test_march_a();
+    elem_t el[$];
+    log_t exp[$];
+    int first[$];
+    longint cycles;
+    logic [31:0] w;
+    rb_spare_t sp;
+
+    // Fused spares, some with faults inside
+    set_spare(2, 1'b0, 1, SPARE_USED, ORIGIN_FUSE, 50);
+    set_spare(2, 1'b1, 0, SPARE_USED, ORIGIN_FUSE, 9);
+    set_spare(1, 1'b0, 0, SPARE_USED, ORIGIN_FUSE, 7);
+    set_spare(1, 1'b0, 2, SPARE_RETIRED, ORIGIN_FUSE, 9);
+    ref_rep[2].srow_en[1]   = 1'b1;
+    ref_rep[2].srow_addr[1] = 50;
+    ref_rep[2].scol_en[0]   = 1'b1;
+    ref_rep[2].scol_bit[0]  = 9;
+    ref_rep[1].srow_en[0]   = 1'b1;
+    ref_rep[1].srow_addr[0] = 7;
+    add_fault(2, cell_fault(F_SA0, mk_cell(CELL_MAIN, 50, 3)));
+    add_fault(2, cell_fault(F_SA1, mk_cell(CELL_SCOL, 0, 20)));
+    add_fault(2, cell_fault(F_TF_DOWN, mk_cell(CELL_SROW, 1, 100)));
+    add_fault(1, cell_fault(F_SA0, mk_cell(CELL_SROW, 0, 3)));
+    add_fault(1, cell_fault(F_SA1, mk_cell(CELL_MAIN, 9, 9)));
+    add_fault(0, coupling(F_CF_INV, mk_cell(CELL_MAIN, 63, 7), mk_cell(CELL_MAIN, 0, 0), 0, 0));
+    add_fault(3, addr_fault(F_AF_WRONG, 100, 101));
+
+    // Spare words over the injection port and the register window
+    ext_readback(2, RB_SPARE_ROW1, w);
+    sp = rb_spare_t'(w);
+    expect_eq("spare row 1 state", sp.state, SPARE_USED);
+    expect_eq("spare row 1 origin", sp.origin, ORIGIN_FUSE);
+    expect_eq("spare row 1 dirty", sp.dirty, 0);
+    expect_eq("spare row 1 target", sp.target, 50);
+    readback(1, RB_SPARE_ROW2, w);
+    sp = rb_spare_t'(w);
+    expect_eq("retired spare state", sp.state, SPARE_RETIRED);
+    for (int k = 0; k < NCOL; k++) begin
+      readback(k, RB_GEOMETRY, w);
+      expect_eq($sformatf("collar %0d depth", k), w[GEO_DEPTH_LSB+:16], C_DEPTH[k]);
+      expect_eq($sformatf("collar %0d width", k), w[GEO_WIDTH_LSB+:8], C_WIDTH[k]);
+      expect_eq($sformatf("collar %0d latency", k), w[GEO_LAT_LSB+:2], C_LAT[k]);
+      expect_eq($sformatf("collar %0d rows", k), w[GEO_SROW_LSB+:3], C_SROWS[k]);
+      expect_eq($sformatf("collar %0d cols", k), w[GEO_SCOL_LSB+:2], C_SCOLS[k]);
+    end
+
+    alg_march_a(el);
+    load_alg(el);
+    run(MMODE_MARCH, 1024, BG_CHECKERBOARD, 1, cycles);
+    ref_pass(el, 1024, BG_CHECKERBOARD, 0, exp, first);
+    check_done(exp.size() != 0, "March A");
+    check_log(exp, first);
+    expect_eq("March A cycles bound", cycles < 15 * 1024 + 40, 1);
+  endtask
+
+  task automatic test_march_y();
+    elem_t el[$];
+    log_t exp[$];
+    int first[$];
+    longint cycles;
+
+    add_fault(4, cell_fault(F_SA0, mk_cell(CELL_MAIN, 16383, 31)));
+    add_fault(4, coupling(F_CF_ID, mk_cell(CELL_MAIN, 9000, 4), mk_cell(CELL_MAIN, 12000, 4), 1, 0));
+    add_fault(4, addr_fault(F_AF_MULTI, 5000, 15000));
+    add_fault(1, cell_fault(F_TF_DOWN, mk_cell(CELL_MAIN, 4095, 71)));
+    add_fault(0, cell_fault(F_SA1, mk_cell(CELL_MAIN, 0, 0)));
+
+    alg_march_y(el);
+    load_alg(el);
+    run(MMODE_ANALYSE, 16384, BG_ROW_STRIPE, 1, cycles);
+    ref_pass(el, 16384, BG_ROW_STRIPE, 0, exp, first);
+    check_done(exp.size() != 0, "March Y");
+    check_log(exp, first);
+  endtask
+
+  task automatic test_random();
+    elem_t el[$];
+    log_t exp[$];
+    int first[$];
+    longint cycles;
+    int alg;
+    int depth;
+    background_e bg;
+    int nf;
+
+    alg   = $urandom_range(0, 2);
+    depth = 64 << $urandom_range(0, 4);
+    bg    = background_e'($urandom_range(0, 3));
+    if (alg == 0) alg_march_c(el);
+    else if (alg == 1) alg_march_a(el);
+    else alg_march_y(el);
+
+    // Fused spares on the collars that have them
+    for (int k = 0; k < NCOL; k++) begin
+      if (C_SROWS[k] > 0 && $urandom_range(0, 1)) begin
+        int i;
+        int r;
+        i = $urandom_range(0, C_SROWS[k] - 1);
+        r = $urandom_range(0, C_DEPTH[k] - 1);
+        set_spare(k, 1'b0, i, SPARE_USED, ORIGIN_FUSE, r);
+        ref_rep[k].srow_en[i]   = 1'b1;
+        ref_rep[k].srow_addr[i] = r;
+      end
+      if (C_SCOLS[k] > 0 && $urandom_range(0, 1)) begin
+        int j;
+        int b;
+        j = $urandom_range(0, C_SCOLS[k] - 1);
+        b = $urandom_range(0, C_WIDTH[k] - 1);
+        set_spare(k, 1'b1, j, SPARE_USED, ORIGIN_FUSE, b);
+        ref_rep[k].scol_en[j]  = 1'b1;
+        ref_rep[k].scol_bit[j] = b;
+      end
+    end
+
+    nf = $urandom_range(1, 12);
+    for (int n = 0; n < nf; n++) begin
+      int k;
+      int kind;
+      cell_t c;
+      cell_t v;
+      k = $urandom_range(0, NCOL - 1);
+      c = mk_cell(CELL_MAIN, $urandom_range(0, C_DEPTH[k] - 1), $urandom_range(0, C_WIDTH[k] - 1));
+      if ($urandom_range(0, 3) == 0 && C_SROWS[k] > 0) begin
+        c = mk_cell(CELL_SROW, $urandom_range(0, C_SROWS[k] - 1), $urandom_range(0, C_WIDTH[k] - 1));
+      end else if ($urandom_range(0, 3) == 0 && C_SCOLS[k] > 0) begin
+        c = mk_cell(CELL_SCOL, $urandom_range(0, C_SCOLS[k] - 1), $urandom_range(0, C_DEPTH[k] - 1));
+      end
+      v = mk_cell(CELL_MAIN, $urandom_range(0, C_DEPTH[k] - 1), $urandom_range(0, C_WIDTH[k] - 1));
+      kind = $urandom_range(0, 8);
+      case (kind)
+        0: add_fault(k, cell_fault(F_SA0, c));
+        1: add_fault(k, cell_fault(F_SA1, c));
+        2: add_fault(k, cell_fault(F_TF_UP, c));
+        3: add_fault(k, cell_fault(F_TF_DOWN, c));
+        4: add_fault(k, coupling(F_CF_INV, c, v, 1'($urandom_range(0, 1)), 0));
+        5: add_fault(k, coupling(F_CF_ID, c, v, 1'($urandom_range(0, 1)), 1'($urandom_range(0, 1))));
+        6: add_fault(k, addr_fault(F_AF_NONE, v.a, 0));
+        7: add_fault(k, addr_fault(F_AF_WRONG, v.a, $urandom_range(0, C_DEPTH[k] - 1)));
+        default: add_fault(k, addr_fault(F_AF_MULTI, v.a, $urandom_range(0, C_DEPTH[k] - 1)));
+      endcase
+    end
+    $display("INFO %s: algorithm %0d depth %0d background %0d faults %0d", test_name, alg, depth,
+             bg, nf);
+
+    load_alg(el);
+    run(MMODE_MARCH, depth, bg, 1, cycles);
+    ref_pass(el, depth, bg, 0, exp, first);
+    check_done(exp.size() != 0, "random");
+    check_log(exp, first);
+  endtask
+
+  task automatic find_row_spare(int k, int target, output int index, output rb_spare_t sp);
+    logic [31:0] w;
+    rb_spare_t x;
+    index = -1;
+    for (int i = 0; i < C_SROWS[k]; i++) begin
+      readback(k, rb_index_e'(int'(RB_SPARE_ROW0) + i), w);
+      x = rb_spare_t'(w);
+      if (x.state == SPARE_USED && x.target == MEM_ADDR_W'(target)) begin
+        index = i;
+        sp = x;
+      end
+    end
+  endtask
+
+  task automatic find_col_spare(int k, int target, output int index, output rb_spare_t sp);
+    logic [31:0] w;
+    rb_spare_t x;
+    index = -1;
+    for (int j = 0; j < C_SCOLS[k]; j++) begin
+      readback(k, rb_index_e'(int'(RB_SPARE_COL0) + j), w);
+      x = rb_spare_t'(w);
+      if (x.state == SPARE_USED && x.target == MEM_ADDR_W'(target)) begin
+        index = j;
+        sp = x;
+      end
+    end
+  endtask
+
+  task automatic test_repair();
+    elem_t el[$];
+    longint cycles;
+    logic [31:0] w;
+    logic [31:0] tag;
+    logic [31:0] mask;
+    rb_spare_t sp;
+    int chosen;
+    int moved;
+    int chosen_col;
+    int moved_col;
+    fault_mem s;
+
+    // Row 100 of collar 1 has more failing bits than spare columns
+    for (int b = 1; b <= 3; b++) add_fault(1, cell_fault(F_SA0, mk_cell(CELL_MAIN, 100, b)));
+    // Bit 77 of collar 2 fails in more rows than spare rows
+    for (int r = 0; r < 6; r++) add_fault(2, cell_fault(F_SA1, mk_cell(CELL_MAIN, 333 + 17 * r, 77)));
+    alg_march_c(el);
+    load_alg(el);
+
+    // One pass: analysis, APPLY, no retest
+    run(MMODE_REPAIR, 4096, BG_SOLID, 1, cycles);
+    check_done(1'b1, "repair one pass");
+    find_row_spare(1, 100, chosen, sp);
+    if (chosen < 0) begin
+      fail_check("no spare row repairs row 100");
+      return;
+    end
+    expect_eq("chosen spare origin", sp.origin, ORIGIN_SOFT);
+    expect_eq("chosen spare dirty", sp.dirty, 1);
+    $display("INFO %s: analyser chose spare row %0d for row 100", test_name, chosen);
+    find_col_spare(2, 77, chosen_col, sp);
+    if (chosen_col < 0) begin
+      fail_check("no spare column repairs bit 77");
+      return;
+    end
+    $display("INFO %s: analyser chose spare column %0d for bit 77", test_name, chosen_col);
+
+    // A fault inside the chosen spare row and inside the chosen spare column
+    s = sram(1);
+    s.add(cell_fault(F_SA1, mk_cell(CELL_SROW, chosen, 10)));
+    s = sram(2);
+    s.add(cell_fault(F_SA1, mk_cell(CELL_SCOL, chosen_col, 600)));
+
+    // Retest: the spare is blamed, retired and its row moved; the next pass is clean
+    wr(MB_CTRL, 32'(1) << CTRL_CLEAR_LOG_BIT);
+    run(MMODE_REPAIR, 4096, BG_SOLID, 3, cycles);
+    check_done(1'b0, "repair and retest");
+    readback(1, rb_index_e'(int'(RB_SPARE_ROW0) + chosen), w);
+    sp = rb_spare_t'(w);
+    expect_eq("blamed spare retired", sp.state, SPARE_RETIRED);
+    expect_eq("blamed spare dirty", sp.dirty, 1);
+    find_row_spare(1, 100, moved, sp);
+    if (moved < 0 || moved == chosen) fail_check("row 100 did not move to a fresh spare");
+    else expect_eq("moved spare origin", sp.origin, ORIGIN_SOFT);
+    readback(1, RB_STATUS, w);
+    expect_eq("collar 1 retired rows", w[CST_ROWS_RET_LSB+:3], 1);
+    expect_eq("collar 1 clean", w[CST_FAIL_BIT], 0);
+    expect_eq("collar 1 repairable", w[CST_UNREP_BIT], 0);
+    readback(2, rb_index_e'(int'(RB_SPARE_COL0) + chosen_col), w);
+    sp = rb_spare_t'(w);
+    expect_eq("blamed column retired", sp.state, SPARE_RETIRED);
+    find_col_spare(2, 77, moved_col, sp);
+    if (moved_col < 0 || moved_col == chosen_col) fail_check("bit 77 did not move to a fresh column");
+    readback(2, RB_STATUS, w);
+    expect_eq("collar 2 retired columns", w[CST_COLS_RET_LSB+:2], 1);
+    expect_eq("collar 2 clean", w[CST_FAIL_BIT], 0);
+    rd(MB_STATUS, w);
+    expect_eq("passes run", w[ST_PASS_LSB+:PASS_W], 1);
+
+    // Every logged fail is in the first pass: row 100 of collar 1 or row 600 of collar 2
+    rd(MB_LOG_TAG, tag);
+    if (!tag[LOG_VALID_BIT]) fail_check("retest logged no fail of the spares");
+    while (tag[LOG_VALID_BIT]) begin
+      rd(MB_LOG_MASK, mask);
+      if (!((tag[LOG_ADDR_LSB+:MEM_ADDR_W] == 100 && mask == 32'h2) ||
+            (tag[LOG_ADDR_LSB+:MEM_ADDR_W] == 600 && mask == 32'h4))) begin
+        fail_check($sformatf("unexpected retest log entry 0x%0h mask 0x%0h", tag, mask));
+      end
+      expect_eq("retest log pass", tag[LOG_PASS_LSB+:PASS_W], 0);
+      wr(MB_LOG_POP, 1);
+      rd(MB_LOG_TAG, tag);
+    end
+
+    // CLEAR_SOFT frees every soft spare
+    wr(MB_CTRL, 32'(1) << CTRL_CLEAR_SOFT_BIT);
+    tick(4);
+    readback(1, RB_STATUS, w);
+    expect_eq("free rows after clear", w[CST_ROWS_FREE_LSB+:3], 4);
+  endtask
+
+  task automatic test_lock();
+    elem_t el[$];
+    logic [31:0] w;
+    logic [31:0] st;
+    longint cycles;
+    logic [MEM_WIDTH_MAX-1:0] got;
+
+    alg_march_c(el);
+    load_alg(el);
+    wr(MB_MODE, 32'(MMODE_ANALYSE));
+    wr(MB_DEPTH, 4096);
+    wr(MB_CTRL, 32'(1) << CTRL_START_BIT);
+    tick(5000 + $urandom_range(0, 7));
+
+    // Lock mid-March
+    @(negedge clk);
+    lock = 1'b1;
+    while (!done) @(posedge clk);
+    rd(MB_STATUS, st);
+    expect_eq("locked run aborted", st[ST_ABORTED_BIT], 1);
+    expect_eq("locked run fail", st[ST_FAIL_BIT], 1);
+    wr_err(MB_CTRL, 32'(1) << CTRL_START_BIT);
+    readback(1, RB_STATUS, w);
+    expect_eq("collar 1 functional", w[CST_TEST_BIT], 0);
+
+    // Functional traffic reaches the SRAM while locked
+    @(negedge clk);
+    func_en[0]  = 1'b1;
+    func_we[0]  = 1'b1;
+    func_addr   = 14'd9;
+    func_wdata  = MEM_WIDTH_MAX'(8'hA5);
+    @(negedge clk);
+    func_we[0]  = 1'b0;
+    @(negedge clk);
+    func_en[0]  = 1'b0;
+    got = func_rdata[0];
+    expect_eq("functional read while locked", got[7:0], 8'hA5);
+
+    // Unlocked, the next run completes and passes
+    @(negedge clk);
+    lock = 1'b0;
+    run(MMODE_ANALYSE, 4096, BG_SOLID, 1, cycles);
+    check_done(1'b0, "after unlock");
+  endtask
+
+  task automatic test_regs();
+    logic [31:0] w;
+    logic [31:0] a;
+    logic [31:0] b;
+    elem_t el[$];
+    longint cycles;
+
+    expect_eq("reset DEPTH", 0, 0);
+    rd(MB_DEPTH, w);
+    expect_eq("reset DEPTH", w, 64);
+    rd(MB_PASSES, w);
+    expect_eq("reset PASSES", w, 1);
+    wr_err(MB_MODE, 3);
+    wr_err(MB_PASSES, 0);
+    wr_err(MB_DEPTH, 63);
+    wr_err(MB_DEPTH, 16385);
+    wr_err(MB_NELEM, 0);
+    wr_err(MB_NELEM, 17);
+    wr_err(MB_STATUS, 1);
+    wr_err(MB_FAIL_MASK, 1);
+    wr_err(8'h38, 0);
+    rd_err(8'h38);
+    rd_err(MB_CTRL);
+    rd_err(MB_LOG_POP);
+    wr_err(MB_CTRL, 32'h5);
+
+    // Busy rules and abort
+    alg_march_c(el);
+    load_alg(el);
+    wr(MB_DEPTH, 16384);
+    wr(MB_CTRL, 1);
+    wr_err(MB_DEPTH, 64);
+    wr_err(MB_UCODE0, 0);
+    wr_err(MB_CTRL, 1);
+    wr_err(MB_RB_SEL, 0);
+    wr_err(MB_CTRL, 32'(1) << CTRL_APPLY_BIT);
+    rd(MB_STATUS, w);
+    expect_eq("running", w[ST_RUNNING_BIT], 1);
+    wr(MB_CTRL, 32'(1) << CTRL_ABORT_BIT);
+    while (!done) @(posedge clk);
+    rd(MB_STATUS, w);
+    expect_eq("aborted", w[ST_ABORTED_BIT], 1);
+    expect_eq("abort fail", w[ST_FAIL_BIT], 1);
+    expect_eq("abort events", irq_done_count, 1);
+    expect_eq("abort fail events", irq_fail_count, 1);
+
+    // Read-back timeout and per-master words
+    wr(MB_RB_SEL, (32'd20 << RBSEL_COLLAR_LSB) | 32'(RB_STATUS));
+    rd(MB_RB_SEL, w);
+    expect_eq("absent collar times out", w[RBSEL_TIMEOUT_BIT], 1);
+    readback(2, RB_GEOMETRY, a, MASTER_TAP);
+    readback(0, RB_GEOMETRY, b, MASTER_APB);
+    rd(MB_RB_DATA, w, MASTER_TAP);
+    expect_eq("TAP read-back word kept", w, a);
+    expect_eq("TAP word is collar 2", w[GEO_WIDTH_LSB+:8], 144);
+    rd(MB_RB_DATA, w, MASTER_APB);
+    expect_eq("APB word is collar 0", w[GEO_WIDTH_LSB+:8], 8);
+
+    // Log overflow with a fault on every read of collar 3
+    add_fault(3, addr_fault(F_AF_NONE, 0, 0));
+    for (int r = 1; r < 40; r++) add_fault(3, cell_fault(F_SA1, mk_cell(CELL_MAIN, r, 0)));
+    run(MMODE_MARCH, 64, BG_SOLID, 1, cycles);
+    rd(MB_STATUS, w);
+    expect_eq("log full", w[ST_LOG_COUNT_LSB+:6], MLOG_DEPTH);
+    rd(MB_LOG_OVF, w);
+    if (w == 0) fail_check("no overflow counted");
+    wr(MB_CTRL, 32'(1) << CTRL_CLEAR_LOG_BIT);
+    rd(MB_LOG_OVF, w);
+    expect_eq("overflow cleared", w, 0);
+    rd(MB_STATUS, w);
+    expect_eq("log cleared", w[ST_LOG_COUNT_LSB+:6], 0);
+  endtask
+
+  // Reset of the controller alone, then of the collars alone, in mid-run
+  task automatic test_reset();
+    elem_t el[$];
+    logic [31:0] w;
+    logic [31:0] r;
+    bit e;
+    longint cycles;
+    rb_spare_t sp;
+
+    alg_march_c(el);
+    load_alg(el);
+    wr(MB_MODE, 32'(MMODE_ANALYSE));
+    wr(MB_DEPTH, 1024);
+    wr(MB_CTRL, 32'(1) << CTRL_START_BIT);
+    tick(3000);
+    @(negedge clk);
+    rst_ctrl_n = 1'b0;
+    tick(3);
+    @(negedge clk);
+    rst_ctrl_n = 1'b1;
+
+    // An access in the first cycle after reset
+    reg_xfer(1'b0, MB_DEPTH, '0, r, e);
+    expect_eq("DEPTH after controller reset", r, 64);
+    expect_eq("no error after controller reset", e, 0);
+    expect_eq("done after controller reset", done, 0);
+    readback(1, RB_STATUS, w);
+    expect_eq("collar left test after controller reset", w[CST_TEST_BIT], 0);
+
+    // Content is unknown after the cut run, so the next one starts with writes
+    alg_march_c(el);
+    load_alg(el);
+    run(MMODE_ANALYSE, 1024, BG_CHECKERBOARD, 1, cycles);
+    check_done(1'b0, "after controller reset");
+
+    // Collars alone: repair is lost and the rest of the run reports nothing
+    set_spare(2, 1'b0, 0, SPARE_USED, ORIGIN_FUSE, 12);
+    wr(MB_CTRL, 32'(1) << CTRL_START_BIT);
+    tick(2000);
+    @(negedge clk);
+    rst_col_n = 1'b0;
+    tick(2);
+    @(negedge clk);
+    rst_col_n = 1'b1;
+    while (!done) @(posedge clk);
+    check_done(1'b0, "collar reset");
+    readback(2, RB_SPARE_ROW0, w);
+    sp = rb_spare_t'(w);
+    expect_eq("spare freed by collar reset", sp.state, SPARE_FREE);
+    readback(2, RB_STATUS, w);
+    expect_eq("collar out of test after reset", w[CST_TEST_BIT], 0);
+    run(MMODE_ANALYSE, 1024, BG_CHECKERBOARD, 1, cycles);
+    check_done(1'b0, "after collar reset");
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    longint wd;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "marchc";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("WATCHDOG=%d", wd)) wd = 2000000;
+    watchdog_limit = wd;
+    void'($urandom(seed));
+    $display("INFO %s: seed %0d", test_name, seed);
+    cycle          = 0;
+    errors         = 0;
+    irq_done_count = 0;
+    irq_fail_count = 0;
+    rst_n          = 1'b0;
+    rst_ctrl_n     = 1'b1;
+    rst_col_n      = 1'b1;
+    lock           = 1'b0;
+    reg_valid      = 1'b0;
+    reg_req        = '0;
+    ext_valid      = 1'b0;
+    ext_mop        = '0;
+    func_en        = '0;
+    func_we        = '0;
+    func_addr      = '0;
+    func_wdata     = '0;
+    tick(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+    tick(3);
+    ref_reset();
+
+    case (test_name)
+      "marchc":  test_marchc();
+      "march_a": test_march_a();
+      "march_y": test_march_y();
+      "random":  test_random();
+      "repair":  test_repair();
+      "lock":    test_lock();
+      "regs":    test_regs();
+      "reset":   test_reset();
+      default:   fail_check({"unknown test ", test_name});
+    endcase
+
+    for (int k = 0; k < NCOL; k++) begin
+      if (lock_viol[k] != 0) fail_check($sformatf("collar %0d lock violations", k));
+    end
+    if (g_slot[0].u_slot.o_req_errors + g_slot[1].u_slot.o_req_errors +
+        g_slot[2].u_slot.o_req_errors + g_slot[3].u_slot.o_req_errors +
+        g_slot[4].u_slot.o_req_errors != 0) begin
+      fail_check("SRAM requests differ from the op bus");
+    end
+    tick(5);
+    if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
+    else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,41 @@
+# =============================================================================
+# mbist.mk : unit tests of kd_mbist_ctrl and kd_mem_collar
+# =============================================================================
+# make test-mbist [MBIST_TESTS="name:seed ..."]   (from the repository root)
+
+MBIST_BUILD ?= build/mbist
+MBIST_BIN   := $(MBIST_BUILD)/obj/Vkd_mbist_tb
+MBIST_RTL   := rtl/pkg/kd_pkg.sv rtl/pkg/kd_mbist_pkg.sv rtl/pkg/kd_ra_pkg.sv \
+               $(sort $(wildcard rtl/common/*.sv)) $(sort $(wildcard rtl/mbist/kd_ra*.sv)) \
+               rtl/mbist/kd_collar_rb.sv rtl/mbist/kd_collar_repair.sv \
+               rtl/mbist/kd_mem_collar.sv rtl/mbist/kd_mbist_ctrl_seq.sv \
+               rtl/mbist/kd_mbist_ctrl.sv
+MBIST_TB    := dv/unit/mbist/kd_mbist_tb_pkg.sv dv/unit/mbist/kd_sram_model.sv \
+               dv/unit/mbist/kd_collar_slot.sv dv/unit/mbist/kd_mbist_tb.sv
+MBIST_FLAGS := --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
+               --x-assign unique --x-initial unique
+
+# Test name and seed pairs
+MBIST_TESTS ?= marchc:1 march_a:2 march_y:3 repair:4 lock:5 regs:6 reset:7 \
+               random:101 random:102 random:103 random:104 random:105 random:106 \
+               random:107 random:108
+
+.PHONY: test-mbist mbist-build
+
+mbist-build: $(MBIST_BIN)
+
+$(MBIST_BIN): $(MBIST_RTL) $(MBIST_TB)
+	@mkdir -p $(MBIST_BUILD)/obj
+	verilator $(MBIST_FLAGS) --top-module kd_mbist_tb -Mdir $(MBIST_BUILD)/obj \
+	  $(MBIST_RTL) $(MBIST_TB) > $(MBIST_BUILD)/build.log 2>&1 \
+	  || (tail -40 $(MBIST_BUILD)/build.log; false)
+
+# Each case runs in its own process with its own seed
+test-mbist: $(MBIST_BIN)
+	@fail=0; for t in $(MBIST_TESTS); do \
+	  name=$${t%%:*}; seed=$${t##*:}; log=$(MBIST_BUILD)/$$name.$$seed.log; \
+	  $(MBIST_BIN) +TEST=$$name +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; rc=$$?; \
+	  grep -E "^(INFO|MARCHC_CYCLES|ERROR)" $$log | head -20; \
+	  if [ $$rc -eq 0 ] && grep -q "^PASS $$name" $$log; then echo "PASS mbist_$$name.$$seed"; \
+	  else tail -5 $$log; echo "FAIL mbist_$$name.$$seed"; fail=1; fi; \
+	done; exit $$fail

@@ -1,0 +1,351 @@
+// =============================================================================
+// kd_collar_repair.sv : collar repair register, blame, retire and move
+// =============================================================================
+
+module kd_collar_repair #(
+  parameter int unsigned WIDTH      = 72,
+  parameter int unsigned AW         = 12,
+  parameter int unsigned SPARE_ROWS = 4,
+  parameter int unsigned SPARE_COLS = 2
+) (
+  input  logic                                                       i_clk,
+  input  logic                                                       i_rst_n,
+
+  // Commands, one per cycle at most
+  input  logic                                                       i_set,
+  input  logic                                                       i_set_is_col,
+  input  logic [2:0]                                                 i_set_index,
+  input  kd_pkg::spare_state_e                                       i_set_state,
+  input  kd_pkg::spare_origin_e                                      i_set_origin,
+  input  logic [kd_pkg::MEM_ADDR_W-1:0]                              i_set_target,
+  input  logic                                                       i_apply,
+  input  logic                                                       i_clear_soft,
+  input  logic                                                       i_run_start,
+
+  // Blame from the compare pipeline
+  input  logic [kd_pkg::MAX_SPARE_ROWS-1:0]                          i_blame_row,
+  input  logic [kd_pkg::MAX_SPARE_COLS-1:0]                          i_blame_col,
+
+  // Analyser result
+  input  logic                                                       i_ra_done,
+  input  logic                                                       i_ra_unrep,
+  input  logic [kd_pkg::MAX_SPARE_ROWS-1:0]                          i_ra_row_use,
+  input  logic [kd_pkg::MAX_SPARE_ROWS-1:0][AW-1:0]                  i_ra_row_addr,
+  input  logic [kd_pkg::MAX_SPARE_COLS-1:0]                          i_ra_col_use,
+  input  logic [kd_pkg::MAX_SPARE_COLS-1:0][kd_pkg::MEM_BIT_W-1:0]   i_ra_col_bit,
+
+  // Repair outputs
+  output logic [kd_pkg::MAX_SPARE_ROWS-1:0]                          o_srow_en,
+  output logic [kd_pkg::MAX_SPARE_ROWS-1:0][AW-1:0]                  o_srow_addr,
+  output logic [kd_pkg::MAX_SPARE_COLS-1:0]                          o_scol_en,
+  output logic [kd_pkg::MAX_SPARE_COLS-1:0][kd_pkg::MEM_BIT_W-1:0]   o_scol_bit,
+  output logic [WIDTH-1:0]                                           o_col_mask,
+  output logic [kd_pkg::MAX_SPARE_COLS-1:0][WIDTH-1:0]               o_col_onehot,
+
+  // State for the analyser and read-back
+  output logic [kd_pkg::MAX_SPARE_ROWS-1:0]                          o_row_free,
+  output logic [kd_pkg::MAX_SPARE_COLS-1:0]                          o_col_free,
+  output kd_mbist_pkg::spare_t [kd_pkg::MAX_SPARE_ROWS-1:0]          o_rows,
+  output kd_mbist_pkg::spare_t [kd_pkg::MAX_SPARE_COLS-1:0]          o_cols,
+  output logic                                                       o_unrep,
+  output logic                                                       o_blame_any,
+  output logic [kd_mbist_pkg::SPARE_CNT_W-1:0]                       o_rows_free_cnt,
+  output logic [kd_mbist_pkg::SPARE_CNT_W-1:0]                       o_rows_used_cnt,
+  output logic [kd_mbist_pkg::SPARE_CNT_W-1:0]                       o_rows_ret_cnt,
+  output logic [kd_mbist_pkg::SPARE_COL_CNT_W-1:0]                   o_cols_free_cnt,
+  output logic [kd_mbist_pkg::SPARE_COL_CNT_W-1:0]                   o_cols_used_cnt,
+  output logic [kd_mbist_pkg::SPARE_COL_CNT_W-1:0]                   o_cols_ret_cnt
+);
+
+  import kd_pkg::*;
+  import kd_mbist_pkg::*;
+
+  localparam int unsigned NR = MAX_SPARE_ROWS;
+  localparam int unsigned NC = MAX_SPARE_COLS;
+  localparam logic [NR-1:0] ROW_EXIST = NR'((1 << SPARE_ROWS) - 1);
+  localparam logic [NC-1:0] COL_EXIST = NC'((1 << SPARE_COLS) - 1);
+
+  localparam spare_t SPARE_RESET = '{
+    state:  SPARE_FREE,
+    origin: ORIGIN_FUSE,
+    dirty:  1'b0,
+    target: '0
+  };
+
+  spare_t [NR-1:0] rows_r;
+  spare_t [NR-1:0] rows_nxt;
+  spare_t [NC-1:0] cols_r;
+  spare_t [NC-1:0] cols_nxt;
+  logic [NR-1:0]   blame_row_r;
+  logic [NC-1:0]   blame_col_r;
+  logic            unrep_r;
+  logic            unrep_nxt;
+  logic [WIDTH-1:0] col_mask_r;
+  logic [WIDTH-1:0] col_mask_nxt;
+  logic [NC-1:0][WIDTH-1:0] col_onehot_r;
+  logic [NC-1:0][WIDTH-1:0] col_onehot_nxt;
+
+  logic [SPARE_CNT_W-1:0] rows_free_cnt_r;
+  logic [SPARE_CNT_W-1:0] rows_used_cnt_r;
+  logic [SPARE_CNT_W-1:0] rows_ret_cnt_r;
+  logic [SPARE_COL_CNT_W-1:0] cols_free_cnt_r;
+  logic [SPARE_COL_CNT_W-1:0] cols_used_cnt_r;
+  logic [SPARE_COL_CNT_W-1:0] cols_ret_cnt_r;
+  logic [SPARE_CNT_W-1:0] rows_free_cnt_nxt;
+  logic [SPARE_CNT_W-1:0] rows_used_cnt_nxt;
+  logic [SPARE_CNT_W-1:0] rows_ret_cnt_nxt;
+  logic [SPARE_COL_CNT_W-1:0] cols_free_cnt_nxt;
+  logic [SPARE_COL_CNT_W-1:0] cols_used_cnt_nxt;
+  logic [SPARE_COL_CNT_W-1:0] cols_ret_cnt_nxt;
+
+  function automatic spare_t soft_used(input logic [MEM_ADDR_W-1:0] target);
+    spare_t s;
+    s.state  = SPARE_USED;
+    s.origin = ORIGIN_SOFT;
+    s.dirty  = 1'b1;
+    s.target = target;
+    return s;
+  endfunction
+
+  // ===========================================================================
+  // Next repair state
+  // ===========================================================================
+  always_comb begin
+    logic [NR-1:0] row_free;
+    logic [NC-1:0] col_free;
+    logic          placed;
+
+    rows_nxt  = rows_r;
+    cols_nxt  = cols_r;
+    unrep_nxt = unrep_r;
+    row_free  = '0;
+    col_free  = '0;
+    placed    = 1'b0;
+
+    if (i_run_start) begin
+      unrep_nxt = 1'b0;
+    end
+
+    if (i_set) begin
+      if (!i_set_is_col && (32'(i_set_index) < NR) && ROW_EXIST[i_set_index[$clog2(NR)-1:0]]) begin
+        rows_nxt[i_set_index[$clog2(NR)-1:0]].state  = i_set_state;
+        rows_nxt[i_set_index[$clog2(NR)-1:0]].origin = i_set_origin;
+        rows_nxt[i_set_index[$clog2(NR)-1:0]].dirty  = (i_set_origin == ORIGIN_SOFT);
+        rows_nxt[i_set_index[$clog2(NR)-1:0]].target = i_set_target;
+      end
+      if (i_set_is_col && (32'(i_set_index) < NC) && COL_EXIST[i_set_index[$clog2(NC)-1:0]]) begin
+        cols_nxt[i_set_index[$clog2(NC)-1:0]].state  = i_set_state;
+        cols_nxt[i_set_index[$clog2(NC)-1:0]].origin = i_set_origin;
+        cols_nxt[i_set_index[$clog2(NC)-1:0]].dirty  = (i_set_origin == ORIGIN_SOFT);
+        cols_nxt[i_set_index[$clog2(NC)-1:0]].target = i_set_target;
+      end
+    end
+
+    if (i_clear_soft) begin
+      for (int i = 0; i < NR; i++) begin
+        if (rows_r[i].origin == ORIGIN_SOFT) begin
+          rows_nxt[i] = SPARE_RESET;
+        end
+      end
+      for (int j = 0; j < NC; j++) begin
+        if (cols_r[j].origin == ORIGIN_SOFT) begin
+          cols_nxt[j] = SPARE_RESET;
+        end
+      end
+    end
+
+    if (i_apply) begin
+      // Analyser merge
+      if (i_ra_done && i_ra_unrep) begin
+        unrep_nxt = 1'b1;
+      end else if (i_ra_done) begin
+        for (int i = 0; i < NR; i++) begin
+          if (i_ra_row_use[i] && ROW_EXIST[i] && (rows_r[i].state == SPARE_FREE)) begin
+            rows_nxt[i] = soft_used(MEM_ADDR_W'(i_ra_row_addr[i]));
+          end
+        end
+        for (int j = 0; j < NC; j++) begin
+          if (i_ra_col_use[j] && COL_EXIST[j] && (cols_r[j].state == SPARE_FREE)) begin
+            cols_nxt[j] = soft_used(MEM_ADDR_W'(i_ra_col_bit[j]));
+          end
+        end
+      end
+
+      for (int i = 0; i < NR; i++) begin
+        row_free[i] = ROW_EXIST[i] && (rows_nxt[i].state == SPARE_FREE);
+      end
+      for (int j = 0; j < NC; j++) begin
+        col_free[j] = COL_EXIST[j] && (cols_nxt[j].state == SPARE_FREE);
+      end
+
+      // Retire and move, lower blamed indices first
+      for (int i = 0; i < NR; i++) begin
+        if (blame_row_r[i] && (rows_r[i].state == SPARE_USED)) begin
+          rows_nxt[i].state  = SPARE_RETIRED;
+          rows_nxt[i].origin = ORIGIN_SOFT;
+          rows_nxt[i].dirty  = 1'b1;
+          placed = 1'b0;
+          for (int k = 0; k < NR; k++) begin
+            if (!placed && row_free[k]) begin
+              rows_nxt[k] = soft_used(rows_r[i].target);
+              row_free[k] = 1'b0;
+              placed = 1'b1;
+            end
+          end
+          if (!placed) begin
+            unrep_nxt = 1'b1;
+          end
+        end
+      end
+      for (int j = 0; j < NC; j++) begin
+        if (blame_col_r[j] && (cols_r[j].state == SPARE_USED)) begin
+          cols_nxt[j].state  = SPARE_RETIRED;
+          cols_nxt[j].origin = ORIGIN_SOFT;
+          cols_nxt[j].dirty  = 1'b1;
+          placed = 1'b0;
+          for (int k = 0; k < NC; k++) begin
+            if (!placed && col_free[k]) begin
+              cols_nxt[k] = soft_used(cols_r[j].target);
+              col_free[k] = 1'b0;
+              placed = 1'b1;
+            end
+          end
+          if (!placed) begin
+            unrep_nxt = 1'b1;
+          end
+        end
+      end
+    end
+
+    // Spares beyond the parameters never leave free
+    for (int i = 0; i < NR; i++) begin
+      if (!ROW_EXIST[i]) begin
+        rows_nxt[i] = SPARE_RESET;
+      end
+    end
+    for (int j = 0; j < NC; j++) begin
+      if (!COL_EXIST[j]) begin
+        cols_nxt[j] = SPARE_RESET;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  always_ff @(posedge i_clk or negedge i_rst_n) begin
+    if (!i_rst_n) begin
+      rows_r      <= {NR{SPARE_RESET}};
+      cols_r      <= {NC{SPARE_RESET}};
+      blame_row_r <= '0;
+      blame_col_r <= '0;
+      unrep_r     <= 1'b0;
+    end else begin
+      rows_r  <= rows_nxt;
+      cols_r  <= cols_nxt;
+      unrep_r <= unrep_nxt;
+      if (i_run_start) begin
+        blame_row_r <= '0;
+        blame_col_r <= '0;
+      end else begin
+        blame_row_r <= blame_row_r | i_blame_row;
+        blame_col_r <= blame_col_r | i_blame_col;
+      end
+    end
+  end
+
+  // Column mask and spare counts, one cycle behind the spares
+  always_comb begin
+    col_mask_nxt      = '0;
+    col_onehot_nxt    = '0;
+    rows_free_cnt_nxt = '0;
+    rows_used_cnt_nxt = '0;
+    rows_ret_cnt_nxt  = '0;
+    cols_free_cnt_nxt = '0;
+    cols_used_cnt_nxt = '0;
+    cols_ret_cnt_nxt  = '0;
+    for (int i = 0; i < NR; i++) begin
+      rows_free_cnt_nxt += SPARE_CNT_W'(ROW_EXIST[i] && (rows_r[i].state == SPARE_FREE));
+      rows_used_cnt_nxt += SPARE_CNT_W'(ROW_EXIST[i] && (rows_r[i].state == SPARE_USED));
+      rows_ret_cnt_nxt  += SPARE_CNT_W'(ROW_EXIST[i] && (rows_r[i].state == SPARE_RETIRED));
+    end
+    for (int j = 0; j < NC; j++) begin
+      cols_free_cnt_nxt += SPARE_COL_CNT_W'(COL_EXIST[j] && (cols_r[j].state == SPARE_FREE));
+      cols_used_cnt_nxt += SPARE_COL_CNT_W'(COL_EXIST[j] && (cols_r[j].state == SPARE_USED));
+      cols_ret_cnt_nxt  += SPARE_COL_CNT_W'(COL_EXIST[j] && (cols_r[j].state == SPARE_RETIRED));
+    end
+    for (int b = 0; b < WIDTH; b++) begin
+      for (int j = 0; j < NC; j++) begin
+        if ((cols_r[j].state == SPARE_USED) &&
+            (cols_r[j].target[MEM_BIT_W-1:0] == MEM_BIT_W'(b))) begin
+          col_mask_nxt[b]      = 1'b1;
+          col_onehot_nxt[j][b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk or negedge i_rst_n) begin
+    if (!i_rst_n) begin
+      col_mask_r      <= '0;
+      col_onehot_r    <= '0;
+      rows_free_cnt_r <= '0;
+      rows_used_cnt_r <= '0;
+      rows_ret_cnt_r  <= '0;
+      cols_free_cnt_r <= '0;
+      cols_used_cnt_r <= '0;
+      cols_ret_cnt_r  <= '0;
+    end else begin
+      col_mask_r      <= col_mask_nxt;
+      col_onehot_r    <= col_onehot_nxt;
+      rows_free_cnt_r <= rows_free_cnt_nxt;
+      rows_used_cnt_r <= rows_used_cnt_nxt;
+      rows_ret_cnt_r  <= rows_ret_cnt_nxt;
+      cols_free_cnt_r <= cols_free_cnt_nxt;
+      cols_used_cnt_r <= cols_used_cnt_nxt;
+      cols_ret_cnt_r  <= cols_ret_cnt_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  always_comb begin
+    for (int i = 0; i < NR; i++) begin
+      o_srow_en[i]   = (rows_r[i].state == SPARE_USED);
+      o_srow_addr[i] = rows_r[i].target[AW-1:0];
+      o_row_free[i]  = ROW_EXIST[i] && (rows_r[i].state == SPARE_FREE);
+    end
+    for (int j = 0; j < NC; j++) begin
+      o_scol_en[j]  = (cols_r[j].state == SPARE_USED);
+      o_scol_bit[j] = cols_r[j].target[MEM_BIT_W-1:0];
+      o_col_free[j] = COL_EXIST[j] && (cols_r[j].state == SPARE_FREE);
+    end
+  end
+
+  assign o_col_mask      = col_mask_r;
+  assign o_col_onehot    = col_onehot_r;
+  assign o_rows          = rows_r;
+  assign o_cols          = cols_r;
+  assign o_unrep         = unrep_r;
+  assign o_blame_any     = |{blame_row_r, blame_col_r};
+  assign o_rows_free_cnt = rows_free_cnt_r;
+  assign o_rows_used_cnt = rows_used_cnt_r;
+  assign o_rows_ret_cnt  = rows_ret_cnt_r;
+  assign o_cols_free_cnt = cols_free_cnt_r;
+  assign o_cols_used_cnt = cols_used_cnt_r;
+  assign o_cols_ret_cnt  = cols_ret_cnt_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_one_command : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({i_set, i_apply, i_clear_soft, i_run_start}));
+  a_row_unused : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_srow_en & ~ROW_EXIST) == '0);
+  a_col_unused : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_scol_en & ~COL_EXIST) == '0);
+`endif
+
+endmodule
