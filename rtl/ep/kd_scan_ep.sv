@@ -1,0 +1,332 @@
+// =============================================================================
+// kd_scan_ep.sv : scan endpoint beside one core, up to 64 chains
+// =============================================================================
+
+module kd_scan_ep
+  import kd_pkg::*;
+  import kd_ep_pkg::*;
+(
+  input  logic                    i_clk,
+  input  logic                    i_rst_n,
+  input  logic                    i_lock,
+  input  logic [EP_ID_W-1:0]      i_ep_id,
+
+  // Stimulus link from the router
+  input  logic                    i_valid,
+  output logic                    o_ready,
+  input  flit_t                   i_flit,
+
+  // Response ring
+  input  logic                    i_ring_valid,
+  output logic                    o_ring_ready,
+  input  flit_t                   i_ring_flit,
+  output logic                    o_ring_valid,
+  input  logic                    i_ring_ready,
+  output flit_t                   o_ring_flit,
+
+  // Core
+  output logic                    o_scan_en,
+  output logic                    o_shift_en,
+  output logic                    o_cap_en,
+  output logic [MAX_CHAINS-1:0]   o_scan_in,
+  input  logic [MAX_CHAINS-1:0]   i_scan_out
+);
+
+  localparam int unsigned IN_CNT_W = $clog2(EP_FIFO_DEPTH + 1);
+
+  logic rst_n;
+  logic locked_r;
+
+  kd_rst_sync u_rst_sync (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .o_rst_n (rst_n)
+  );
+
+  // Lock is registered for the control paths only; the output gate uses the
+  // port directly so the core outputs drop in the cycle lock rises.
+  always_ff @(posedge i_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_r <= 1'b1;
+    end else begin
+      locked_r <= i_lock;
+    end
+  end
+
+  // ===========================================================================
+  // Input FIFO
+  // ===========================================================================
+  logic                in_push;
+  logic                in_pop;
+  logic                in_valid;
+  logic                in_fifo_ready;
+  flit_t               in_flit;
+  logic [IN_CNT_W-1:0] in_count;
+  logic [IN_CNT_W-1:0] in_free;
+  logic [IN_CNT_W:0]   in_free_nxt;
+  logic                ready_r;
+
+  assign in_push = i_valid && ready_r;
+  assign o_ready = ready_r;
+
+  kd_fifo #(
+    .WIDTH (FLIT_BITS),
+    .DEPTH (EP_FIFO_DEPTH)
+  ) u_in_fifo (
+    .i_clk   (i_clk),
+    .i_rst_n (rst_n),
+    .i_flush (1'b0),
+    .i_valid (in_push),
+    .o_ready (in_fifo_ready),
+    .i_data  (i_flit),
+    .o_valid (in_valid),
+    .i_ready (in_pop),
+    .o_data  (in_flit),
+    .o_count (in_count),
+    .o_free  (in_free)
+  );
+
+  always_comb begin
+    in_free_nxt = {1'b0, in_free};
+    if (in_push) begin
+      in_free_nxt = in_free_nxt - 1'b1;
+    end
+    if (in_pop) begin
+      in_free_nxt = in_free_nxt + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_r <= 1'b0;
+    end else begin
+      ready_r <= (in_free_nxt >= (IN_CNT_W + 1)'(LINK_ROUND_TRIP));
+    end
+  end
+
+  // ===========================================================================
+  // Parser and configuration
+  // ===========================================================================
+  logic [CHAIN_CNT_W-1:0]         chains;
+  logic [SCAN_LEN_W-1:0]          length;
+  capture_mode_e                  capmode;
+  logic [GAP_W-1:0]               gap;
+  logic [DEAD_W-1:0]              dead;
+  logic [2:0]                     push;
+  logic [DATA_W-1:0]              word;
+  logic [2:0]                     room;
+  logic                           shift_start;
+  logic [2:0]                     kinds;
+  logic                           capture;
+  logic                           cap_start;
+  logic                           pkt_end;
+  logic                           pkt_ok;
+  logic                           clear_logs;
+  logic                           clear_count;
+  logic                           parse_fmt_err;
+  logic                           parse_abort_err;
+  logic                           read_req;
+  logic [DATA_W-1:0]              read_tag;
+  logic                           backend_idle;
+  logic                           seq_idle;
+  logic                           cmp_busy;
+
+  assign backend_idle = seq_idle && !cmp_busy;
+
+  kd_scan_ep_parse u_parse (
+    .i_clk          (i_clk),
+    .i_rst_n        (rst_n),
+    .i_ep_id        (i_ep_id),
+    .i_locked       (locked_r),
+    .i_backend_idle (backend_idle),
+    .i_valid        (in_valid),
+    .i_flit         (in_flit),
+    .o_pop          (in_pop),
+    .o_chains       (chains),
+    .o_length       (length),
+    .o_capmode      (capmode),
+    .o_gap          (gap),
+    .o_dead         (dead),
+    .o_push         (push),
+    .o_word         (word),
+    .i_room         (room),
+    .o_shift_start  (shift_start),
+    .o_kinds        (kinds),
+    .o_capture      (capture),
+    .o_cap_start    (cap_start),
+    .o_pkt_end      (pkt_end),
+    .o_pkt_ok       (pkt_ok),
+    .o_clear_logs   (clear_logs),
+    .o_clear_count  (clear_count),
+    .o_fmt_err      (parse_fmt_err),
+    .o_abort_err    (parse_abort_err),
+    .o_read_req     (read_req),
+    .o_read_tag     (read_tag)
+  );
+
+  // ===========================================================================
+  // Bit buffers
+  // ===========================================================================
+  logic [2:0]                  avail;
+  logic [2:0]                  take;
+  logic                        flush;
+  logic [2:0][MAX_CHAINS-1:0]  slice;
+
+  for (genvar k = 0; k < 3; k++) begin : g_kind
+    kd_scan_ep_bitbuf u_bitbuf (
+      .i_clk    (i_clk),
+      .i_rst_n  (rst_n),
+      .i_flush  (flush),
+      .i_push   (push[k]),
+      .i_word   (word),
+      .o_room   (room[k]),
+      .i_chains (chains),
+      .o_avail  (avail[k]),
+      .i_take   (take[k]),
+      .o_slice  (slice[k])
+    );
+  end
+
+  // ===========================================================================
+  // Shift and capture sequencer
+  // ===========================================================================
+  logic                         scan_en_q;
+  logic                         shift_en_q;
+  logic                         cap_en_q;
+  logic [MAX_CHAINS-1:0]        scan_in_q;
+  logic                         cmp_valid;
+  logic [MAX_CHAINS-1:0]        cmp_exp;
+  logic [MAX_CHAINS-1:0]        cmp_mask;
+  logic [SCAN_LEN_W-1:0]        cmp_slice;
+  logic                         commit;
+  logic                         commit_pattern;
+  logic                         seq_abort_err;
+
+  kd_scan_ep_seq u_seq (
+    .i_clk            (i_clk),
+    .i_rst_n          (rst_n),
+    .i_locked         (locked_r),
+    .i_chains         (chains),
+    .i_length         (length),
+    .i_capmode        (capmode),
+    .i_gap            (gap),
+    .i_dead           (dead),
+    .i_shift_start    (shift_start),
+    .i_kinds          (kinds),
+    .i_capture        (capture),
+    .i_cap_start      (cap_start),
+    .i_pkt_end        (pkt_end),
+    .i_pkt_ok         (pkt_ok),
+    .i_avail          (avail),
+    .i_slice          (slice),
+    .o_take           (take),
+    .o_flush          (flush),
+    .o_scan_en        (scan_en_q),
+    .o_shift_en       (shift_en_q),
+    .o_cap_en         (cap_en_q),
+    .o_scan_in        (scan_in_q),
+    .o_cmp_valid      (cmp_valid),
+    .o_cmp_exp        (cmp_exp),
+    .o_cmp_mask       (cmp_mask),
+    .o_cmp_slice      (cmp_slice),
+    .i_cmp_busy       (cmp_busy),
+    .o_commit         (commit),
+    .o_commit_pattern (commit_pattern),
+    .o_abort_err      (seq_abort_err),
+    .o_idle           (seq_idle)
+  );
+
+  // Lock gate after the flops, see the lock section of the specification
+  assign o_scan_en  = scan_en_q && !i_lock;
+  assign o_shift_en = shift_en_q && !i_lock;
+  assign o_cap_en   = cap_en_q && !i_lock;
+  assign o_scan_in  = scan_in_q & {MAX_CHAINS{!i_lock}};
+
+  // ===========================================================================
+  // Compare and logs
+  // ===========================================================================
+  logic [MAX_CHAINS-1:0]   pend_chain_fail;
+  logic [DATA_W-1:0]       pend_fail_count;
+  logic                    pend_first_valid;
+  logic [SCAN_LEN_W-1:0]   pend_first_slice;
+  logic [CHAIN_IDX_W-1:0]  pend_first_chain;
+  logic                    snap_valid;
+  resp_words_t             snap;
+  logic                    snap_take;
+
+  kd_scan_ep_cmp u_cmp (
+    .i_clk         (i_clk),
+    .i_rst_n       (rst_n),
+    .i_start       (shift_start),
+    .i_valid       (cmp_valid),
+    .i_exp         (cmp_exp),
+    .i_mask        (cmp_mask),
+    .i_slice       (cmp_slice),
+    .i_scan_out    (i_scan_out),
+    .o_chain_fail  (pend_chain_fail),
+    .o_fail_count  (pend_fail_count),
+    .o_first_valid (pend_first_valid),
+    .o_first_slice (pend_first_slice),
+    .o_first_chain (pend_first_chain),
+    .o_busy        (cmp_busy)
+  );
+
+  kd_scan_ep_log u_log (
+    .i_clk            (i_clk),
+    .i_rst_n          (rst_n),
+    .i_commit         (commit),
+    .i_commit_pattern (commit_pattern),
+    .i_chain_fail     (pend_chain_fail),
+    .i_fail_count     (pend_fail_count),
+    .i_first_valid    (pend_first_valid),
+    .i_first_slice    (pend_first_slice),
+    .i_first_chain    (pend_first_chain),
+    .i_clear_logs     (clear_logs),
+    .i_clear_count    (clear_count),
+    .i_fmt_err        (parse_fmt_err),
+    .i_abort_err      (parse_abort_err || seq_abort_err),
+    .i_read_req       (read_req),
+    .i_read_tag       (read_tag),
+    .o_snap_valid     (snap_valid),
+    .o_snap           (snap),
+    .i_snap_take      (snap_take)
+  );
+
+  // ===========================================================================
+  // Response ring
+  // ===========================================================================
+  kd_scan_ep_ring u_ring (
+    .i_clk        (i_clk),
+    .i_rst_n      (rst_n),
+    .i_ep_id      (i_ep_id),
+    .i_ring_valid (i_ring_valid),
+    .o_ring_ready (o_ring_ready),
+    .i_ring_flit  (i_ring_flit),
+    .o_ring_valid (o_ring_valid),
+    .i_ring_ready (i_ring_ready),
+    .o_ring_flit  (o_ring_flit),
+    .i_snap_valid (snap_valid),
+    .i_snap       (snap),
+    .o_snap_take  (snap_take)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Input count is covered by the free count
+  logic unused_in;
+  assign unused_in = ^in_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_no_write_full : assert property (@(posedge i_clk) disable iff (!rst_n)
+    in_push |-> in_fifo_ready)
+    else $error("endpoint FIFO written while full");
+  a_locked_quiet : assert property (@(posedge i_clk) disable iff (!rst_n)
+    i_lock |-> !(o_scan_en || o_shift_en || o_cap_en || (o_scan_in != '0)));
+  a_input_stable : assert property (@(posedge i_clk) disable iff (!rst_n)
+    (i_valid && !o_ready) |=> (i_valid && $stable(i_flit)));
+`endif
+
+endmodule

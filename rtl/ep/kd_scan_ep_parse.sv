@@ -1,0 +1,480 @@
+// =============================================================================
+// kd_scan_ep_parse.sv : endpoint packet parser and CONFIG registers
+// =============================================================================
+
+module kd_scan_ep_parse
+  import kd_pkg::*;
+  import kd_ep_pkg::*;
+(
+  input  logic                    i_clk,
+  input  logic                    i_rst_n,
+  input  logic [EP_ID_W-1:0]      i_ep_id,
+  input  logic                    i_locked,
+  input  logic                    i_backend_idle,
+
+  // Input FIFO head
+  input  logic                    i_valid,
+  input  flit_t                   i_flit,
+  output logic                    o_pop,
+
+  // CONFIG registers
+  output logic [CHAIN_CNT_W-1:0]  o_chains,
+  output logic [SCAN_LEN_W-1:0]   o_length,
+  output capture_mode_e           o_capmode,
+  output logic [GAP_W-1:0]        o_gap,
+  output logic [DEAD_W-1:0]       o_dead,
+
+  // Bit buffers, kind order S, E, M
+  output logic [2:0]              o_push,
+  output logic [DATA_W-1:0]       o_word,
+  input  logic [2:0]              i_room,
+
+  // Shift sequencer
+  output logic                    o_shift_start,
+  output logic [2:0]              o_kinds,
+  output logic                    o_capture,
+  output logic                    o_cap_start,
+  output logic                    o_pkt_end,
+  output logic                    o_pkt_ok,
+
+  // Logs
+  output logic                    o_clear_logs,
+  output logic                    o_clear_count,
+  output logic                    o_fmt_err,
+  output logic                    o_abort_err,
+  output logic                    o_read_req,
+  output logic [DATA_W-1:0]       o_read_tag
+);
+
+  typedef enum logic [2:0] {
+    P_HDR      = 3'd0,
+    P_MASK     = 3'd1,
+    P_CFG_IDX  = 3'd2,
+    P_CFG_DATA = 3'd3,
+    P_SHIFT    = 3'd4,
+    P_READ     = 3'd5,
+    P_SKIP     = 3'd6
+  } pstate_e;
+
+  localparam int unsigned PROD_W   = CHAIN_CNT_W + SCAN_LEN_W;
+  localparam int unsigned WPK_W    = PROD_W - 5;
+  localparam int unsigned SETTLE_W = 2;
+
+  pstate_e                 state_r;
+  pstate_e                 state_nxt;
+  pkt_type_e               hdr_type_r;
+  logic                    hdr_capture_r;
+  logic [PKT_LEN_W-1:0]    hdr_len_r;
+  logic                    hdr_ok_r;
+  logic                    hdr_ok;
+  logic [PKT_LEN_W-1:0]    remain_r;
+  logic [PKT_LEN_W-1:0]    remain_nxt;
+  logic [1:0]              kind_r;
+  logic [1:0]              kind_nxt;
+  logic [2:0]              kinds_r;
+  logic                    skip_addr_r;
+  logic                    skip_addr_nxt;
+  logic [3:0]              cfg_idx_r;
+  logic                    cfg_idx_ok_r;
+
+  logic [CHAIN_CNT_W-1:0]  chains_r;
+  logic [SCAN_LEN_W-1:0]   length_r;
+  capture_mode_e           capmode_r;
+  logic [GAP_W-1:0]        gap_r;
+  logic [DEAD_W-1:0]       dead_r;
+  logic [PROD_W-1:0]       prod_r;
+  logic [WPK_W-1:0]        wpk_r;
+  logic [PKT_LEN_W-1:0]    len1_r;
+  logic [PKT_LEN_W-1:0]    len2_r;
+  logic [PKT_LEN_W-1:0]    len3_r;
+  logic [SETTLE_W-1:0]     settle_r;
+
+  logic                    ends;
+  logic                    addressed;
+  logic                    cfg_write;
+  logic                    cfg_legal;
+  logic [2:0]              hdr_kinds;
+  logic [PKT_LEN_W-1:0]    shift_len;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The flags field is ignored by the endpoint
+  pkt_hdr_t                in_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign in_hdr    = pkt_hdr_t'(i_flit.data);
+  assign ends      = i_flit.last || i_flit.abort;
+  assign addressed = i_flit.data[i_ep_id];
+  assign hdr_kinds = {in_hdr.kind_m, in_hdr.kind_e, in_hdr.kind_s};
+
+  assign o_chains  = chains_r;
+  assign o_length  = length_r;
+  assign o_capmode = capmode_r;
+  assign o_gap     = gap_r;
+  assign o_dead    = dead_r;
+  assign o_kinds   = kinds_r;
+  assign o_capture = hdr_capture_r;
+  assign o_word    = i_flit.data;
+
+  // ===========================================================================
+  // Expected SHIFT length
+  // ===========================================================================
+  // A two-stage product keeps the multiply off the header path; settle_r
+  // holds headers back until it reflects the last CHAINS or LENGTH write,
+  // and for the same three cycles after reset.
+  always_ff @(posedge i_clk or negedge i_rst_n) begin
+    if (!i_rst_n) begin
+      prod_r <= '0;
+      wpk_r  <= '0;
+      len1_r <= '0;
+      len2_r <= '0;
+      len3_r <= '0;
+    end else begin
+      prod_r <= PROD_W'(chains_r) * PROD_W'(length_r);
+      wpk_r  <= WPK_W'((prod_r + PROD_W'(DATA_W - 1)) >> 5);
+      len1_r <= PKT_LEN_W'(wpk_r);
+      len2_r <= PKT_LEN_W'(wpk_r) << 1;
+      len3_r <= PKT_LEN_W'(wpk_r) + (PKT_LEN_W'(wpk_r) << 1);
+    end
+  end
+
+  always_comb begin
+    case (kind_count(in_hdr.kind_s, in_hdr.kind_e, in_hdr.kind_m))
+      2'd0:    shift_len = '0;
+      2'd1:    shift_len = len1_r;
+      2'd2:    shift_len = len2_r;
+      default: shift_len = len3_r;
+    endcase
+  end
+
+  always_comb begin
+    case (in_hdr.ptype)
+      PKT_CONFIG:  hdr_ok = !in_hdr.length[0];
+      PKT_SHIFT:   hdr_ok = (in_hdr.length == shift_len);
+      PKT_CAPTURE: hdr_ok = (in_hdr.length == '0);
+      PKT_READ:    hdr_ok = (in_hdr.length == PKT_LEN_W'(1));
+      default:     hdr_ok = 1'b0;
+    endcase
+  end
+
+  // ===========================================================================
+  // CONFIG write decode
+  // ===========================================================================
+  always_comb begin
+    cfg_legal = 1'b0;
+    if (cfg_idx_ok_r) begin
+      case (ep_reg_e'(cfg_idx_r))
+        EP_REG_CHAINS:  cfg_legal = (i_flit.data != '0) &&
+                                    (i_flit.data <= DATA_W'(MAX_CHAINS));
+        EP_REG_LENGTH:  cfg_legal = (i_flit.data != '0) &&
+                                    ((i_flit.data & ~LENGTH_LEGAL) == '0);
+        EP_REG_CAPMODE: cfg_legal = ((i_flit.data & ~CAPMODE_LEGAL) == '0);
+        EP_REG_DEAD:    cfg_legal = ((i_flit.data & ~DEAD_LEGAL) == '0);
+        EP_REG_CTRL:    cfg_legal = ((i_flit.data & ~CTRL_LEGAL) == '0);
+        default:        cfg_legal = 1'b0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk or negedge i_rst_n) begin
+    if (!i_rst_n) begin
+      chains_r  <= CHAIN_CNT_W'(1);
+      length_r  <= SCAN_LEN_W'(1);
+      capmode_r <= CAPMODE_STUCK_AT;
+      gap_r     <= '0;
+      dead_r    <= '0;
+      settle_r  <= '1;
+    end else begin
+      if (settle_r != '0) begin
+        settle_r <= settle_r - 1'b1;
+      end
+      if (cfg_write && cfg_legal) begin
+        case (ep_reg_e'(cfg_idx_r))
+          EP_REG_CHAINS: begin
+            chains_r <= CHAIN_CNT_W'(i_flit.data);
+            settle_r <= '1;
+          end
+          EP_REG_LENGTH: begin
+            length_r <= SCAN_LEN_W'(i_flit.data);
+            settle_r <= '1;
+          end
+          EP_REG_CAPMODE: begin
+            capmode_r <= capture_mode_e'(i_flit.data[CAPMODE_MODE_BIT]);
+            gap_r     <= i_flit.data[CAPMODE_GAP_LSB +: GAP_W];
+          end
+          EP_REG_DEAD: begin
+            dead_r <= i_flit.data[DEAD_W-1:0];
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  assign o_clear_logs  = cfg_write && cfg_legal && (ep_reg_e'(cfg_idx_r) == EP_REG_CTRL) &&
+                         i_flit.data[EP_CTRL_CLEAR_LOGS_BIT];
+  assign o_clear_count = cfg_write && cfg_legal && (ep_reg_e'(cfg_idx_r) == EP_REG_CTRL) &&
+                         i_flit.data[EP_CTRL_CLEAR_COUNT_BIT];
+
+  // ===========================================================================
+  // Next present kind
+  // ===========================================================================
+  function automatic logic [1:0] next_kind(input logic [1:0] cur, input logic [2:0] present);
+    logic [1:0] cand;
+    cand = cur;
+    for (int step = 0; step < 3; step++) begin
+      cand = (cand == 2'd2) ? 2'd0 : cand + 2'd1;
+      if (present[cand]) begin
+        return cand;
+      end
+    end
+    return cur;
+  endfunction
+
+  function automatic logic [1:0] first_kind(input logic [1:0] present);
+    if (present[0]) begin
+      return 2'd0;
+    end
+    if (present[1]) begin
+      return 2'd1;
+    end
+    return 2'd2;
+  endfunction
+
+  // ===========================================================================
+  // Packet state machine
+  // ===========================================================================
+  always_comb begin
+    state_nxt     = state_r;
+    remain_nxt    = remain_r;
+    kind_nxt      = kind_r;
+    skip_addr_nxt = skip_addr_r;
+    o_pop         = 1'b0;
+    o_push        = '0;
+    o_shift_start = 1'b0;
+    o_cap_start   = 1'b0;
+    o_pkt_end     = 1'b0;
+    o_pkt_ok      = 1'b0;
+    o_fmt_err     = 1'b0;
+    o_abort_err   = 1'b0;
+    o_read_req    = 1'b0;
+    cfg_write     = 1'b0;
+
+    case (state_r)
+      P_HDR: begin
+        if (i_valid && i_backend_idle && (settle_r == '0)) begin
+          o_pop = 1'b1;
+          if (!ends) begin
+            state_nxt = P_MASK;
+          end
+        end
+      end
+
+      P_MASK: begin
+        if (i_valid) begin
+          o_pop         = 1'b1;
+          remain_nxt    = hdr_len_r;
+          skip_addr_nxt = addressed;
+          state_nxt     = ends ? P_HDR : P_SKIP;
+          if (!addressed) begin
+            // Consumed silently
+          end else if (i_flit.abort) begin
+            o_abort_err = 1'b1;
+          end else if (!hdr_ok_r) begin
+            o_fmt_err = 1'b1;
+          end else begin
+            case (hdr_type_r)
+              PKT_CONFIG: begin
+                if (i_flit.last) begin
+                  o_fmt_err = (hdr_len_r != '0);
+                end else if (hdr_len_r == '0) begin
+                  o_fmt_err = 1'b1;
+                end else begin
+                  state_nxt = P_CFG_IDX;
+                end
+              end
+              PKT_SHIFT: begin
+                if (i_locked) begin
+                  o_abort_err = 1'b1;
+                end else begin
+                  o_shift_start = 1'b1;
+                  if (i_flit.last) begin
+                    o_pkt_end = 1'b1;
+                    o_pkt_ok  = (hdr_len_r == '0);
+                    o_fmt_err = (hdr_len_r != '0);
+                  end else if (hdr_len_r == '0) begin
+                    o_pkt_end = 1'b1;
+                    o_fmt_err = 1'b1;
+                  end else begin
+                    kind_nxt  = first_kind(kinds_r[1:0]);
+                    state_nxt = P_SHIFT;
+                  end
+                end
+              end
+              PKT_CAPTURE: begin
+                if (i_locked) begin
+                  o_abort_err = 1'b1;
+                end else if (i_flit.last) begin
+                  o_cap_start = 1'b1;
+                end else begin
+                  o_fmt_err = 1'b1;
+                end
+              end
+              default: begin
+                if (i_flit.last) begin
+                  o_fmt_err = 1'b1;
+                end else begin
+                  state_nxt = P_READ;
+                end
+              end
+            endcase
+          end
+        end
+      end
+
+      P_CFG_IDX: begin
+        if (i_valid) begin
+          o_pop      = 1'b1;
+          remain_nxt = remain_r - 1'b1;
+          if (i_flit.abort) begin
+            o_abort_err = 1'b1;
+            state_nxt   = P_HDR;
+          end else if (i_flit.last) begin
+            o_fmt_err = 1'b1;
+            state_nxt = P_HDR;
+          end else begin
+            state_nxt = P_CFG_DATA;
+          end
+        end
+      end
+
+      P_CFG_DATA: begin
+        if (i_valid) begin
+          o_pop      = 1'b1;
+          remain_nxt = remain_r - 1'b1;
+          if (i_flit.abort) begin
+            o_abort_err = 1'b1;
+            state_nxt   = P_HDR;
+          end else begin
+            cfg_write = 1'b1;
+            o_fmt_err = !cfg_legal;
+            if (remain_r == PKT_LEN_W'(1)) begin
+              if (i_flit.last) begin
+                state_nxt = P_HDR;
+              end else begin
+                o_fmt_err = 1'b1;
+                state_nxt = P_SKIP;
+              end
+            end else if (i_flit.last) begin
+              o_fmt_err = 1'b1;
+              state_nxt = P_HDR;
+            end else begin
+              state_nxt = P_CFG_IDX;
+            end
+          end
+        end
+      end
+
+      P_SHIFT: begin
+        if (i_locked) begin
+          // The sequencer reports the lock abort
+          o_pkt_end = 1'b1;
+          state_nxt = P_SKIP;
+        end else if (i_valid && i_flit.abort) begin
+          o_pop       = 1'b1;
+          o_pkt_end   = 1'b1;
+          o_abort_err = 1'b1;
+          state_nxt   = P_HDR;
+        end else if (i_valid && i_room[kind_r]) begin
+          o_pop          = 1'b1;
+          o_push[kind_r] = 1'b1;
+          remain_nxt     = remain_r - 1'b1;
+          kind_nxt       = next_kind(kind_r, kinds_r);
+          if (i_flit.last) begin
+            o_pkt_end = 1'b1;
+            o_pkt_ok  = (remain_r == PKT_LEN_W'(1));
+            o_fmt_err = (remain_r != PKT_LEN_W'(1));
+            state_nxt = P_HDR;
+          end else if (remain_r == PKT_LEN_W'(1)) begin
+            o_pkt_end = 1'b1;
+            o_fmt_err = 1'b1;
+            state_nxt = P_SKIP;
+          end
+        end
+      end
+
+      P_READ: begin
+        if (i_valid) begin
+          o_pop     = 1'b1;
+          state_nxt = ends ? P_HDR : P_SKIP;
+          if (i_flit.abort) begin
+            o_abort_err = 1'b1;
+          end else if (i_flit.last) begin
+            o_read_req = 1'b1;
+          end else begin
+            o_fmt_err = 1'b1;
+          end
+        end
+      end
+
+      default: begin
+        if (i_valid) begin
+          o_pop       = 1'b1;
+          o_abort_err = i_flit.abort && skip_addr_r;
+          if (ends) begin
+            state_nxt = P_HDR;
+          end
+        end
+      end
+    endcase
+  end
+
+  assign o_read_tag = i_flit.data;
+
+  always_ff @(posedge i_clk or negedge i_rst_n) begin
+    if (!i_rst_n) begin
+      state_r      <= P_HDR;
+      hdr_type_r    <= PKT_CONFIG;
+      hdr_capture_r <= 1'b0;
+      hdr_len_r     <= '0;
+      hdr_ok_r     <= 1'b0;
+      remain_r     <= '0;
+      kind_r       <= '0;
+      kinds_r      <= '0;
+      skip_addr_r  <= 1'b0;
+      cfg_idx_r    <= '0;
+      cfg_idx_ok_r <= 1'b0;
+    end else begin
+      state_r     <= state_nxt;
+      remain_r    <= remain_nxt;
+      kind_r      <= kind_nxt;
+      skip_addr_r <= skip_addr_nxt;
+      if (state_r == P_HDR && o_pop) begin
+        hdr_type_r    <= in_hdr.ptype;
+        hdr_capture_r <= in_hdr.capture;
+        hdr_len_r     <= in_hdr.length;
+        hdr_ok_r <= hdr_ok;
+        kinds_r  <= hdr_kinds;
+      end
+      if (state_r == P_CFG_IDX && o_pop) begin
+        cfg_idx_r    <= i_flit.data[3:0];
+        cfg_idx_ok_r <= (i_flit.data < DATA_W'(NUM_EP_REGS));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_pop_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pop |-> i_valid);
+  a_push_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((o_push & ~i_room) == '0));
+  a_one_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(o_shift_start && o_cap_start));
+  a_settled_len : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == P_HDR && o_pop && !ends && in_hdr.ptype == PKT_SHIFT && settle_r == '0)
+    |-> (len1_r == PKT_LEN_W'((32'(chains_r) * 32'(length_r) + 32'd31) >> 5)));
+`endif
+
+endmodule
