@@ -220,7 +220,8 @@ Bits     Field     Meaning
 26       kind_e    SHIFT carries expected values
 25       kind_m    SHIFT carries a compare mask
 24       capture   SHIFT is followed by a capture
-23:20    flags     Zero
+23:20    flags     Bit 23 zero, bits 22:20 the ``flags`` of the
+                   ``pkt_spec_t``; endpoints ignore them
 19:0     length    Payload words
 =======  ========  ==========================================================
 
@@ -246,7 +247,7 @@ with E present compares unload slice ``k`` with expected slice ``k``; with M
 present a mask bit of 1 includes the bit in the compare, and without M every
 bit is included. A SHIFT whose length differs from the value above sets the
 format error; its payload is consumed and ignored. A flit with ``abort`` ends
-the packet at every receiver; the endpoint sets its abort error and discards
+the packet at every receiver, whether or not ``last`` is set; the endpoint sets its abort error and discards
 the partial pattern.
 
 4.3 Response ring
@@ -481,7 +482,9 @@ SHIFT       0x1E    Shift R[ra] bits on target imm16[6:4]; imm16 bit 0
                     compare, bit 1 capture into the buffer, bit 2 raise TMS
                     on the last bit (external target)
 ENQ         0x1F    Enqueue a fetch descriptor: address {R[rb][7:0], R[ra]},
-                    length R[rc], ``pkt_spec_t`` imm16
+                    length R[rc], ``pkt_spec_t`` imm16; ``DEST_MASK``
+                    is for inline sends only, and the root discards a
+                    fetched packet that uses it
 SEND        0x20    Inline packet: ``pkt_spec_t`` imm16, length R[ra],
                     payload from the following program words
 NSYNC       0x21    Sync with endpoint mask R[ra]: send READ, wait up to R[rc]

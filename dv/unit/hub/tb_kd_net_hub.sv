@@ -1,0 +1,1177 @@
+// =============================================================================
+// tb_kd_net_hub.sv : unit tests of pattern fetch, root and sink
+// =============================================================================
+
+module tb_kd_net_hub;
+
+  import kd_pkg::*;
+  import kd_net_pkg::*;
+  import tb_hub_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset, watchdog
+  // ===========================================================================
+  logic   clk;
+  logic   rst_n;
+  logic   lock;
+  longint cyc;
+  longint watchdog_limit;
+  int     errors;
+  string  test;
+  int     seed;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > watchdog_limit) begin
+      $display("state: fetch %0d idle %0d root %0d src %0d seq %0d sel %b obuf %b inl_req %0d inl_valid %0d desc_valid %0d desc_ready %0d",
+               u_dut.u_pfetch.state_r, fetch_idle, u_dut.u_root.state_r, u_dut.u_root.src_r,
+               u_dut.u_root.seq_valid_r, u_dut.u_root.seq_sel_r, u_dut.u_root.obuf_ready,
+               inl_req_valid, inl_valid, desc_valid, desc_ready);
+      $display("fetch: dq %0d ag %0d pq %0d uq %0d busy %0d open %0d out %0d",
+               u_dut.u_pfetch.dq_valid, u_dut.u_pfetch.ag_active_r, u_dut.u_pfetch.pq_valid,
+               u_dut.u_pfetch.uq_valid, u_dut.u_pfetch.unp_busy, u_dut.u_pfetch.pkt_open, u_dut.u_pfetch.o_valid);
+      $display("unpack: active %0d left %0d widx %0d bq %0d inflight %0d avail %0d free %0d",
+               u_dut.u_pfetch.u_unpack.active_r, u_dut.u_pfetch.u_unpack.left_r, u_dut.u_pfetch.u_unpack.widx_r,
+               u_dut.u_pfetch.u_unpack.bq_count, u_dut.u_pfetch.u_unpack.rd_inflight_r, u_dut.u_pfetch.avail_r, u_dut.u_pfetch.free_r);
+      $fatal(1, "FAIL %s: watchdog after %0d cycles", test, cyc);
+    end
+  end
+
+  function automatic void fail(input string msg);
+    $display("ERROR [%0d] %s", cyc, msg);
+    errors++;
+  endfunction
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  reg_req_t                reg_req;
+  logic                    fetch_reg_valid;
+  logic                    fetch_rsp_valid;
+  reg_rsp_t                fetch_rsp;
+  logic                    net_reg_valid;
+  logic                    net_rsp_valid;
+  reg_rsp_t                net_rsp;
+  logic                    desc_valid;
+  logic                    desc_ready;
+  fetch_desc_t             desc;
+  logic                    fetch_idle;
+  logic                    fetch_error;
+  logic                    inl_req_valid;
+  logic                    inl_req_ready;
+  pkt_req_t                inl_req;
+  logic                    inl_valid;
+  logic                    inl_ready;
+  logic [31:0]             inl_data;
+  logic                    inl_last;
+  logic                    arvalid;
+  logic                    arready;
+  logic [AXI_ID_W-1:0]     arid;
+  logic [AXI_ADDR_W-1:0]   araddr;
+  logic [7:0]              arlen;
+  logic [2:0]              arsize;
+  logic [1:0]              arburst;
+  logic [3:0]              arcache;
+  logic [2:0]              arprot;
+  logic                    rvalid;
+  logic                    rready;
+  logic [AXI_ID_W-1:0]     rid;
+  logic [AXI_DATA_W-1:0]   rdata;
+  logic [1:0]              rresp;
+  logic                    rlast;
+  logic [3:0]              net_valid;
+  logic [3:0]              net_ready;
+  flit_t [3:0]             net_flit;
+  logic                    ring_valid;
+  logic                    ring_ready;
+  flit_t                   ring_flit;
+  logic [SYNC_TAG_W-1:0]   sync_tag;
+  logic                    sync_tag_load;
+  logic [31:0]             ans_match;
+  logic [31:0]             ans_fail;
+  logic                    irq_fetch_error;
+  logic                    irq_rsp_overflow;
+
+  kd_net_hub u_dut (
+    .i_clk                 (clk),
+    .i_rst_n               (rst_n),
+    .i_lock                (lock),
+    .i_reg_req             (reg_req),
+    .i_fetch_reg_valid     (fetch_reg_valid),
+    .o_fetch_reg_rsp_valid (fetch_rsp_valid),
+    .o_fetch_reg_rsp       (fetch_rsp),
+    .i_net_reg_valid       (net_reg_valid),
+    .o_net_reg_rsp_valid   (net_rsp_valid),
+    .o_net_reg_rsp         (net_rsp),
+    .i_desc_valid          (desc_valid),
+    .o_desc_ready          (desc_ready),
+    .i_desc                (desc),
+    .o_fetch_idle          (fetch_idle),
+    .o_fetch_error         (fetch_error),
+    .i_inl_req_valid       (inl_req_valid),
+    .o_inl_req_ready       (inl_req_ready),
+    .i_inl_req             (inl_req),
+    .i_inl_valid           (inl_valid),
+    .o_inl_ready           (inl_ready),
+    .i_inl_data            (inl_data),
+    .i_inl_last            (inl_last),
+    .o_arvalid             (arvalid),
+    .i_arready             (arready),
+    .o_arid                (arid),
+    .o_araddr              (araddr),
+    .o_arlen               (arlen),
+    .o_arsize              (arsize),
+    .o_arburst             (arburst),
+    .o_arcache             (arcache),
+    .o_arprot              (arprot),
+    .i_rvalid              (rvalid),
+    .o_rready              (rready),
+    .i_rid                 (rid),
+    .i_rdata               (rdata),
+    .i_rresp               (rresp),
+    .i_rlast               (rlast),
+    .o_net_valid           (net_valid),
+    .i_net_ready           (net_ready),
+    .o_net_flit            (net_flit),
+    .i_ring_valid          (ring_valid),
+    .o_ring_ready          (ring_ready),
+    .i_ring_flit           (ring_flit),
+    .i_sync_tag            (sync_tag),
+    .i_sync_tag_load       (sync_tag_load),
+    .o_ans_match           (ans_match),
+    .o_ans_fail            (ans_fail),
+    .o_irq_fetch_error     (irq_fetch_error),
+    .o_irq_rsp_overflow    (irq_rsp_overflow)
+  );
+
+  // ===========================================================================
+  // Bus-functional models
+  // ===========================================================================
+  int                    lat_mean;
+  int                    lat_spread;
+  int                    arready_pct;
+  int                    rvalid_pct;
+  logic                  err_en;
+  logic [AXI_ADDR_W-1:0] err_addr;
+  int                    ready_pct [4];
+
+  tb_hub_axi_slave u_axi (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .lat_mean    (lat_mean),
+    .lat_spread  (lat_spread),
+    .arready_pct (arready_pct),
+    .rvalid_pct  (rvalid_pct),
+    .err_en      (err_en),
+    .err_addr    (err_addr),
+    .arvalid     (arvalid),
+    .arready     (arready),
+    .arid        (arid),
+    .araddr      (araddr),
+    .arlen       (arlen),
+    .arsize      (arsize),
+    .arburst     (arburst),
+    .rvalid      (rvalid),
+    .rready      (rready),
+    .rid         (rid),
+    .rdata       (rdata),
+    .rresp       (rresp),
+    .rlast       (rlast)
+  );
+
+  tb_hub_router_sink u_rs0 (.clk(clk), .rst_n(rst_n), .ready_pct(ready_pct[0]),
+    .valid(net_valid[0]), .ready(net_ready[0]), .flit(net_flit[0]));
+  tb_hub_router_sink u_rs1 (.clk(clk), .rst_n(rst_n), .ready_pct(ready_pct[1]),
+    .valid(net_valid[1]), .ready(net_ready[1]), .flit(net_flit[1]));
+  tb_hub_router_sink u_rs2 (.clk(clk), .rst_n(rst_n), .ready_pct(ready_pct[2]),
+    .valid(net_valid[2]), .ready(net_ready[2]), .flit(net_flit[2]));
+  tb_hub_router_sink u_rs3 (.clk(clk), .rst_n(rst_n), .ready_pct(ready_pct[3]),
+    .valid(net_valid[3]), .ready(net_ready[3]), .flit(net_flit[3]));
+
+  function automatic int got_size(input int r);
+    case (r)
+      0:       return u_rs0.got.size();
+      1:       return u_rs1.got.size();
+      2:       return u_rs2.got.size();
+      default: return u_rs3.got.size();
+    endcase
+  endfunction
+
+  function automatic flit_t got_at(input int r, input int i);
+    case (r)
+      0:       return u_rs0.got[i];
+      1:       return u_rs1.got[i];
+      2:       return u_rs2.got[i];
+      default: return u_rs3.got[i];
+    endcase
+  endfunction
+
+  task automatic clear_got();
+    u_rs0.got.delete();
+    u_rs1.got.delete();
+    u_rs2.got.delete();
+    u_rs3.got.delete();
+  endtask
+
+  // ===========================================================================
+  // Port monitors
+  // ===========================================================================
+  int irq_fetch_count;
+  int irq_ovf_count;
+  int fetch_pending;
+  int net_pending;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (desc_ready || inl_req_ready || inl_ready || ring_ready || rready || arvalid
+          || net_valid != '0) begin
+        fail("a port is open during reset");
+      end
+    end else begin
+      if (irq_fetch_error) irq_fetch_count++;
+      if (irq_rsp_overflow) irq_ovf_count++;
+      // An inline packet may start only when fetch is idle
+      if (inl_req_valid && inl_req_ready && !fetch_idle) begin
+        fail("inline request accepted while fetch is not idle");
+      end
+      if (fetch_rsp_valid) begin
+        if (fetch_pending == 0) fail("FETCH answer without a request");
+        fetch_pending--;
+      end
+      if (net_rsp_valid) begin
+        if (net_pending == 0) fail("NET answer without a request");
+        net_pending--;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Register master
+  // ===========================================================================
+  // Procedural code runs at the falling edge and drives with blocking
+  // assignments; handshakes are sampled at the rising edge.
+  task automatic reg_op(input bit net, input bit write, input logic [7:0] off,
+                        input logic [31:0] wdata, output logic [31:0] rdata, output logic err);
+    int n;
+    reg_req.master = MASTER_APB;
+    reg_req.write  = write;
+    reg_req.addr   = {net ? BLOCK_NET : BLOCK_FETCH, off};
+    reg_req.wdata  = wdata;
+    reg_req.wstrb  = 4'hF;
+    if (net) begin
+      net_reg_valid = 1'b1;
+      net_pending++;
+    end else begin
+      fetch_reg_valid = 1'b1;
+      fetch_pending++;
+    end
+    @(negedge clk);
+    net_reg_valid   = 1'b0;
+    fetch_reg_valid = 1'b0;
+    n = 0;
+    while (!(net ? net_rsp_valid : fetch_rsp_valid)) begin
+      @(negedge clk);
+      n++;
+      if (n > 10) begin
+        fail($sformatf("no answer to %s offset %h", net ? "NET" : "FETCH", off));
+        break;
+      end
+    end
+    rdata = net ? net_rsp.rdata : fetch_rsp.rdata;
+    err   = net ? net_rsp.error : fetch_rsp.error;
+    // Exactly one answer
+    @(negedge clk);
+    if (net ? net_rsp_valid : fetch_rsp_valid) fail("second answer to one request");
+  endtask
+
+  task automatic reg_wr(input bit net, input logic [7:0] off, input logic [31:0] wdata,
+                        input bit exp_err = 1'b0);
+    logic [31:0] d;
+    logic        e;
+    reg_op(net, 1'b1, off, wdata, d, e);
+    if (e != exp_err) fail($sformatf("write %s %h: error %0d, expected %0d",
+                                     net ? "NET" : "FETCH", off, e, exp_err));
+  endtask
+
+  task automatic reg_rd(input bit net, input logic [7:0] off, output logic [31:0] d,
+                        input bit exp_err = 1'b0);
+    logic e;
+    reg_op(net, 1'b0, off, 32'h0, d, e);
+    if (e != exp_err) fail($sformatf("read %s %h: error %0d, expected %0d",
+                                     net ? "NET" : "FETCH", off, e, exp_err));
+  endtask
+
+  task automatic reg_expect(input bit net, input logic [7:0] off, input logic [31:0] exp,
+                            input logic [31:0] mask = 32'hFFFF_FFFF);
+    logic [31:0] d;
+    reg_rd(net, off, d);
+    if ((d & mask) != (exp & mask)) fail($sformatf("%s %h reads %h, expected %h",
+                                         net ? "NET" : "FETCH", off, d, exp));
+  endtask
+
+  // ===========================================================================
+  // Reference packets
+  // ===========================================================================
+  class exp_pkt;
+    logic [3:0]  sel;
+    logic [31:0] words[$];
+    int          desc_idx;
+  endclass
+
+  exp_pkt              exp_q[$];
+  logic [15:0][31:0]   groups;
+
+  function automatic exp_pkt make_pkt(input pkt_spec_t s, input logic [19:0] len,
+                                      input logic [31:0] m);
+    exp_pkt p;
+    logic [31:0] mask;
+    p = new();
+    mask = ref_mask(s, m, groups);
+    p.sel = ref_sel(mask);
+    p.words.push_back(ref_hdr(s, len));
+    p.words.push_back(mask);
+    p.desc_idx = -1;
+    return p;
+  endfunction
+
+  // Per router: flits of packet p from index gi; 0 complete, 1 none, 2 aborted
+  function automatic int match_pkt(input int r, inout int gi, input exp_pkt p,
+                                   input bit allow_abort, output int nwords);
+    nwords = 0;
+    for (int w = 0; w < p.words.size(); w++) begin
+      flit_t f;
+      if (gi >= got_size(r)) begin
+        if (allow_abort && w == 0) return 1;
+        fail($sformatf("router %0d: stream ends inside a packet at word %0d", r, w));
+        return 3;
+      end
+      f = got_at(r, gi);
+      if (allow_abort && f.abort) begin
+        gi++;
+        nwords = w;
+        if (!f.last || f.data != 0 || w < 2) begin
+          fail($sformatf("router %0d: bad abort flit at word %0d", r, w));
+        end
+        return 2;
+      end
+      if (f.data != p.words[w] || f.last != (w == p.words.size() - 1) || f.abort) begin
+        fail($sformatf("router %0d: word %0d is %h last %0d abort %0d, expected %h last %0d",
+                       r, w, f.data, f.last, f.abort, p.words[w], w == p.words.size() - 1));
+        return 3;
+      end
+      gi++;
+    end
+    return 0;
+  endfunction
+
+  // Returns the index of the first packet not delivered whole
+  task automatic check_streams(input bit allow_abort, output int k);
+    int gi [4];
+    int status;
+    int first_status;
+    int nw;
+    int first_nw;
+    bit seen;
+    gi = '{0, 0, 0, 0};
+    k = exp_q.size();
+    for (int p = 0; p < exp_q.size(); p++) begin
+      seen = 1'b0;
+      first_status = 0;
+      first_nw = 0;
+      for (int r = 0; r < 4; r++) begin
+        if (exp_q[p].sel[r]) begin
+          status = match_pkt(r, gi[r], exp_q[p], allow_abort, nw);
+          if (status == 3) begin
+            k = p;
+            return;
+          end
+          if (!seen) begin
+            first_status = status;
+            first_nw = nw;
+            seen = 1'b1;
+          end else if (status != first_status || nw != first_nw) begin
+            fail($sformatf("packet %0d: routers disagree", p));
+          end
+        end
+      end
+      if (first_status != 0) begin
+        k = p;
+        break;
+      end
+    end
+    for (int r = 0; r < 4; r++) begin
+      if (gi[r] != got_size(r)) begin
+        fail($sformatf("router %0d: %0d flits beyond the expected stream", r, got_size(r) - gi[r]));
+      end
+    end
+    if (!allow_abort && k != exp_q.size()) fail("not every packet delivered");
+  endtask
+
+  // ===========================================================================
+  // Processor model: descriptors and inline sends in program order
+  // ===========================================================================
+  int inl_gap_pct;
+  int desc_count;
+
+  // Waits for the rising edge at which ready is high, returns at the next
+  // falling edge
+  task automatic handshake(ref logic ready);
+    bit ok;
+    do begin
+      @(posedge clk);
+      ok = ready;
+      @(negedge clk);
+    end while (!ok);
+  endtask
+
+  task automatic push_desc(input fetch_desc_t d);
+    exp_pkt p;
+    p = make_pkt(d.spec, d.length, 32'h0);
+    for (int i = 0; i < int'(d.length); i++) p.words.push_back(desc_word(d, i));
+    p.desc_idx = desc_count;
+    exp_q.push_back(p);
+    desc_count++;
+    desc_valid = 1'b1;
+    desc       = d;
+    handshake(desc_ready);
+    desc_valid = 1'b0;
+  endtask
+
+  task automatic send_inline(input pkt_spec_t s, input logic [19:0] len, input logic [31:0] m,
+                             input bit stop_on_lock = 1'b0);
+    exp_pkt p;
+    pkt_req_t rq;
+    p = make_pkt(s, len, m);
+    for (int i = 0; i < int'(len); i++) p.words.push_back($urandom);
+    exp_q.push_back(p);
+    rq.spec   = s;
+    rq.length = len;
+    rq.mask   = m;
+    inl_req_valid = 1'b1;
+    inl_req       = rq;
+    handshake(inl_req_ready);
+    inl_req_valid = 1'b0;
+    for (int i = 0; i < int'(len); i++) begin
+      while ($urandom_range(99) < inl_gap_pct) begin
+        inl_valid = 1'b0;
+        @(negedge clk);
+      end
+      if (stop_on_lock && lock) begin
+        inl_valid = 1'b0;
+        return;
+      end
+      inl_valid = 1'b1;
+      inl_data  = p.words[i + 2];
+      inl_last  = (i == int'(len) - 1);
+      handshake(inl_ready);
+    end
+    inl_valid = 1'b0;
+    inl_last  = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Stimulus generators
+  // ===========================================================================
+  function automatic pkt_spec_t rand_spec(input bit allow_mask);
+    pkt_spec_t s;
+    s = pkt_spec_t'($urandom);
+    if (!allow_mask && s.dest_mode == DEST_MASK) s.dest_mode = DEST_BROADCAST;
+    return s;
+  endfunction
+
+  function automatic fetch_desc_t rand_desc(input int max_len, input bit allow_mask);
+    fetch_desc_t d;
+    d.addr = {8'($urandom), $urandom};
+    d.addr[1:0] = 2'($urandom);
+    // Often start close to a 4 KB boundary
+    if ($urandom_range(2) == 0) d.addr[11:0] = 12'(13'h1000 - 13'($urandom_range(1, 300)));
+    d.length = 20'($urandom_range(max_len));
+    if ($urandom_range(9) == 0) d.length = 20'($urandom_range(3));
+    d.spec = rand_spec(allow_mask);
+    return d;
+  endfunction
+
+  task automatic wait_idle(input int quiet = 40);
+    int n;
+    n = 0;
+    while (n < quiet) begin
+      @(negedge clk);
+      if (fetch_idle && net_valid == '0 && !inl_req_valid) n++;
+      else n = 0;
+    end
+  endtask
+
+  task automatic set_groups();
+    for (int g = 0; g < 16; g++) begin
+      groups[g] = $urandom;
+      if (g == 3) groups[g] = 32'h0;
+      if (g == 4) groups[g] = 32'h0000_0100;
+      reg_wr(1'b1, 8'(4 * g), groups[g]);
+    end
+  endtask
+
+  task automatic reset_phase();
+    exp_q.delete();
+    desc_count = 0;
+  endtask
+
+  task automatic check_counters();
+    logic [31:0] d;
+    reg_expect(1'b0, FETCH_ACCEPTED, 32'(desc_count));
+    reg_expect(1'b0, FETCH_COMPLETED, 32'(desc_count));
+    reg_expect(1'b0, FETCH_LEVEL, 32'h0);
+    reg_expect(1'b0, FETCH_STATUS, 32'h8);
+    reg_rd(1'b0, FETCH_CTRL, d);
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  task automatic t_regs();
+    logic [31:0] d;
+    reg_expect(1'b0, FETCH_STATUS, 32'h8);
+    reg_expect(1'b0, FETCH_ERR_ADDR_LO, 32'h0);
+    reg_expect(1'b0, FETCH_ERR_ADDR_HI, 32'h0);
+    reg_expect(1'b0, FETCH_CTRL, 32'h0);
+    reg_expect(1'b0, FETCH_LEVEL, 32'h0);
+    reg_expect(1'b0, FETCH_ACCEPTED, 32'h0);
+    reg_expect(1'b0, FETCH_COMPLETED, 32'h0);
+    reg_wr(1'b0, FETCH_STATUS, 32'h1, 1'b1);
+    reg_wr(1'b0, FETCH_ACCEPTED, 32'h1, 1'b1);
+    reg_rd(1'b0, 8'h1C, d, 1'b1);
+    reg_rd(1'b0, 8'h02, d, 1'b1);
+    reg_wr(1'b0, 8'hFC, 32'h0, 1'b1);
+    reg_wr(1'b0, FETCH_CTRL, 32'h3);
+    reg_expect(1'b0, FETCH_STATUS, 32'h8);
+    set_groups();
+    for (int g = 15; g >= 0; g--) reg_expect(1'b1, 8'(4 * g), groups[g]);
+    reg_expect(1'b1, NET_ANSWERED, 32'h0);
+    reg_expect(1'b1, NET_FAIL, 32'h0);
+    reg_expect(1'b1, NET_SUM_CLEAR, 32'h0);
+    reg_expect(1'b1, NET_RSP_LEVEL, 32'h0);
+    reg_expect(1'b1, NET_DROP_COUNT, 32'h0);
+    reg_expect(1'b1, NET_BAD_COUNT, 32'h0);
+    reg_expect(1'b1, NET_SYNC_TAG, 32'h0);
+    reg_expect(1'b1, NET_ANS_MATCH, 32'h0);
+    reg_expect(1'b1, NET_ANS_FAIL, 32'h0);
+    reg_rd(1'b1, NET_RSP_DATA, d, 1'b1);
+    reg_wr(1'b1, NET_ANSWERED, 32'h1, 1'b1);
+    reg_wr(1'b1, NET_RSP_LEVEL, 32'h1, 1'b1);
+    reg_wr(1'b1, NET_RSP_DATA, 32'h1, 1'b1);
+    reg_rd(1'b1, 8'h68, d, 1'b1);
+    reg_rd(1'b1, 8'h41, d, 1'b1);
+    reg_rd(1'b1, 8'h3E, d, 1'b1);
+    reg_wr(1'b1, NET_DROP_COUNT, 32'h5);
+    reg_expect(1'b1, NET_DROP_COUNT, 32'h0);
+  endtask
+
+  task automatic t_fetch(input int n, input int max_len);
+    int k;
+    set_groups();
+    reset_phase();
+    for (int i = 0; i < n; i++) push_desc(rand_desc(max_len, 1'b1));
+    wait_idle();
+    check_streams(1'b0, k);
+    check_counters();
+  endtask
+
+  // Inline sends follow the fetched packets before them (DR-5)
+  task automatic t_order();
+    int k;
+    pkt_spec_t s;
+    set_groups();
+    reset_phase();
+    // Directed: one descriptor on an idle hub, then a READ 0 to 3 cycles later
+    for (int gap = 0; gap < 4; gap++) begin
+      fetch_desc_t x;
+      x = rand_desc(50, 1'b0);
+      x.length = 20'd40;
+      push_desc(x);
+      repeat (gap) @(negedge clk);
+      s = rand_spec(1'b0);
+      s.ptype_sel = PSEL_READ;
+      send_inline(s, 20'd1, 32'h0);
+      wait_idle();
+    end
+    for (int round = 0; round < 6; round++) begin
+      int nd;
+      nd = $urandom_range(3);
+      for (int i = 0; i < nd; i++) push_desc(rand_desc(400, 1'b0));
+      for (int i = 0; i < 1 + $urandom_range(2); i++) begin
+        s = rand_spec(1'b1);
+        if (i == 0) s.ptype_sel = PSEL_READ;
+        send_inline(s, (s.ptype_sel == PSEL_READ) ? 20'd1 : 20'($urandom_range(12)), $urandom);
+      end
+    end
+    wait_idle();
+    check_streams(1'b0, k);
+    check_counters();
+  endtask
+
+  task automatic t_mask();
+    int k;
+    pkt_spec_t s;
+    set_groups();
+    reset_phase();
+    for (int i = 0; i < 60; i++) begin
+      s = rand_spec(1'b1);
+      if ($urandom_range(1) == 0) begin
+        push_desc(rand_desc(64, 1'b1));
+      end else begin
+        logic [31:0] m;
+        m = $urandom;
+        if ($urandom_range(3) == 0) m = 32'h1 << $urandom_range(31);
+        if ($urandom_range(7) == 0) m = 32'h0;
+        send_inline(s, 20'($urandom_range(20)), m);
+      end
+    end
+    wait_idle();
+    check_streams(1'b0, k);
+  endtask
+
+  // Read error in descriptor target, abort, drain, halt, clear, recover
+  task automatic t_error(input int target);
+    int           k;
+    int           nd;
+    logic [31:0]  d;
+    fetch_desc_t  ds [$];
+    fetch_desc_t  x;
+    int           beat;
+    int           irq0;
+    reset_phase();
+    irq0 = irq_fetch_count;
+    nd = target + 4;
+    for (int i = 0; i < nd; i++) begin
+      x = rand_desc(500, 1'b0);
+      x.length = 20'd100 + 20'($urandom_range(400));
+      // Every packet must reach a router for the prefix check to hold
+      x.spec.dest_mode = ($urandom_range(1) == 0) ? DEST_UNICAST : DEST_BROADCAST;
+      ds.push_back(x);
+    end
+    beat = $urandom_range(desc_beats(ds[target]) - 1);
+    err_addr = desc_first_beat(ds[target]) + 40'(16 * beat);
+    err_en   = 1'b1;
+    fork
+      begin
+        foreach (ds[i]) push_desc(ds[i]);
+      end
+      begin
+        // The descriptor push may stall once the queue is refused
+        while (!fetch_error) @(negedge clk);
+      end
+    join_any
+    disable fork;
+    desc_valid = 1'b0;
+    while (!fetch_error) @(negedge clk);
+    // A clear while draining answers error and changes nothing
+    reg_rd(1'b0, FETCH_STATUS, d);
+    if (d[FST_DRAINING_BIT]) begin
+      reg_wr(1'b0, FETCH_CTRL, 32'h1, 1'b1);
+      if (!fetch_error) fail("clear while draining took effect");
+    end
+    do reg_rd(1'b0, FETCH_STATUS, d); while (d[FST_DRAINING_BIT]);
+    wait_idle();
+    err_en = 1'b0;
+    if (d[FST_READ_ERROR_BIT] != 1'b1 || d[FST_LOCK_ABORT_BIT] || d[5:4] != 2'b10) begin
+      fail($sformatf("status %h after read error", d));
+    end
+    reg_expect(1'b0, FETCH_ERR_ADDR_LO, err_addr[31:0]);
+    reg_expect(1'b0, FETCH_ERR_ADDR_HI, 32'(err_addr[39:32]));
+    if (desc_ready) fail("descriptors accepted after a read error");
+    if (irq_fetch_count != irq0 + 1) fail($sformatf("%0d error events", irq_fetch_count - irq0));
+    // Only the descriptors pushed are expected; later ones are refused
+    while (exp_q.size() > desc_count) void'(exp_q.pop_back());
+    check_streams(1'b1, k);
+    if (k > target) fail($sformatf("packet %0d beyond the failing descriptor %0d was not delivered whole", k, target));
+    $display("error test: failing descriptor %0d, first incomplete packet %0d", target, k);
+    reg_expect(1'b0, FETCH_LEVEL, 32'h0);
+    // Recovery
+    reg_wr(1'b0, FETCH_CTRL, 32'h3);
+    reg_expect(1'b0, FETCH_STATUS, 32'h8);
+    if (fetch_error) fail("fetch error level stays after clear");
+    reg_expect(1'b0, FETCH_ERR_ADDR_LO, 32'h0);
+    clear_got();
+    reset_phase();
+    for (int i = 0; i < 6; i++) push_desc(rand_desc(200, 1'b0));
+    wait_idle();
+    check_streams(1'b0, k);
+    check_counters();
+    clear_got();
+  endtask
+
+  // Lock mid-packet: abort flit, LOCK_ABORT, refusal, recovery
+  task automatic t_lock();
+    int          k;
+    bit          root_busy;
+    bit          aborted;
+    logic [31:0] d;
+    pkt_spec_t   s;
+    reset_phase();
+    fork
+      begin
+        for (int i = 0; i < 6; i++) begin
+          fetch_desc_t x;
+          x = rand_desc(100, 1'b0);
+          x.length = 20'd300 + 20'($urandom_range(300));
+          x.spec.dest_mode = DEST_BROADCAST;
+          push_desc(x);
+        end
+      end
+      begin
+        repeat (300 + $urandom_range(400)) @(negedge clk);
+        lock = 1'b1;
+        root_busy = (u_dut.u_root.state_r != ROOT_IDLE);
+      end
+    join
+    wait_idle();
+    check_streams(1'b1, k);
+    aborted = 1'b0;
+    for (int i = 0; i < got_size(0); i++) if (got_at(0, i).abort) aborted = 1'b1;
+    if (root_busy && !aborted) fail("lock during a packet sent no abort flit");
+    if (k == desc_count) fail("lock came after every packet");
+    $display("lock test: first incomplete packet %0d of %0d, abort flit %0d", k, desc_count, aborted);
+    if (fetch_error || irq_fetch_count != 0) fail("lock abort raised the read error");
+    reg_rd(1'b0, FETCH_STATUS, d);
+    if (d[3:0] != 4'b1010) fail($sformatf("status %h after lock abort", d));
+    if (desc_ready) fail("descriptors accepted while locked");
+    // Requests are refused while locked
+    inl_req_valid = 1'b1;
+    inl_req       = '{spec: rand_spec(1'b0), length: 20'd0, mask: 32'h0};
+    repeat (50) begin
+      @(negedge clk);
+      if (inl_req_ready) fail("inline request accepted while locked");
+    end
+    inl_req_valid = 1'b0;
+    @(negedge clk);
+    lock = 1'b0;
+    reg_wr(1'b0, FETCH_CTRL, 32'h3);
+    reg_expect(1'b0, FETCH_STATUS, 32'h8);
+    clear_got();
+    reset_phase();
+    for (int i = 0; i < 4; i++) push_desc(rand_desc(100, 1'b0));
+    wait_idle();
+    check_streams(1'b0, k);
+    check_counters();
+    // Lock during an inline packet while fetch is idle
+    clear_got();
+    reset_phase();
+    inl_gap_pct = 70;
+    s = rand_spec(1'b0);
+    s.dest_mode = DEST_BROADCAST;
+    fork
+      send_inline(s, 20'd60, 32'h0, 1'b1);
+      begin
+        repeat (40) @(negedge clk);
+        lock = 1'b1;
+      end
+    join
+    inl_gap_pct = 0;
+    wait_idle();
+    check_streams(1'b1, k);
+    if (k != 0) fail("inline packet not aborted by lock");
+    reg_rd(1'b0, FETCH_STATUS, d);
+    if (d[FST_LOCK_ABORT_BIT]) fail("lock with fetch idle set LOCK_ABORT");
+    lock = 1'b0;
+    clear_got();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Response sink
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [31:0] words[$];
+    bit          good;
+  } ring_pkt_t;
+
+  int          ring_gap_pct;
+  logic [31:0] sent_good[$];
+  int          sent_good_len[$];
+
+  task automatic ring_send(input logic [31:0] words[$], input bit abort_at_end);
+    for (int i = 0; i < words.size(); i++) begin
+      while ($urandom_range(99) < ring_gap_pct) begin
+        ring_valid = 1'b0;
+        @(negedge clk);
+      end
+      ring_valid      = 1'b1;
+      ring_flit.data  = words[i];
+      ring_flit.last  = (i == words.size() - 1);
+      ring_flit.abort = abort_at_end && (i == words.size() - 1);
+      handshake(ring_ready);
+    end
+    ring_valid = 1'b0;
+  endtask
+
+  // Builds a response; kind 0 good, 1 bad type, 2 short, 3 long, 4 abort, 5 length < 2
+  function automatic void build_resp(input int kind, input int ep, input logic [31:0] tag,
+                                     input bit fail_bit, input int len,
+                                     output logic [31:0] words[$]);
+    resp_hdr_t h;
+    words.delete();
+    h = '0;
+    h.ptype  = (kind == 1) ? PKT_READ : PKT_RESP;
+    h.ep_id  = 5'(ep);
+    h.length = (kind == 5) ? 20'd1 : 20'(len);
+    words.push_back(h);
+    words.push_back(tag);
+    words.push_back({$urandom_range(255) << 8, 7'($urandom), fail_bit});
+    for (int i = 2; i < len; i++) words.push_back($urandom);
+    if (kind == 2) void'(words.pop_back());
+    if (kind == 3) words.push_back($urandom);
+  endfunction
+
+  task automatic t_sink();
+    logic [31:0] w[$];
+    logic [31:0] stored[$];
+    logic [31:0] d;
+    logic [31:0] exp_answered;
+    logic [31:0] exp_fail;
+    logic [31:0] exp_match;
+    logic [31:0] exp_mfail;
+    int          free_words;
+    int          drops;
+    int          bads;
+    int          ovf0;
+    logic [15:0] tag;
+
+    // Phase A: fill without reads, whole-packet fit decisions are exact
+    for (int round = 0; round < 3; round++) begin
+      stored.delete();
+      free_words = 256;
+      drops = 0;
+      bads = 0;
+      exp_answered = 0;
+      exp_fail = 0;
+      exp_match = 0;
+      exp_mfail = 0;
+      ovf0 = irq_ovf_count;
+      tag = 16'($urandom);
+      sync_tag      = tag;
+      sync_tag_load = 1'b1;
+      @(negedge clk);
+      sync_tag_load = 1'b0;
+      @(negedge clk);
+      if (ans_match != 0 || ans_fail != 0) fail("tag load did not clear the matches");
+      reg_wr(1'b1, NET_SUM_CLEAR, 32'hFFFF_FFFF);
+      reg_wr(1'b1, NET_DROP_COUNT, 32'h0);
+      reg_wr(1'b1, NET_BAD_COUNT, 32'h0);
+      ring_gap_pct = (round == 0) ? 0 : 40;
+      for (int i = 0; i < 45; i++) begin
+        int  kind;
+        int  ep;
+        int  len;
+        bit  fb;
+        logic [31:0] t;
+        kind = ($urandom_range(5) == 0) ? 1 + $urandom_range(4) : 0;
+        ep   = $urandom_range(31);
+        len  = (round == 2) ? 2 + $urandom_range(20) : RESP_WORDS;
+        fb   = 1'($urandom);
+        t    = ($urandom_range(1) == 0) ? 32'(tag) : $urandom;
+        build_resp(kind, ep, t, fb, len, w);
+        ring_send(w, kind == 4);
+        if (kind == 0) begin
+          exp_answered[ep] = 1'b1;
+          exp_fail[ep]     = fb;
+          if (t == 32'(tag)) begin
+            exp_match[ep] = 1'b1;
+            exp_mfail[ep] = fb;
+          end
+          if (len + 1 <= free_words) begin
+            free_words -= len + 1;
+            foreach (w[j]) stored.push_back(w[j]);
+          end else begin
+            drops++;
+          end
+        end else begin
+          bads++;
+        end
+      end
+      repeat (4) @(negedge clk);
+      if (ans_match != exp_match) fail($sformatf("match %h, expected %h", ans_match, exp_match));
+      if (ans_fail != exp_mfail) fail($sformatf("match fail %h, expected %h", ans_fail, exp_mfail));
+      reg_expect(1'b1, NET_ANSWERED, exp_answered);
+      reg_expect(1'b1, NET_FAIL, exp_fail);
+      reg_expect(1'b1, NET_ANS_MATCH, exp_match);
+      reg_expect(1'b1, NET_ANS_FAIL, exp_mfail);
+      reg_expect(1'b1, NET_SYNC_TAG, 32'(tag));
+      reg_expect(1'b1, NET_DROP_COUNT, 32'(drops));
+      reg_expect(1'b1, NET_BAD_COUNT, 32'(bads));
+      reg_expect(1'b1, NET_RSP_LEVEL, 32'(stored.size()));
+      if (irq_ovf_count - ovf0 != drops) fail($sformatf("%0d overflow events for %0d drops",
+                                                        irq_ovf_count - ovf0, drops));
+      if (drops == 0) fail("phase did not overflow the FIFO");
+      foreach (stored[j]) begin
+        reg_rd(1'b1, NET_RSP_DATA, d);
+        if (d != stored[j]) begin
+          fail($sformatf("response word %0d is %h, expected %h", j, d, stored[j]));
+          break;
+        end
+      end
+      reg_rd(1'b1, NET_RSP_DATA, d, 1'b1);
+      // Per-endpoint clear
+      d = $urandom;
+      reg_wr(1'b1, NET_SUM_CLEAR, d);
+      reg_expect(1'b1, NET_ANSWERED, exp_answered & ~d);
+      reg_expect(1'b1, NET_FAIL, exp_fail & ~d);
+      $display("sink round %0d: %0d words stored, %0d dropped, %0d malformed",
+               round, stored.size(), drops, bads);
+    end
+
+    // Phase B: reads race the ring; every packet read must be whole and in order
+    begin
+      logic [31:0] sent[$];
+      int          sent_len[$];
+      int          good;
+      int          got_pkts;
+      int          si;
+      bit          done;
+      sent.delete();
+      good = 0;
+      got_pkts = 0;
+      si = 0;
+      done = 1'b0;
+      reg_wr(1'b1, NET_DROP_COUNT, 32'h0);
+      ring_gap_pct = 10;
+      fork
+        begin
+          for (int i = 0; i < 150; i++) begin
+            int kind;
+            kind = ($urandom_range(7) == 0) ? 1 + $urandom_range(4) : 0;
+            build_resp(kind, $urandom_range(31), $urandom, 1'($urandom), 2 + $urandom_range(10), w);
+            ring_send(w, kind == 4);
+            if (kind == 0) begin
+              sent_len.push_back(w.size());
+              foreach (w[j]) sent.push_back(w[j]);
+              good++;
+            end
+          end
+          repeat (10) @(negedge clk);
+          done = 1'b1;
+        end
+        begin
+          int pi;
+          pi = 0;
+          forever begin
+            logic [31:0] lvl;
+            reg_rd(1'b1, NET_RSP_LEVEL, lvl);
+            if (lvl == 0) begin
+              if (done) break;
+              continue;
+            end
+            // Read one whole packet
+            begin
+              logic [31:0] hw;
+              logic [31:0] pkt_words[$];
+              int          len;
+              bit          found;
+              reg_rd(1'b1, NET_RSP_DATA, hw);
+              len = int'(hw[19:0]);
+              if (lvl < 32'(len + 1)) fail("level shows a partial packet");
+              pkt_words.delete();
+              pkt_words.push_back(hw);
+              for (int j = 1; j <= len; j++) begin
+                reg_rd(1'b1, NET_RSP_DATA, d);
+                pkt_words.push_back(d);
+              end
+              // The first good packet not yet passed that matches word for word
+              found = 1'b0;
+              while (pi < sent_len.size() && !found) begin
+                found = (sent_len[pi] == pkt_words.size());
+                for (int j = 0; found && j < pkt_words.size(); j++) begin
+                  if (sent[si + j] != pkt_words[j]) found = 1'b0;
+                end
+                if (!found) begin
+                  si += sent_len[pi];
+                  pi++;
+                end
+              end
+              if (!found) begin
+                fail("read packet does not match any sent packet in order");
+                break;
+              end
+              si += sent_len[pi];
+              pi++;
+              got_pkts++;
+              repeat ($urandom_range(30)) @(negedge clk);
+            end
+          end
+        end
+      join
+      reg_rd(1'b1, NET_DROP_COUNT, d);
+      if (int'(d) + got_pkts != good) fail($sformatf("%0d read + %0d dropped != %0d sent",
+                                                     got_pkts, d, good));
+      $display("sink race: %0d good packets, %0d read, %0d dropped", good, got_pkts, d);
+    end
+  endtask
+
+  // Reset in mid-traffic, then accesses in the first cycle after it
+  task automatic t_reset();
+    int          k;
+    logic [31:0] d;
+    set_groups();
+    reset_phase();
+    fork
+      begin
+        for (int i = 0; i < 20; i++) push_desc(rand_desc(300, 1'b0));
+      end
+      begin
+        for (int i = 0; i < 400; i++) begin
+          logic [31:0] w[$];
+          build_resp(0, i % 32, 32'h0, 1'b0, RESP_WORDS, w);
+          ring_send(w, 1'b0);
+        end
+      end
+      begin
+        repeat (500 + $urandom_range(500)) @(negedge clk);
+      end
+    join_any
+    disable fork;
+    rst_n = 1'b0;
+    desc_valid    = 1'b0;
+    inl_req_valid = 1'b0;
+    inl_valid     = 1'b0;
+    ring_valid    = 1'b0;
+    fetch_pending = 0;
+    net_pending   = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    reset_phase();
+    groups = '0;
+    clear_got();
+    // First cycle after reset: a register read, a descriptor and a ring flit
+    fork
+      reg_expect(1'b0, FETCH_STATUS, 32'h8);
+      push_desc(rand_desc(100, 1'b0));
+      begin
+        logic [31:0] w[$];
+        build_resp(0, 7, 32'h0, 1'b1, RESP_WORDS, w);
+        ring_send(w, 1'b0);
+      end
+    join
+    repeat (2) @(negedge clk);
+    reg_expect(1'b1, NET_RSP_LEVEL, 32'(RESP_WORDS + 1));
+    reg_expect(1'b1, NET_ANSWERED, 32'h80);
+    reg_expect(1'b1, NET_FAIL, 32'h80);
+    reg_expect(1'b1, NET_GROUP0 + 8'h8, 32'h0);
+    wait_idle();
+    check_streams(1'b0, k);
+    check_counters();
+  endtask
+
+  // Broadcast of 64 chains of 1,000 flops at 200-cycle latency
+  task automatic t_perf();
+    int          k;
+    fetch_desc_t x;
+    real         util;
+    longint      span;
+    reset_phase();
+    lat_mean    = 200;
+    lat_spread  = 20;
+    arready_pct = 50;
+    rvalid_pct  = 60;
+    ready_pct   = '{100, 100, 100, 100};
+    x.addr = 40'h12_3400_0000;
+    for (int i = 0; i < 6; i++) begin
+      x.spec = '0;
+      x.spec.dest_mode = DEST_BROADCAST;
+      x.spec.ptype_sel = PSEL_SHIFT;
+      x.spec.kind_s = 1'b1;
+      x.spec.kind_e = 1'b1;
+      x.spec.kind_m = 1'b1;
+      x.spec.capture = 1'b1;
+      x.length = 20'd6000;
+      push_desc(x);
+      x.addr = x.addr + 40'd24000;
+    end
+    wait_idle();
+    check_streams(1'b0, k);
+    span = u_rs0.last_cycle - u_rs0.first_cycle + 1;
+    util = real'(u_rs0.payload) / real'(span);
+    $display("perf: %0d payload flits in %0d cycles, utilization %0.2f%%, max %0d bursts outstanding",
+             u_rs0.payload, span, 100.0 * util, u_axi.max_outstanding);
+    if (util < 0.90) fail("root payload utilization below 90%");
+    if (u_axi.max_outstanding != 16) fail("16 bursts in flight never reached");
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    if (!$value$plusargs("TEST=%s", test)) test = "fetch";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors          = 0;
+    cyc             = 0;
+    watchdog_limit  = 400000;
+    void'($value$plusargs("WD=%d", watchdog_limit));
+    irq_fetch_count = 0;
+    irq_ovf_count   = 0;
+    fetch_pending   = 0;
+    net_pending     = 0;
+    desc_count      = 0;
+    inl_gap_pct     = 20;
+    ring_gap_pct    = 0;
+    groups          = '0;
+    lat_mean        = 60;
+    lat_spread      = 50;
+    arready_pct     = 60;
+    rvalid_pct      = 70;
+    err_en          = 1'b0;
+    err_addr        = '0;
+    ready_pct       = '{70, 50, 90, 30};
+    // A falling reset edge before the first clock edge applies the
+    // asynchronous reset to the random initial state
+    rst_n           = 1'b1;
+    lock            = 1'b0;
+    reg_req         = '0;
+    fetch_reg_valid = 1'b0;
+    net_reg_valid   = 1'b0;
+    desc_valid      = 1'b0;
+    desc            = '0;
+    inl_req_valid   = 1'b0;
+    inl_req         = '0;
+    inl_valid       = 1'b0;
+    inl_data        = '0;
+    inl_last        = 1'b0;
+    ring_valid      = 1'b0;
+    ring_flit       = '0;
+    sync_tag        = '0;
+    sync_tag_load   = 1'b0;
+    #1 rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    case (test)
+      "regs":  t_regs();
+      "fetch": t_fetch(60, 700);
+      "order": t_order();
+      "mask": begin
+        ready_pct = '{20, 100, 60, 45};
+        t_mask();
+      end
+      "error": begin
+        for (int i = 0; i < 4; i++) t_error(1 + $urandom_range(5));
+      end
+      "lock":  t_lock();
+      "sink":  t_sink();
+      "reset": t_reset();
+      "perf":  t_perf();
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+
+    errors += u_axi.errors + u_rs0.errors + u_rs1.errors + u_rs2.errors + u_rs3.errors;
+    if (errors == 0) begin
+      $display("PASS %s seed %0d (%0d cycles)", test, seed, cyc);
+      $finish;
+    end else begin
+      $fatal(1, "FAIL %s seed %0d: %0d errors", test, seed, errors);
+    end
+  end
+
+endmodule
