@@ -238,7 +238,8 @@ module kd_fuse_ctrl
 
   logic ctrl_write;
   assign ctrl_write = i_reg_valid && i_reg_req.write && (offset == FUSE_CTRL) && write_ok;
-  assign start_program = ctrl_write && i_reg_req.wdata[CTRL_PROGRAM_BIT] && (refuse_code == PROG_OK);
+  assign start_program = ctrl_write && i_reg_req.wdata[CTRL_PROGRAM_BIT]
+                         && (refuse_code == PROG_OK);
   assign start_lc_lock = ctrl_write && !i_reg_req.wdata[CTRL_PROGRAM_BIT]
                          && i_reg_req.wdata[CTRL_LC_LOCK_BIT]
                          && !i_lock && !busy && boot_done;

@@ -155,7 +155,8 @@ module kd_fuse_prog
     record_entries = '0;
     for (int s = 0; s < SPARES_PER_MEM; s++) begin
       if (dirty_r[s]) begin
-        record_bits    = record_bits + PAYLOAD_BITS_W'(entry_width(SPARE_IDX_W'(s), spares_r[s].state));
+        record_bits    = record_bits
+                         + PAYLOAD_BITS_W'(entry_width(SPARE_IDX_W'(s), spares_r[s].state));
         record_entries = record_entries + ENTRY_COUNT_W'(1);
       end
     end
@@ -189,7 +190,8 @@ module kd_fuse_prog
   assign rb_word = rb_spare_t'(i_rb_data[ctrl_r]);
 
   logic walk_last_collar;
-  assign walk_last_collar = (ctrl_r == 2'(NUM_MBIST - 1)) && (collar_r == COLLAR_ID_W'(COLLARS_PER_MBIST - 1));
+  assign walk_last_collar = (ctrl_r == 2'(NUM_MBIST - 1))
+                            && (collar_r == COLLAR_ID_W'(COLLARS_PER_MBIST - 1));
 
   block_hdr_t header_next;
   assign header_next = '{marker: BLOCK_MARKER, records: records_r, bits: total_bits_r};
@@ -314,11 +316,13 @@ module kd_fuse_prog
                   field_crc_r   <= 1'b1;
                   emitted_r     <= emitted_r + PAYLOAD_BITS_W'(RECORD_HDR_BITS);
                 end else if (next_dirty_found) begin
-                  field_r      <= entry_field(next_dirty, spares_r[next_dirty].state, spares_r[next_dirty].target);
+                  field_r      <= entry_field(next_dirty, spares_r[next_dirty].state,
+                                              spares_r[next_dirty].target);
                   field_left_r <= WORD_CNT_W'(entry_width(next_dirty, spares_r[next_dirty].state));
                   field_crc_r  <= 1'b1;
                   emitted_r    <= emitted_r
-                                  + PAYLOAD_BITS_W'(entry_width(next_dirty, spares_r[next_dirty].state));
+                                  + PAYLOAD_BITS_W'(entry_width(next_dirty,
+                                                                spares_r[next_dirty].state));
                   spare_r      <= next_dirty + SPARE_IDX_W'(1);
                 end else begin
                   walk_r  <= WALK_NEXT;
@@ -571,7 +575,8 @@ module kd_fuse_prog
     !(i_start_program && i_start_lc_lock));
   a_stay_in_block : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_cmd_valid && o_cmd_prog && (state_r != PROG_LC_WRITE))
-      |-> ((32'(o_cmd_addr) >= 32'(base_r)) && (32'(o_cmd_addr) < 32'(base_r) + 32'd2 + 32'(words_r))));
+      |-> ((32'(o_cmd_addr) >= 32'(base_r))
+           && (32'(o_cmd_addr) < 32'(base_r) + 32'd2 + 32'(words_r))));
 `endif
 
 endmodule
