@@ -76,6 +76,8 @@ test:
 
 include $(sort $(wildcard dv/unit/*/*.mk))
 include $(sort $(wildcard dv/tests/*/*.mk))
+include $(sort $(wildcard dv/tb_*/*.mk))
+include syn/synth.mk
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs applied to copies of the RTL

@@ -452,7 +452,7 @@ The rules are applied at rising TCK edges, in this order.
 
 1. At Capture-DR with REGACC in effect, the data register loads
    ``{rdata, 14'b0, overrun, error, done}`` and the TAP records whether an
-   access is in flight (the capture-busy flag).
+   access is in flight or pending (the capture-busy flag).
 2. At Update-DR with REGACC in effect, if the capture-busy flag of this scan
    is set, the new access is dropped and overrun is set; done, error and
    rdata keep their values. Otherwise the access starts: the request word is
@@ -467,14 +467,17 @@ The rules are applied at rising TCK edges, in this order.
 
 Consequences:
 
-* A scan whose Capture-DR sees an access in flight never starts an access,
-  even if the access finishes before that scan's Update-DR. The host knows at
-  capture whether its new command will be taken: it is taken if and only if
-  the captured done is 1 or no access is in flight.
+* A scan whose Capture-DR sees an access in flight or pending never starts an
+  access, even if the access finishes before that scan's Update-DR. The host
+  knows at capture whether its new command will be taken: after a command of
+  its own it is taken if and only if the captured done is 1.
 * An Update-DR after Test-Logic-Reset while the dropped access is still in
-  flight sets overrun and starts nothing. Test-Logic-Reset never starts an
-  access and never replays one: the i_clk side acts only on a toggle edge,
-  and Test-Logic-Reset does not touch the toggles.
+  flight sets overrun and starts nothing. Test-Logic-Reset never replays an
+  access: the i_clk side acts only on a toggle edge, and Test-Logic-Reset
+  does not touch the toggles. Note that five TMS highs taken from Shift-DR or
+  Pause-DR pass through Update-DR, which offers the partly shifted register as
+  a command as 1149.1 defines; a host resets from Run-Test/Idle or with TRST
+  to avoid it.
 * After Test-Logic-Reset the answer of a dropped access never appears as
   done.
 * While the TCK lock is set REGACC decodes as BYPASS: no capture, no access.

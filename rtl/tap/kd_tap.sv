@@ -260,8 +260,10 @@ module kd_tap
       rdata_r    <= '0;
       cap_busy_r <= 1'b0;
     end else begin
+      // Pending covers the edge where the acknowledge has arrived but done
+      // is not yet set, so a capture showing done 0 always refuses the update
       if (regacc_capture) begin
-        cap_busy_r <= in_flight;
+        cap_busy_r <= in_flight || pend_r;
       end
       if (regacc_update && cap_busy_r) begin
         overrun_r <= 1'b1;

@@ -596,6 +596,8 @@ module tb_kd_tap;
       idle(8);
       regacc(1'b0, 16'h0000, '0, c);
       expect_cap(c, 1'b1, 1'b0, 1'b0, 32'h5A5A_0000 + i, "latency read");
+      // The read of ID must finish before the next command's capture
+      idle(8);
       // Random TCK phase against i_clk
       #(rnd(CLK_PERIOD_PS));
     end
@@ -632,6 +634,8 @@ module tb_kd_tap;
     // Finished between the capture and the update of the next scan: still dropped
     rsp_min = 200;
     rsp_max = 200;
+    // The last answer reaches the TAP only with TCK running
+    idle(8);
     n_before = seen.size();
     regacc(1'b1, 16'h0088, 32'h5555_6666, c);
     regacc(1'b1, 16'h008C, 32'h7777_8888, c);

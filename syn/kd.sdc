@@ -1,0 +1,57 @@
+# =============================================================================
+# kd.sdc : 384 MHz core clock, TCK, data-pin delays
+# =============================================================================
+# Before placement only data pins are timed: resets are unconstrained.
+
+set clk_period 2604
+set tck_period 20833
+# Budget outside the block: a fifth of the period each way
+set io_frac    0.2
+
+create_clock -name clk -period $clk_period [get_ports i_clk]
+
+set has_tck [expr {[llength [get_ports -quiet i_tck]] > 0}]
+if {$has_tck} {
+  create_clock -name tck -period $tck_period [get_ports i_tck]
+  # TCK crossings go through kd_sync
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+}
+
+# Port classes by name
+set rst_re {(rst_n|por_n)$}
+# The processor's external TAP pins (o_xt*, i_xtdo) run on i_clk
+set tap_re {^(i_tms|i_tdi|i_bsr_tdo|o_tdo|o_tdo_en|o_bsr_.*)$}
+
+set clk_in  {}
+set tck_in  {}
+foreach p [all_inputs] {
+  set n [get_name $p]
+  if {$n eq "i_clk" || $n eq "i_tck" || [regexp $rst_re $n]} {
+    continue
+  }
+  if {$has_tck && [regexp $tap_re $n]} {
+    lappend tck_in $p
+  } else {
+    lappend clk_in $p
+  }
+}
+set clk_out {}
+set tck_out {}
+foreach p [all_outputs] {
+  set n [get_name $p]
+  if {[regexp $rst_re $n]} {
+    continue
+  }
+  if {$has_tck && [regexp $tap_re $n]} {
+    lappend tck_out $p
+  } else {
+    lappend clk_out $p
+  }
+}
+
+set_input_delay  [expr {$io_frac * $clk_period}] -clock clk $clk_in
+set_output_delay [expr {$io_frac * $clk_period}] -clock clk $clk_out
+if {$has_tck} {
+  set_input_delay  [expr {$io_frac * $tck_period}] -clock tck $tck_in
+  set_output_delay [expr {$io_frac * $tck_period}] -clock tck $tck_out
+}
