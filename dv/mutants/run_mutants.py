@@ -11,6 +11,7 @@ in waivers.tsv are reported as waived survivors with their reason."""
 import concurrent.futures
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -59,7 +60,7 @@ def run_one(row):
     lines[number] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
     args = ["make", "--no-print-directory", "-C", str(copy), row["suite"], "BUILD=build", "JOBS=1"]
-    args += [a for a in row["target_args"].split() if a]
+    args += shlex.split(row["target_args"])
     try:
         out = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                              timeout=TIMEOUT).stdout
