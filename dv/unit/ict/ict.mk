@@ -1,0 +1,53 @@
+# =============================================================================
+# ict.mk : build and run the interconnect test engine bench
+# =============================================================================
+
+# make -f dv/unit/ict/ict.mk ict-ci [ICT_SEED=n] (run from the repository root)
+
+ICT_BUILD   ?= build/ict
+ICT_OBJ     := $(ICT_BUILD)/obj
+ICT_BIN     := $(ICT_OBJ)/Vkd_ict_tb
+ICT_SEED    ?= 1
+ICT_CASES   ?= 100
+ICT_PERF_SEED  ?= 2026
+ICT_PERF_CASES ?= 2000
+
+ICT_RTL := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ict_pkg.sv \
+           rtl/common/kd_sync.sv rtl/common/kd_ram_1r1w.sv \
+           rtl/ict/kd_ict_codegen.sv rtl/ict/kd_ict_lanes.sv rtl/ict/kd_ict_table.sv \
+           rtl/ict/kd_ict_seq.sv rtl/ict/kd_ict_regs.sv rtl/ict/kd_ict.sv
+ICT_TB  := dv/unit/ict/kd_ict_ref_pkg.sv dv/unit/ict/kd_ict_d2d_model.sv \
+           dv/unit/ict/kd_ict_reg_bfm.sv dv/unit/ict/kd_ict_tb.sv
+
+.PHONY: ict-build ict-ci ict-test perf-ict ict-lint
+
+$(ICT_BIN): $(ICT_RTL) $(ICT_TB) dv/unit/ict/kd_ict_tests.svh
+	mkdir -p $(ICT_OBJ)
+	verilator --binary --timing --assert -j 2 --timescale 1ns/1ps \
+	  -Wno-fatal -Wno-lint -Wno-style -Idv/unit/ict \
+	  --top-module kd_ict_tb --Mdir $(ICT_OBJ) -o Vkd_ict_tb \
+	  $(ICT_RTL) $(ICT_TB) > $(ICT_BUILD)/build.log 2>&1 \
+	  || (tail -40 $(ICT_BUILD)/build.log; exit 1)
+
+ict-build: $(ICT_BIN)
+
+# Directed tests and a seeded subset of the random cases
+ict-ci: $(ICT_BIN)
+	@$(ICT_BIN) +TEST=ci +SEED=$(ICT_SEED) +CASES=$(ICT_CASES) > $(ICT_BUILD)/ci.log 2>&1; \
+	  grep -E "^(PASS|FAIL|ERROR)" $(ICT_BUILD)/ci.log | head -60; \
+	  ! grep -qE "^(FAIL|ERROR)|%Error|%Fatal" $(ICT_BUILD)/ci.log \
+	  && grep -q "done, " $(ICT_BUILD)/ci.log
+
+ict-test: ict-ci
+
+# The diagnosis target: 2,000 seeded cases on 512 lanes
+perf-ict: $(ICT_BIN)
+	@$(ICT_BIN) +TEST=perf +SEED=$(ICT_PERF_SEED) +CASES=$(ICT_PERF_CASES) > $(ICT_BUILD)/perf.log 2>&1; \
+	  grep -E "^(PASS|FAIL|ERROR|perf-ict)" $(ICT_BUILD)/perf.log | head -80; \
+	  ! grep -qE "^(FAIL|ERROR)|%Error|%Fatal" $(ICT_BUILD)/perf.log \
+	  && grep -q "done, " $(ICT_BUILD)/perf.log
+
+ict-lint:
+	verilator --lint-only -Wall -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD -Wno-SYNCASYNCNET \
+	  --top-module kd_ict rtl/pkg/kd_pkg.sv rtl/pkg/kd_ict_pkg.sv rtl/common/*.sv rtl/ict/*.sv
+	slang --top kd_ict rtl/pkg/kd_pkg.sv rtl/pkg/kd_ict_pkg.sv rtl/common/*.sv rtl/ict/*.sv

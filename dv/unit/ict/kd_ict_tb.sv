@@ -1,0 +1,440 @@
+// =============================================================================
+// kd_ict_tb.sv : engine-level bench of the interconnect test engine
+// =============================================================================
+
+module kd_ict_tb;
+
+  import kd_pkg::*;
+  import kd_ict_pkg::*;
+  import kd_ict_ref_pkg::*;
+
+  localparam int CLK_HALF_NS  = 1;
+  localparam int RUN_WATCHDOG = 200000;
+
+  // ===========================================================================
+  // Clock, reset, watchdog
+  // ===========================================================================
+  logic i_clk;
+  logic i_rst_n;
+  logic i_lock;
+  longint cycle;
+  longint max_cycles;
+
+  initial begin
+    i_clk = 1'b0;
+    forever #(CLK_HALF_NS) i_clk = !i_clk;
+  end
+
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  // ===========================================================================
+  // DUT, package model, register master
+  // ===========================================================================
+  logic                                         reg_valid;
+  reg_req_t                                     reg_req;
+  logic                                         reg_rsp_valid;
+  reg_rsp_t                                     reg_rsp;
+  logic [D2D_LANES-1:0]                         d2d_tx;
+  logic                                         d2d_test_en;
+  logic [D2D_LANES-1:0]                         d2d_rx;
+  logic [D2D_SPARE_LANES-1:0]                   remap_valid;
+  logic [D2D_SPARE_LANES-1:0][D2D_LANE_W-1:0]   remap_lane;
+  logic                                         done;
+  logic                                         fail;
+  logic                                         irq_done;
+
+  kd_ict u_dut (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_lock            (i_lock),
+    .i_reg_valid       (reg_valid),
+    .i_reg_req         (reg_req),
+    .o_reg_rsp_valid   (reg_rsp_valid),
+    .o_reg_rsp         (reg_rsp),
+    .o_d2d_tx          (d2d_tx),
+    .o_d2d_test_en     (d2d_test_en),
+    .i_d2d_rx          (d2d_rx),
+    .o_d2d_remap_valid (remap_valid),
+    .o_d2d_remap_lane  (remap_lane),
+    .o_done            (done),
+    .o_fail            (fail),
+    .o_irq_done        (irq_done)
+  );
+
+  kd_ict_d2d_model u_pkg (
+    .i_clk (i_clk),
+    .i_tx  (d2d_tx),
+    .o_rx  (d2d_rx)
+  );
+
+  kd_ict_reg_bfm u_bfm (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .o_reg_valid     (reg_valid),
+    .o_reg_req       (reg_req),
+    .i_reg_rsp_valid (reg_rsp_valid),
+    .i_reg_rsp       (reg_rsp)
+  );
+
+  // ===========================================================================
+  // Vector monitor
+  // ===========================================================================
+  // The capture strobe is the one internal signal the bench watches: it marks
+  // when a vector is applied, which the ports alone cannot show.
+  lanes_t mon_drive [$];
+  lanes_t mon_resp [$];
+  bit     cur_wired_and;
+  int     fail_rise_cycle;
+  int     done_rise_cycle;
+  logic   done_q;
+  logic   fail_q;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && u_dut.u_seq.u_lanes.i_capture) begin
+      if (!d2d_test_en) begin
+        $fatal(1, "monitor: capture with test enable low");
+      end
+      mon_drive.push_back(cur_wired_and ? ~lanes_t'(d2d_tx) : lanes_t'(d2d_tx));
+      mon_resp.push_back(cur_wired_and ? ~lanes_t'(d2d_rx) : lanes_t'(d2d_rx));
+    end
+    done_q <= done;
+    fail_q <= fail;
+    if (done && !done_q) begin
+      done_rise_cycle = int'(cycle);
+      if (!irq_done) $fatal(1, "monitor: done rose without the interrupt pulse");
+    end
+    if (fail && !fail_q) fail_rise_cycle = int'(cycle);
+    if (irq_done && !done) $fatal(1, "monitor: interrupt without done");
+    if (i_lock && d2d_test_en) $fatal(1, "monitor: test enable high while locked");
+    if (!d2d_test_en && !i_lock && (d2d_tx != '0)) $fatal(1, "monitor: drive while test enable low");
+  end
+
+  // ===========================================================================
+  // Random numbers, seeded per case
+  // ===========================================================================
+  int unsigned rng_state;
+
+  function automatic void seed_rng(int unsigned seed);
+    rng_state = seed * 32'h9E3779B9 + 32'h6A09E667;
+    if (rng_state == 0) rng_state = 1;
+  endfunction
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int rnd_range(int lo, int hi);
+    return lo + int'(rnd() % (hi - lo + 1));
+  endfunction
+
+  // ===========================================================================
+  // Run helpers
+  // ===========================================================================
+  int errors;
+
+  task automatic check(bit cond, string what);
+    if (!cond) begin
+      errors++;
+      $display("ERROR: check failed: %s (cycle %0d)", what, cycle);
+    end
+  endtask
+
+  task automatic reset_dut();
+    i_rst_n = 1'b0;
+    repeat (3) @(posedge i_clk);
+    #1;
+    i_rst_n = 1'b1;
+  endtask
+
+  task automatic configure(int n, int s, bit wired_and, bit open_value, int settle);
+    u_bfm.write(ICT_CONFIG, (32'(n) << ICT_CFG_N_LSB) | (32'(s) << ICT_CFG_S_LSB)
+                | (32'(wired_and) << ICT_CFG_DOM_BIT) | (32'(open_value) << ICT_CFG_OPEN_BIT));
+    u_bfm.write(ICT_SETTLE, 32'(settle));
+    cur_wired_and = wired_and;
+  endtask
+
+  task automatic start_run();
+    mon_drive.delete();
+    mon_resp.delete();
+    u_bfm.write(ICT_CTRL, 32'h1);
+  endtask
+
+  task automatic wait_done();
+    int waited = 0;
+    while (!irq_done) begin
+      @(posedge i_clk);
+      #1;
+      waited++;
+      if (waited > RUN_WATCHDOG) $fatal(1, "run watchdog: no done after %0d cycles", waited);
+    end
+    @(posedge i_clk);
+    #1;
+  endtask
+
+  task automatic read_status(output logic [DATA_W-1:0] st);
+    u_bfm.read(ICT_STATUS, st);
+  endtask
+
+  // Compare every register result and the remap ports with the model
+  task automatic check_results(ict_ref r, string tag);
+    logic [DATA_W-1:0] d;
+    logic [DATA_W-1:0] aux;
+    int                nent;
+
+    read_status(d);
+    check(d[ICT_ST_BUSY_BIT] == 1'b0, {tag, " busy"});
+    check(d[ICT_ST_DONE_BIT] == 1'b1, {tag, " done"});
+    check(d[ICT_ST_FAIL_BIT] == r.fail, {tag, " fail"});
+    check(d[ICT_ST_TOO_MANY_BIT] == r.too_many, {tag, " too many"});
+    check(d[ICT_ST_UNREP_BIT] == r.unrepairable, {tag, " unrepairable"});
+    check(d[ICT_ST_ABORTED_BIT] == 1'b0, {tag, " aborted"});
+    check(done && (fail == r.fail), {tag, " done/fail levels"});
+    check(!r.fail || (fail_rise_cycle < done_rise_cycle), {tag, " fail final before done"});
+
+    u_bfm.read(ICT_P, d);
+    check(int'(d) == r.p, $sformatf("%s p %0d exp %0d", tag, d, r.p));
+    u_bfm.read(ICT_VECTORS, d);
+    check(int'(d) == r.vectors, $sformatf("%s vectors %0d exp %0d", tag, d, r.vectors));
+    check(int'(d) <= r.p + r.kmax + r.groups, {tag, " vector bound"});
+    u_bfm.read(ICT_GROUPS, d);
+    check(int'(d) == r.groups, $sformatf("%s G %0d exp %0d", tag, d, r.groups));
+    u_bfm.read(ICT_KMAX, d);
+    check(int'(d) == r.kmax, $sformatf("%s K %0d exp %0d", tag, d, r.kmax));
+    u_bfm.read(ICT_COUNTS, d);
+    nent = r.entry_lane.size();
+    check(int'(d[ICT_CNT_FAULTY_LSB+:8]) == nent, $sformatf("%s faulty %0d exp %0d", tag,
+          d[ICT_CNT_FAULTY_LSB+:8], nent));
+    check(int'(d[ICT_CNT_SHORTS_LSB+:8]) == r.nshort, {tag, " short count"});
+    check(int'(d[ICT_CNT_OPENS_LSB+:8]) == r.nopen, {tag, " open count"});
+    check(int'(d[ICT_CNT_UNCL_LSB+:8]) == r.nuncl, {tag, " unclassified count"});
+
+    if (!r.too_many) begin
+      check(mon_drive.size() == r.vectors, $sformatf("%s applied %0d vectors, exp %0d", tag,
+            mon_drive.size(), r.vectors));
+    end else begin
+      check(mon_drive.size() == r.p, {tag, " applied vectors (too many)"});
+    end
+    foreach (mon_drive[v]) begin
+      if (v < r.vec_drive.size()) begin
+        check(mon_drive[v] == r.vec_drive[v], $sformatf("%s drive of vector %0d", tag, v + 1));
+        check(mon_resp[v] == r.vec_resp[v], $sformatf("%s response of vector %0d", tag, v + 1));
+      end
+    end
+
+    u_bfm.write(ICT_RES_ADDR, 32'h0);
+    for (int e = 0; e < TABLE; e++) begin
+      u_bfm.read(ICT_RES_AUX, aux);
+      u_bfm.read(ICT_RES_DATA, d);
+      if (e < nent) begin
+        check(d[ICT_RES_VALID_BIT], $sformatf("%s entry %0d valid", tag, e));
+        check(int'(d[ICT_RES_LANE_LSB+:D2D_LANE_W]) == r.entry_lane[e],
+              $sformatf("%s entry %0d lane %0d exp %0d", tag, e, d[9:0], r.entry_lane[e]));
+        check(int'(d[ICT_RES_KIND_LSB+:2]) == r.entry_kind[e],
+              $sformatf("%s entry %0d kind %0d exp %0d", tag, e, d[13:12], r.entry_kind[e]));
+        check(int'(d[ICT_RES_SHORT_LSB+:6]) == r.entry_short[e],
+              $sformatf("%s entry %0d short id", tag, e));
+        check(d[ICT_RES_LEVEL_BIT] == r.entry_level[e], $sformatf("%s entry %0d level", tag, e));
+        check(d[ICT_RES_STUCK_BIT] == ((r.entry_kind[e] == KIND_OPEN)
+              && (r.entry_level[e] != r.open_value)), $sformatf("%s entry %0d stuck", tag, e));
+        check(aux[ICT_AUX_RESP_LSB+:ICT_CODE_W] == r.entry_resp[e],
+              $sformatf("%s entry %0d response", tag, e));
+        if (!r.too_many) begin
+          check(int'(aux[ICT_AUX_GROUP_LSB+:6]) == r.entry_group[e],
+                $sformatf("%s entry %0d group", tag, e));
+          check(int'(aux[ICT_AUX_MEMBER_LSB+:6]) == r.entry_member[e],
+                $sformatf("%s entry %0d member", tag, e));
+        end
+      end else begin
+        check((d == '0) && (aux == '0), $sformatf("%s entry %0d reads zero", tag, e));
+      end
+      if (e >= nent + 1) break;
+    end
+
+    for (int i = 0; i < D2D_SPARE_LANES; i++) begin
+      u_bfm.read(ICT_REMAP0 + REG_OFFSET_W'(4 * i), d);
+      check(d[ICT_REMAP_VALID_BIT] == r.remap_valid[i], $sformatf("%s remap %0d valid", tag, i));
+      check(remap_valid[i] == r.remap_valid[i], $sformatf("%s remap port %0d valid", tag, i));
+      if (r.remap_valid[i]) begin
+        check(int'(d[D2D_LANE_W-1:0]) == r.remap_lane[i], $sformatf("%s remap %0d lane", tag, i));
+        check(int'(remap_lane[i]) == r.remap_lane[i], $sformatf("%s remap port %0d lane", tag, i));
+      end
+    end
+  endtask
+
+  // Codes and first-set responses of the tested lanes
+  task automatic check_lanes(ict_ref r, string tag, int first, int count);
+    logic [DATA_W-1:0] d;
+    u_bfm.write(ICT_LANE_ADDR, 32'(first));
+    for (int l = first; l < first + count; l++) begin
+      u_bfm.read(ICT_LANE_DATA, d);
+      check(d[ICT_LD_CODE_LSB+:ICT_CODE_W] == r.code[l],
+            $sformatf("%s lane %0d code %03h exp %03h", tag, l, d[11:0], r.code[l]));
+      if (r.is_tested[l]) begin
+        check(d[ICT_LD_RESP_LSB+:ICT_CODE_W] == r.resp[l],
+              $sformatf("%s lane %0d response %03h exp %03h", tag, l, d[27:16], r.resp[l]));
+      end
+    end
+  endtask
+
+  // Full run against the model
+  task automatic run_and_check(ict_faults f, int n, int s, bit wired_and, bit open_value,
+                               int settle, string tag, output ict_ref r);
+    r = new(n, s, wired_and, open_value);
+    r.run(f);
+    u_pkg.configure(f, wired_and, open_value);
+    configure(n, s, wired_and, open_value, settle);
+    start_run();
+    wait_done();
+    check_results(r, tag);
+  endtask
+
+  // ===========================================================================
+  // Random faults on disjoint tested lanes
+  // ===========================================================================
+  function automatic void random_faults(ict_faults f, int n, int s, int max_shorts,
+                                        int max_opens, output int injected_shorts [$][$],
+                                        output int injected_opens [$]);
+    int pool [$];
+    int nshort;
+    int nopen;
+    f.clear();
+    injected_shorts.delete();
+    injected_opens.delete();
+    for (int l = 0; l < n; l++) pool.push_back(l);
+    for (int i = 0; i < s; i++) pool.push_back(D2D_FUNC_LANES + i);
+    nshort = rnd_range(0, max_shorts);
+    nopen  = rnd_range(0, max_opens);
+    for (int k = 0; k < nshort; k++) begin
+      int size = rnd_range(2, 4);
+      int lanes [$];
+      if (pool.size() < size) break;
+      for (int m = 0; m < size; m++) begin
+        int pick = rnd_range(0, pool.size() - 1);
+        lanes.push_back(pool[pick]);
+        pool.delete(pick);
+      end
+      lanes.sort();
+      f.add_short(lanes);
+      injected_shorts.push_back(lanes);
+    end
+    for (int k = 0; k < nopen; k++) begin
+      int pick;
+      if (pool.size() == 0) break;
+      pick = rnd_range(0, pool.size() - 1);
+      f.add_open(pool[pick]);
+      injected_opens.push_back(pool[pick]);
+      pool.delete(pick);
+    end
+    injected_opens.sort();
+  endfunction
+
+  // Diagnosis read from the registers equals the injected faults
+  task automatic diagnosed_exactly(int injected_shorts [$][$], int injected_opens [$],
+                                   output bit exact);
+    logic [DATA_W-1:0] d;
+    int                nent;
+    int                short_lanes [int][$];
+    int                opens [$];
+    int                uncl;
+    int                sid;
+    exact = 1'b1;
+    u_bfm.read(ICT_COUNTS, d);
+    nent = int'(d[ICT_CNT_FAULTY_LSB+:8]);
+    uncl = 0;
+    u_bfm.write(ICT_RES_ADDR, 32'h0);
+    for (int e = 0; e < nent; e++) begin
+      u_bfm.read(ICT_RES_DATA, d);
+      unique case (int'(d[ICT_RES_KIND_LSB+:2]))
+        KIND_SHORT: begin
+          sid = int'(d[ICT_RES_SHORT_LSB+:6]);
+          short_lanes[sid].push_back(int'(d[9:0]));
+        end
+        KIND_OPEN:  opens.push_back(int'(d[9:0]));
+        default:    uncl++;
+      endcase
+    end
+    if (uncl != 0) exact = 1'b0;
+    if (opens != injected_opens) exact = 1'b0;
+    if (short_lanes.num() != injected_shorts.size()) begin
+      exact = 1'b0;
+    end else begin
+      foreach (injected_shorts[k]) begin
+        bit found = 1'b0;
+        foreach (short_lanes[g]) if (short_lanes[g] == injected_shorts[k]) found = 1'b1;
+        if (!found) exact = 1'b0;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  `include "kd_ict_tests.svh"
+
+  task automatic report(string name, int err_mark);
+    if (errors == err_mark) $display("PASS %s", name);
+    else $display("FAIL %s (%0d errors)", name, errors - err_mark);
+  endtask
+
+  initial begin
+    string       test;
+    int unsigned seed;
+    int          cases;
+    int          err_mark;
+    errors     = 0;
+    cycle      = 0;
+    max_cycles = 64'd400_000_000;
+    i_lock     = 1'b0;
+    i_rst_n    = 1'b0;
+    cur_wired_and = 1'b0;
+    fail_rise_cycle = 0;
+    done_rise_cycle = 0;
+    if (!$value$plusargs("TEST=%s", test)) test = "ci";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("CASES=%d", cases)) cases = 100;
+    void'($value$plusargs("MAXCYC=%d", max_cycles));
+    $display("kd_ict_tb: test %s seed %0d cases %0d", test, seed, cases);
+    seed_rng(seed);
+    reset_dut();
+
+    unique case (test)
+      "thesis":   begin err_mark = errors; test_thesis();            report("ict-thesis", err_mark); end
+      "directed": begin err_mark = errors; test_directed(seed);      report("ict-directed", err_mark); end
+      "spare":    begin err_mark = errors; test_spare();             report("ict-spare", err_mark); end
+      "unrep":    begin err_mark = errors; test_unrepairable();      report("ict-unrepairable", err_mark); end
+      "toomany":  begin err_mark = errors; test_too_many();          report("ict-too-many", err_mark); end
+      "abort":    begin err_mark = errors; test_abort(seed);         report("ict-abort", err_mark); end
+      "regs":     begin err_mark = errors; test_regs();              report("ict-regs", err_mark); end
+      "reset":    begin err_mark = errors; test_reset(seed);         report("ict-reset", err_mark); end
+      "random":   begin err_mark = errors; test_random(seed, cases); report("ict-random", err_mark); end
+      "perf":     begin err_mark = errors; test_perf(seed, cases);   report("ict-perf", err_mark); end
+      "ci": begin
+        err_mark = errors; test_thesis();            report("ict-thesis", err_mark);
+        err_mark = errors; test_regs();              report("ict-regs", err_mark);
+        err_mark = errors; test_directed(seed);      report("ict-directed", err_mark);
+        err_mark = errors; test_spare();             report("ict-spare", err_mark);
+        err_mark = errors; test_unrepairable();      report("ict-unrepairable", err_mark);
+        err_mark = errors; test_too_many();          report("ict-too-many", err_mark);
+        err_mark = errors; test_abort(seed);         report("ict-abort", err_mark);
+        err_mark = errors; test_reset(seed);         report("ict-reset", err_mark);
+        err_mark = errors; test_random(seed, cases); report("ict-random", err_mark);
+      end
+      default: $fatal(1, "unknown test %s", test);
+    endcase
+
+    if (errors != 0) begin
+      $fatal(1, "FAIL: %s, %0d errors", test, errors);
+    end
+    $display("kd_ict_tb: %s done, %0d cycles", test, cycle);
+    $finish;
+  end
+
+endmodule

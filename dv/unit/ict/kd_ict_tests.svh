@@ -1,0 +1,381 @@
+// =============================================================================
+// kd_ict_tests.svh : directed and random tests of the engine bench
+// =============================================================================
+
+  // ---------------------------------------------------------------------------
+  // Thesis example, section 4.4.2.6: eleven nets, shorts {1,5} {2,6} {7,10}
+  // ---------------------------------------------------------------------------
+  task automatic test_thesis();
+    // Table of the example: first-set code and response, then the second-set
+    // drive and response in the order applied (member vectors, then group)
+    string code_tab [11] = '{"111000", "110100", "110010", "110001", "101100", "101010",
+                             "101001", "100110", "100101", "100011", "011100"};
+    string resp_tab [11] = '{"111000", "111110", "111011", "110001", "101100", "111110",
+                             "111011", "111110", "100101", "100011", "111110"};
+    string drv2_tab [11] = '{"000000", "100010", "100001", "000000", "000000", "010010",
+                             "010001", "001010", "000000", "000000", "000110"};
+    string rsp2_tab [11] = '{"000000", "110010", "110001", "000000", "000000", "110010",
+                             "110001", "001110", "000000", "000000", "001110"};
+    ict_faults         f;
+    ict_ref            r;
+    logic [DATA_W-1:0] d;
+    f = new();
+    f.add_short('{1, 5});
+    f.add_short('{2, 6});
+    f.add_short('{7, 10});
+    run_and_check(f, 11, 0, 1'b0, 1'b0, 3, "thesis", r);
+    check(r.vectors == 12, "thesis: model applies 12 vectors");
+    check(mon_drive.size() == 12, "thesis: 12 vectors applied");
+    for (int v = 0; v < 12 && v < mon_drive.size(); v++) begin
+      for (int l = 0; l < 11; l++) begin
+        bit exp_d;
+        bit exp_r;
+        if (v < 6) begin
+          exp_d = (code_tab[l][v] == "1");
+          exp_r = (resp_tab[l][v] == "1");
+        end else begin
+          exp_d = (drv2_tab[l][v-6] == "1");
+          exp_r = (rsp2_tab[l][v-6] == "1");
+        end
+        check(mon_drive[v][l] == exp_d, $sformatf("thesis: vector %0d drive of net %0d", v + 1, l));
+        check(mon_resp[v][l] == exp_r, $sformatf("thesis: vector %0d response of net %0d", v + 1, l));
+      end
+      check(mon_drive[v][D2D_LANES-1:11] == '0, $sformatf("thesis: vector %0d untested lanes", v + 1));
+    end
+    check_lanes(r, "thesis", 0, 11);
+    u_bfm.read(ICT_GROUPS, d);
+    check(d == 2, "thesis: G = 2");
+    u_bfm.read(ICT_KMAX, d);
+    check(d == 4, "thesis: K = 4");
+    // Short groups numbered by lowest lane: {1,5} 0, {2,6} 1, {7,10} 2
+    check(r.entry_short[0] == 0 && r.entry_short[1] == 1 && r.entry_short[4] == 2,
+          "thesis: short numbering");
+    $display("thesis: 12 vectors, every code and response equal to the example");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Size, spare, dominance and open-value corners
+  // ---------------------------------------------------------------------------
+  task automatic test_directed(int unsigned seed);
+    int ns [2] = '{2, 512};
+    int ss [2] = '{0, 16};
+    int case_id = 0;
+    foreach (ns[i]) foreach (ss[j]) for (int dom = 0; dom < 2; dom++) begin
+      for (int ov = 0; ov < 2; ov++) begin
+        ict_faults f = new();
+        ict_ref    r;
+        int        sh [$][$];
+        int        op [$];
+        seed_rng(seed * 1000 + case_id);
+        random_faults(f, ns[i], ss[j], (ns[i] + ss[j] > 4) ? 4 : 1, (ns[i] + ss[j] > 4) ? 4 : 1,
+                      sh, op);
+        run_and_check(f, ns[i], ss[j], dom[0], ov[0], rnd_range(3, 9),
+                      $sformatf("directed N=%0d S=%0d dom=%0d open=%0d", ns[i], ss[j], dom, ov), r);
+        check_lanes(r, "directed", 0, (ns[i] < 16) ? ns[i] : 16);
+        if (ss[j] != 0) check_lanes(r, "directed spares", D2D_FUNC_LANES, ss[j]);
+        case_id++;
+      end
+    end
+    // Fault-free run and a lone short on N=2
+    begin
+      ict_faults f = new();
+      ict_ref    r;
+      run_and_check(f, 2, 0, 1'b0, 1'b0, 3, "N=2 clean", r);
+      check(r.vectors == 2 && r.p == 2 && !r.fail, "N=2 clean: p = 2, two vectors, pass");
+      f.add_short('{0, 1});
+      run_and_check(f, 2, 0, 1'b1, 1'b1, 3, "N=2 short", r);
+      check(r.nshort == 1, "N=2 short: one short");
+      check_lanes(r, "N=2 short", 0, 2);
+    end
+    $display("directed: %0d corner runs", case_id + 2);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Faults on spares; remap skips faulty and untested spares
+  // ---------------------------------------------------------------------------
+  task automatic test_spare();
+    ict_faults f = new();
+    ict_ref    r;
+    f.add_open(D2D_FUNC_LANES + 3);
+    f.add_short('{7, D2D_FUNC_LANES + 8});
+    f.add_open(40);
+    f.add_open(41);
+    run_and_check(f, 100, 16, 1'b0, 1'b1, 4, "spare faults", r);
+    check(!r.remap_valid[3] && !r.remap_valid[8], "spare: faulty spares unused");
+    check(r.remap_valid[0] && r.remap_lane[0] == 7, "spare: lane 7 on spare 512");
+    check(!r.unrepairable, "spare: repairable");
+    check_lanes(r, "spare", D2D_FUNC_LANES, 16);
+
+    // Spares beyond S are not good, whatever they read
+    f.clear();
+    f.add_open(3);
+    f.add_open(9);
+    f.add_open(D2D_FUNC_LANES);
+    run_and_check(f, 64, 2, 1'b1, 1'b0, 3, "spare S=2", r);
+    check(r.unrepairable && r.remap_valid[1] && !r.remap_valid[0], "spare S=2: one good spare");
+    $display("spare: remap excludes faulty and untested spares");
+  endtask
+
+  task automatic test_unrepairable();
+    ict_faults f = new();
+    ict_ref    r;
+    for (int i = 0; i < 6; i++) f.add_open(10 * i + 5);
+    run_and_check(f, 512, 4, 1'b0, 1'b0, 3, "unrepairable", r);
+    check(r.unrepairable, "unrepairable: flagged");
+    f.clear();
+    for (int i = 0; i < 17; i++) f.add_open(i * 3);
+    run_and_check(f, 512, 16, 1'b1, 1'b1, 3, "unrepairable 17", r);
+    check(r.unrepairable, "unrepairable 17: flagged");
+    $display("unrepairable: flagged when good spares run out");
+  endtask
+
+  task automatic test_too_many();
+    ict_faults f = new();
+    ict_ref    r;
+    // 64 faulty nets still fit the table
+    for (int k = 0; k < 16; k++) f.add_short('{8 * k, 8 * k + 1, 8 * k + 2, 8 * k + 3});
+    run_and_check(f, 512, 0, 1'b0, 1'b0, 3, "64 faulty", r);
+    check(!r.too_many && r.entry_lane.size() == 64, "64 faulty: diagnosed");
+    f.clear();
+    for (int l = 0; l < 70; l++) f.add_open(l * 7);
+    run_and_check(f, 512, 16, 1'b0, 1'b1, 3, "too many", r);
+    check(r.too_many && r.unrepairable, "too many: status");
+    $display("too many: run ends after the first set");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Lock and software abort mid-run, then a clean run
+  // ---------------------------------------------------------------------------
+  task automatic test_abort(int unsigned seed);
+    ict_faults         f = new();
+    ict_ref            r;
+    logic [DATA_W-1:0] d;
+    int                sh [$][$];
+    int                op [$];
+    seed_rng(seed + 77);
+    random_faults(f, 512, 16, 4, 4, sh, op);
+    u_pkg.configure(f, 1'b1, 1'b0);
+    for (int k = 0; k < 4; k++) begin
+      int delay = rnd_range(10, 1500);
+      configure(512, 16, 1'b1, 1'b0, 3);
+      start_run();
+      repeat (delay) @(posedge i_clk);
+      #1;
+      check(d2d_test_en, "abort: run still driving");
+      if (k[0]) begin
+        i_lock = 1'b1;
+        #0.1;
+        check(!d2d_test_en, "abort: test enable low in the cycle lock rises");
+        u_bfm.write(ICT_CTRL, 32'h1, 1'b1);
+        @(posedge i_clk);
+        #1;
+        i_lock = 1'b0;
+      end else begin
+        u_bfm.write(ICT_CTRL, 32'h3);
+      end
+      repeat (3) @(posedge i_clk);
+      #1;
+      check(!d2d_test_en && d2d_tx == '0, "abort: lanes idle");
+      read_status(d);
+      check(d == (32'h1 << ICT_ST_ABORTED_BIT), $sformatf("abort: status 0x%0h", d));
+      u_bfm.read(ICT_COUNTS, d);
+      check(d == 0, "abort: counts cleared");
+      u_bfm.read(ICT_VECTORS, d);
+      check(d == 0, "abort: vectors cleared");
+      u_bfm.read(ICT_RES_DATA, d);
+      check(d == 0, "abort: window cleared");
+      check(remap_valid == '0 && !done, "abort: remap and done low");
+    end
+    // Abort while idle does nothing
+    u_bfm.write(ICT_CTRL, 32'h2);
+    run_and_check(f, 512, 16, 1'b1, 1'b0, 3, "after abort", r);
+    $display("abort: lock and software abort mid-run");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Register map errors, per-master windows
+  // ---------------------------------------------------------------------------
+  task automatic test_regs();
+    logic [DATA_W-1:0] d;
+    logic [DATA_W-1:0] e;
+    ict_faults         f = new();
+    ict_ref            r;
+    reset_dut();
+    u_bfm.read(ICT_CONFIG, d);
+    check(d == 32'h200, "regs: CONFIG reset");
+    u_bfm.read(ICT_SETTLE, d);
+    check(d == 8, "regs: SETTLE reset");
+    u_bfm.read(ICT_CTRL, d, 1'b1);
+    u_bfm.read(8'hF0, d, 1'b1);
+    u_bfm.read(8'h3C, d, 1'b1);
+    u_bfm.read(8'h42, d, 1'b1);
+    u_bfm.write(ICT_STATUS, 32'h0, 1'b1);
+    u_bfm.write(ICT_VECTORS, 32'h0, 1'b1);
+    u_bfm.write(ICT_REMAP0, 32'h0, 1'b1);
+    u_bfm.write(ICT_LANE_DATA, 32'h0, 1'b1);
+    u_bfm.write(ICT_CONFIG, 32'h1, 1'b1);
+    u_bfm.write(ICT_CONFIG, 32'h201, 1'b1);
+    u_bfm.write(ICT_CONFIG, (32'd17 << ICT_CFG_S_LSB) | 32'd10, 1'b1);
+    u_bfm.write(ICT_SETTLE, 32'd2, 1'b1);
+    u_bfm.write(ICT_LANE_ADDR, 32'd528, 1'b1);
+    u_bfm.read(ICT_RES_ADDR, d, 1'b1, reg_master_e'(2'd3));
+    u_bfm.read(ICT_CONFIG, d);
+    check(d == 32'h200, "regs: CONFIG unchanged by refused writes");
+    u_bfm.read(ICT_SETTLE, d);
+    check(d == 8, "regs: SETTLE unchanged by refused writes");
+
+    // Busy: idle-only registers refuse, windows refuse, status reads
+    f.add_short('{3, 4});
+    u_pkg.configure(f, 1'b0, 1'b0);
+    configure(16, 0, 1'b0, 1'b0, 3);
+    start_run();
+    u_bfm.write(ICT_CONFIG, 32'd20, 1'b1);
+    u_bfm.write(ICT_SETTLE, 32'd5, 1'b1);
+    u_bfm.write(ICT_CTRL, 32'h1, 1'b1);
+    u_bfm.read(ICT_RES_DATA, d, 1'b1);
+    u_bfm.read(ICT_LANE_DATA, d, 1'b1);
+    read_status(d);
+    check(d[ICT_ST_BUSY_BIT], "regs: busy while running");
+    wait_done();
+    r = new(16, 0, 1'b0, 1'b0);
+    r.run(f);
+    check_results(r, "regs run");
+
+    // Window addresses are kept per master
+    u_bfm.write(ICT_RES_ADDR, 32'd1, 1'b0, MASTER_APB);
+    u_bfm.write(ICT_RES_ADDR, 32'd0, 1'b0, MASTER_TAP);
+    u_bfm.read(ICT_RES_DATA, d, 1'b0, MASTER_TAP);
+    u_bfm.read(ICT_RES_DATA, e, 1'b0, MASTER_APB);
+    check(d[9:0] == 3 && e[9:0] == 4, "regs: per-master result address");
+    u_bfm.read(ICT_RES_ADDR, d, 1'b0, MASTER_TAP);
+    u_bfm.read(ICT_RES_ADDR, e, 1'b0, MASTER_APB);
+    check(d == 1 && e == 2, "regs: result address advances per master");
+    u_bfm.write(ICT_LANE_ADDR, 32'd527, 1'b0, MASTER_PROC);
+    u_bfm.read(ICT_LANE_DATA, d, 1'b0, MASTER_PROC);
+    check(u_bfm.last_latency == 2, "regs: window answers two cycles after the request");
+    u_bfm.read(ICT_LANE_ADDR, d, 1'b0, MASTER_PROC);
+    check(d == 0, "regs: lane address wraps");
+    u_bfm.read(ICT_STATUS, d);
+    check(u_bfm.last_latency == 1, "regs: answers one cycle after the request");
+
+    // Start while locked answers error
+    i_lock = 1'b1;
+    u_bfm.write(ICT_CTRL, 32'h1, 1'b1);
+    i_lock = 1'b0;
+    $display("regs: map, errors and per-master windows");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Functional reset mid-run, an access in the first cycle after it
+  // ---------------------------------------------------------------------------
+  task automatic test_reset(int unsigned seed);
+    ict_faults         f = new();
+    ict_ref            r;
+    logic [DATA_W-1:0] d;
+    bit                err_bit;
+    int                sh [$][$];
+    int                op [$];
+    seed_rng(seed + 99);
+    random_faults(f, 300, 8, 4, 4, sh, op);
+    u_pkg.configure(f, 1'b0, 1'b1);
+    configure(300, 8, 1'b0, 1'b1, 5);
+    start_run();
+    repeat (rnd_range(100, 3000)) @(posedge i_clk);
+    #1;
+    i_rst_n = 1'b0;
+    #0.1;
+    check(!d2d_test_en && d2d_tx == '0, "reset: lanes idle at once");
+    repeat (2) @(posedge i_clk);
+    #1;
+    check(!reg_rsp_valid, "reset: no answer in reset");
+    i_rst_n = 1'b1;
+    // First cycle after release
+    u_bfm.access(MASTER_APB, 1'b0, ICT_STATUS, '0, d, err_bit);
+    check(!err_bit, "reset: first access answers");
+    check(d == 0, "reset: status reset");
+    u_bfm.read(ICT_CONFIG, d);
+    check(d == 32'h200, "reset: config reset");
+    check(remap_valid == '0 && !done && !fail, "reset: outputs reset");
+    run_and_check(f, 300, 8, 1'b0, 1'b1, 5, "after reset", r);
+    $display("reset: mid-run reset and access after release");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random configurations against the model
+  // ---------------------------------------------------------------------------
+  task automatic test_random(int unsigned seed, int cases);
+    for (int c = 0; c < cases; c++) begin
+      ict_faults f = new();
+      ict_ref    r;
+      int        sh [$][$];
+      int        op [$];
+      int        n;
+      int        s;
+      seed_rng(seed * 100003 + c);
+      n = (rnd() % 4 == 0) ? rnd_range(2, 40) : rnd_range(2, 512);
+      s = rnd_range(0, 16);
+      random_faults(f, n, s, 4, 4, sh, op);
+      run_and_check(f, n, s, rnd() % 2, rnd() % 2, rnd_range(3, 8),
+                    $sformatf("random case %0d seed %0d N=%0d S=%0d", c, seed * 100003 + c, n, s), r);
+    end
+    $display("random: %0d cases", cases);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Diagnosis target: 512 lanes, up to four shorts and four opens
+  // ---------------------------------------------------------------------------
+  task automatic test_perf(int unsigned seed, int cases);
+    int     exact_count = 0;
+    int     bound_fail = 0;
+    int     max_vectors = 0;
+    longint sum_vectors = 0;
+    longint start_cycle;
+    longint run_cycles = 0;
+    string  misses [$];
+    for (int c = 0; c < cases; c++) begin
+      ict_faults         f = new();
+      ict_ref            r;
+      int                sh [$][$];
+      int                op [$];
+      int unsigned       case_seed = seed * 100003 + c;
+      bit                exact;
+      bit                wired_and;
+      bit                open_value;
+      logic [DATA_W-1:0] vec;
+      logic [DATA_W-1:0] p;
+      logic [DATA_W-1:0] g;
+      logic [DATA_W-1:0] k;
+      seed_rng(case_seed);
+      random_faults(f, 512, 0, 4, 4, sh, op);
+      wired_and  = rnd() % 2;
+      open_value = rnd() % 2;
+      r = new(512, 0, wired_and, open_value);
+      r.run(f);
+      u_pkg.configure(f, wired_and, open_value);
+      configure(512, 0, wired_and, open_value, 3);
+      start_cycle = cycle;
+      start_run();
+      wait_done();
+      run_cycles += cycle - start_cycle;
+      check_results(r, $sformatf("perf case %0d seed %0d", c, case_seed));
+      diagnosed_exactly(sh, op, exact);
+      u_bfm.read(ICT_VECTORS, vec);
+      u_bfm.read(ICT_P, p);
+      u_bfm.read(ICT_GROUPS, g);
+      u_bfm.read(ICT_KMAX, k);
+      if (vec > p + g + k) bound_fail++;
+      if (int'(vec) > max_vectors) max_vectors = int'(vec);
+      sum_vectors += vec;
+      if (exact) exact_count++;
+      else misses.push_back($sformatf("case %0d seed %0d shorts %p opens %p", c, case_seed, sh, op));
+    end
+    $display("perf-ict: %0d cases on 512 lanes, %0d diagnosed exactly (%0.2f%%)",
+             cases, exact_count, 100.0 * exact_count / cases);
+    $display("perf-ict: vector count above p+K+G in %0d cases; max %0d, mean %0.2f vectors",
+             bound_fail, max_vectors, real'(sum_vectors) / cases);
+    $display("perf-ict: mean run %0.0f cycles from start to done", real'(run_cycles) / cases);
+    $display("perf-ict: %0d misses", misses.size());
+    foreach (misses[i]) $display("perf-ict miss: %s", misses[i]);
+    check(exact_count * 100 >= cases * 99, "perf: at least 99% diagnosed exactly");
+    check(bound_fail == 0, "perf: vector count never above p+K+G");
+  endtask

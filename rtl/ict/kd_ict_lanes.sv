@@ -1,0 +1,146 @@
+// =============================================================================
+// kd_ict_lanes.sv : die-to-die drive, receive synchronizer and capture
+// =============================================================================
+
+module kd_ict_lanes
+  import kd_pkg::*;
+  import kd_ict_pkg::*;
+(
+  input  logic                          i_clk,
+  input  logic                          i_rst_n,
+  input  logic                          i_lock,
+
+  // Control
+  input  logic                          i_active,
+  input  logic                          i_inv,
+  input  logic                          i_zero,
+  input  logic                          i_clear,
+  input  logic                          i_shift_valid,
+  input  logic [ICT_BEAT_LANES-1:0]     i_shift_slice,
+  input  logic                          i_set_valid,
+  input  logic [D2D_LANE_W-1:0]         i_set_lane,
+  input  logic                          i_capture,
+  input  logic                          i_cap_shift,
+  output logic [ICT_BEAT_LANES-1:0]     o_cap_slice,
+  input  logic [D2D_LANE_W-1:0]         i_pick_lane,
+  output logic                          o_pick_bit,
+
+  // Lanes
+  output logic [D2D_LANES-1:0]          o_d2d_tx,
+  output logic                          o_d2d_test_en,
+  input  logic [D2D_LANES-1:0]          i_d2d_rx
+);
+
+  localparam int unsigned PAD_LANES = ICT_CHUNKS * ICT_CHUNK_W;
+
+  logic [D2D_LANES-1:0]      tx_r;
+  logic [D2D_LANES-1:0]      tx_nxt;
+  logic                      test_en_r;
+  logic [D2D_LANES-1:0]      rx_sync;
+  logic [D2D_LANES-1:0]      cap_r;
+  logic [D2D_LANES-1:0]      cap_nxt;
+  logic [PAD_LANES-1:0]      cap_pad;
+  logic [ICT_CHUNK_W-1:0]    chunk_r;
+  logic [ICT_CHUNK_BW-1:0]   pick_bit_idx_r;
+  logic                      pick_bit_r;
+  logic [ICT_CHUNK_AW-1:0]   pick_chunk;
+
+  // ---------------------------------------------------------------------------
+  // Drive register
+  // ---------------------------------------------------------------------------
+  // Slices enter at the top, so after ICT_WORDS shifts slice 0 sits on lanes
+  // 7:0. Bits are stored in physical polarity.
+  always_comb begin
+    tx_nxt = tx_r;
+    if (i_zero) begin
+      tx_nxt = '0;
+    end else if (i_clear) begin
+      tx_nxt = {D2D_LANES{i_inv}};
+    end else if (i_shift_valid) begin
+      tx_nxt = {i_shift_slice ^ {ICT_BEAT_LANES{i_inv}},
+                tx_r[D2D_LANES-1:ICT_BEAT_LANES]};
+    end else if (i_set_valid) begin
+      tx_nxt[i_set_lane] = !i_inv;
+    end
+  end
+
+  always_ff @(posedge i_clk or negedge i_rst_n) begin
+    if (!i_rst_n) begin
+      tx_r      <= '0;
+      test_en_r <= 1'b0;
+    end else begin
+      tx_r      <= tx_nxt;
+      test_en_r <= i_active;
+    end
+  end
+
+  assign o_d2d_tx      = tx_r;
+  assign o_d2d_test_en = test_en_r && !i_lock;
+
+  // ---------------------------------------------------------------------------
+  // Receive and capture
+  // ---------------------------------------------------------------------------
+  kd_sync #(
+    .WIDTH       (D2D_LANES),
+    .STAGES      (2),
+    .RESET_VALUE ('0)
+  ) u_rx_sync (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_d     (i_d2d_rx),
+    .o_q     (rx_sync)
+  );
+
+  // Analysis polarity from here on
+  always_comb begin
+    cap_nxt = cap_r;
+    if (i_capture) begin
+      cap_nxt = rx_sync ^ {D2D_LANES{i_inv}};
+    end else if (i_cap_shift) begin
+      cap_nxt = {{ICT_BEAT_LANES{1'b0}}, cap_r[D2D_LANES-1:ICT_BEAT_LANES]};
+    end
+  end
+
+  always_ff @(posedge i_clk or negedge i_rst_n) begin
+    if (!i_rst_n) begin
+      cap_r <= '0;
+    end else begin
+      cap_r <= cap_nxt;
+    end
+  end
+
+  assign o_cap_slice = cap_r[ICT_BEAT_LANES-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Lane pick, two stages
+  // ---------------------------------------------------------------------------
+  assign cap_pad    = PAD_LANES'(cap_r);
+  assign pick_chunk = i_pick_lane[D2D_LANE_W-1:ICT_CHUNK_BW];
+
+  always_ff @(posedge i_clk or negedge i_rst_n) begin
+    if (!i_rst_n) begin
+      chunk_r        <= '0;
+      pick_bit_idx_r <= '0;
+      pick_bit_r     <= 1'b0;
+    end else begin
+      chunk_r        <= cap_pad[pick_chunk*ICT_CHUNK_W+:ICT_CHUNK_W];
+      pick_bit_idx_r <= i_pick_lane[ICT_CHUNK_BW-1:0];
+      pick_bit_r     <= chunk_r[pick_bit_idx_r];
+    end
+  end
+
+  assign o_pick_bit = pick_bit_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_set_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_set_valid |-> (i_set_lane < D2D_LANE_W'(D2D_LANES)));
+  a_lock_off : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_lock |-> !o_d2d_test_en);
+  a_one_drive_op : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_shift_valid && i_set_valid));
+`endif
+
+endmodule
