@@ -45,7 +45,7 @@ def run_one(row):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    for item in ("rtl", "dv", "Makefile"):
+    for item in ("rtl", "dv", "syn", "Makefile"):
         src = ROOT / item
         if src.is_dir():
             shutil.copytree(src, copy / item)

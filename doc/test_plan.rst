@@ -1,0 +1,188 @@
+=========
+Test plan
+=========
+
+.. contents::
+   :depth: 2
+
+1. Control path at the top level
+================================
+
+1.1 Testbench
+-------------
+
+The top-level testbench ``kd_tb_top`` chains four ``kd_top`` instances on one
+TAP chain with instance straps 0 to 3. TDI enters instance 0 and TDO leaves
+instance 3. Each instance sits in ``kd_tb_quad`` with its own models. The
+control-path tests drive instance 0 and stop the ``i_clk`` of the others when
+a test does not need them, which leaves those TAPs locked and in BYPASS.
+
+The models are listed in the following table.
+
+=========================  ==================================================
+Model                      Behaviour
+=========================  ==================================================
+``kd_jtag_bfm``            JTAG master. TCK period chosen per seed between
+                           20.84 and 80.84 ns, TMS and TDI driven at the
+                           falling edge, TDO read before the rising edge.
+                           TRST, five-TMS reset, state navigation, IR and DR
+                           scans of the whole chain or of one device with the
+                           others in BYPASS.
+``kd_apb_bfm``             APB4 master with PSTRB and PPROT, returning
+                           PSLVERR and the wait-state count, with a PREADY
+                           timeout.
+``kd_xtap_chain``          Two board devices (IR of 4 and 6 bits, IDCODE,
+                           BYPASS, user registers of 37 and 20 bits) behind a
+                           programmable TDO board delay.
+``kd_chain_model``         Internal chain of programmable length. It shifts
+                           at an edge with scan enable and clock enable, and
+                           captures with clock enable alone by inverting a
+                           fixed per-position pattern.
+``kd_sync_responder``      Mirrors each sync output on its sync input after a
+                           programmable delay, or never.
+``kd_bsr_model``           Pad-ring boundary register of 24 cells.
+``kd_fuse_array_model``    Plain eFuse array. Blank by default, which reads as
+                           an unlocked lifecycle.
+``kd_asm_pkg``             One function per instruction of the instruction
+                           set, and the SHIFT data words.
+``kd_ref_pkg``             Reference model: TAP state machine, IDCODE, REGACC
+                           packing, lock decode, global registers, the board
+                           devices one TCK period at a time, and an
+                           instruction-level model of the test processor.
+=========================  ==================================================
+
+Network, March, fuse-program and die-to-die ports are tied off in this
+version (``KD_TB_SCAN``, ``KD_TB_MBIST``, ``KD_TB_AXI`` and ``KD_TB_D2D``
+select the full models once they exist). The die-to-die receive lanes read
+the transmit lanes.
+
+1.2 Tests
+---------
+
+Every test takes ``+test=<name>`` and ``+seed=<n>``, has a cycle watchdog,
+compares against the reference model and prints one PASS or FAIL line. The
+tests are listed in the following table.
+
+=====================  ======================================================
+Test                   Checks
+=====================  ======================================================
+tap_walk               Random TMS walk over all 32 transitions of the 16
+                       states. After every edge the TDO, TDO enable and
+                       boundary control pins of all four instances match the
+                       TAP model. Capture-IR reads 00001 from each instance.
+tap_idcode             IDCODE of all four instances after TRST and after five
+                       TMS highs from random states. The four are distinct.
+tap_bypass             One bit per device in BYPASS. Undefined codes decode
+                       as BYPASS.
+tap_boundary           Mode and high-Z in EXTEST, SAMPLE, CLAMP, HIGHZ,
+                       BYPASS, IDCODE, BIST_STATUS and an undefined code.
+                       Boundary capture, shift and update counts and data
+                       register lengths. EXTEST survives a functional reset.
+                       TLR and TRST return the controls to functional.
+regacc_rw              40 random REGACC accesses to global and processor
+                       registers, including errors, against the model, then
+                       cross-checked through APB.
+regacc_overrun         A command scanned while the previous access is in
+                       flight is dropped with overrun, also when the scan
+                       waits in Pause-DR until the access has finished.
+regacc_tlr             TLR and TRST after an odd number of accesses and right
+                       after the Update-DR of a program-window write. The
+                       window address shows each write ran exactly once; the
+                       host view after the reset is clear (DR-4).
+prog_load              Program loaded half by APB and half by REGACC through
+                       per-master windows, read back by the other master, run
+                       against the model. Writes while running answer error.
+proc_flow              Arithmetic, moves, loops nested four deep, calls eight
+                       deep, flags, conditional jumps, waits, bus reads and
+                       writes, RWAIT match and timeout, NSYNC with an empty
+                       endpoint mask and the sync tag.
+proc_errors            Call and loop overflow and underflow, illegal opcode
+                       and target, bus errors, running off the end, data
+                       words past the end. STATUS, ERR_PC and the error
+                       interrupt cause.
+proc_sync              SYNCO pins, SYNCW match and timeout into the flag.
+xtap_div8              External master at divider 8 with a 14 ns board delay
+                       (67 % of TCK): IR and user-register shift-compare,
+                       misses only under the mask, RUNCLK, IDCODE capture,
+                       TCK phases and the board devices' final state (DR-10).
+xtap_div256            As above at divider 256 with a 600 ns board delay
+                       (90 % of TCK).
+xtap_late_sample       A sample point two cycles after the falling edge reads
+                       the previous bit through a 14 ns delay; the default
+                       point reads it right.
+chain_shift            Four chain ports of lengths 1, 31 to 33, 33 and 64 to
+                       200: load, capture, unload-compare, a miss under the
+                       mask and misses outside it, shift and capture counts.
+apb_errors             Wait states (5 for a global register, 3 for a bus
+                       refusal, 0 for a local refusal), unmapped blocks and
+                       offsets, misaligned addresses, PPROT[2], writes to
+                       read-only registers, byte strobes.
+irq                    Cause set by HALT and by an error, IRQ_RAW, W1C,
+                       enable and disable, ``o_irq``.
+lock                   A locked lifecycle keeps the part locked: APB reaches
+                       only ID, LOCK and BIST_PASS, the TAP decodes all but
+                       IDCODE, BYPASS and BIST_STATUS as BYPASS with the
+                       controls functional. A lifecycle read after a
+                       functional reset does not unlock. A software lock
+                       aborts a running chain shift and drops EXTEST.
+reset_func             Functional reset amid an APB transfer, a chain shift
+                       and a REGACC access; a transfer set up in the release
+                       cycle; reset values; program words kept.
+reset_tap              TRST and TLR while the processor runs, REGACC right
+                       after TRST, TRST in the middle of a REGACC shift.
+reset_por              Power-on reset of one instance alone: relock, TAP back
+                       on IDCODE while the others keep BYPASS, ID readable in
+                       the release cycle, unlock by the lifecycle read.
+=====================  ======================================================
+
+ENQ, SEND and NSYNC with a nonempty endpoint mask need the network models and
+are left to the network tests. The REGACC latency figure and the round-robin
+order of the register bus are measured by the control-path unit tests only.
+
+1.3 Running
+-----------
+
+``make test-top-ctl`` builds the testbench once with Verilator and runs every
+test with seed 1 from a random initial state. ``TOPCTL_SEEDS`` lists more
+seeds and ``TOPCTL_INIT=0`` starts from zeros.
+
+1.4 Results
+-----------
+
+``make test-top-ctl TOPCTL_SEEDS="1 2 3"`` was run against the integrated
+``kd_top`` from a random initial state, and seed 1 also from a zero initial
+state (``TOPCTL_INIT=0``). The suite takes about 25 s for three seeds after a
+build of about 6 min. Eighteen tests pass with every seed. The three failures
+are given in the following table.
+
+==============  ==============================================================
+Test            Failure
+==============  ==============================================================
+regacc_overrun  A command scanned while the previous access is in flight
+                (its capture reads done 0) is executed instead of dropped,
+                and overrun stays 0.
+prog_load       Follows from the above. The host sequence repeats a command
+                whose capture read done 0, the hub executes both, and each
+                program word written by REGACC lands twice.
+regacc_tlr      Follows from the same fault through the repeated command. The
+                window writes cut by TLR and by TRST each ran exactly once,
+                and the host view after each reset was clear.
+==============  ==============================================================
+
+1.5 Open questions on the specification
+---------------------------------------
+
+* The worked IDCODE values of the control-path section (``0x12D4814B`` for
+  instance 0) do not follow the field layout given beside them, which yields
+  ``0x14B5014B``. The tests check the layout.
+* Five TMS highs from Shift-DR or Pause-DR pass Update-DR. With REGACC in
+  effect that Update-DR starts an access by the rules, although the
+  specification says Test-Logic-Reset never starts one. A host that resets a
+  TAP left in Shift-DR can therefore start an access with partly shifted
+  data. The intended outcome is not stated.
+* The sync outputs are not among the pins that return to idle when a run is
+  aborted. Whether ``o_sync`` keeps its value after a lock abort is not
+  stated.
+* Lock is lifted only by the first lifecycle read after power-on reset. The
+  tests unlock the part by booting from a blank fuse model; there is no other
+  way, and none is asked for.
