@@ -19,7 +19,8 @@ SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
                 -Wno-MULTIDRIVEN -O2 --x-assign unique --x-initial unique
 
 # Suites run by `make test`, each printing one PASS or FAIL line per case
-TEST_SUITES ?= ctl-test test-proc test-fuse test-ra test-mbist test-far test-hub ict-ci
+TEST_SUITES ?= ctl-test test-proc test-fuse test-ra test-mbist test-far test-hub ict-ci \
+               test-top-ctl test-lock openocd
 
 .PHONY: all lint elab test ci mutants synth clean
 all: lint elab test
