@@ -594,8 +594,9 @@ and fails an assertion.
 while it is idle (normally the setup cycle; a transfer whose setup cycle fell
 in reset is taken in its access cycle). It keeps PREADY low until the answer
 is ready, then raises PREADY for exactly one cycle with PRDATA and PSLVERR.
-PREADY, PRDATA and PSLVERR are flop outputs. PRDATA is the answer's rdata on
-a read and zero on a write or an error. PSTRB is passed as ``wstrb``; a read
+PREADY, PRDATA and PSLVERR are flop outputs, and PRDATA and PSLVERR are zero
+whenever PREADY is low. PRDATA is the answer's rdata on a read and zero on a
+write or an error. PSTRB is passed as ``wstrb``; a read
 passes ``wstrb`` zero. Registers apply byte strobes as section 7 states.
 
 6.2 Errors

@@ -352,6 +352,15 @@ module tb_kd_regbus;
   end
 
 
+  // Outside a completing transfer PRDATA and PSLVERR are zero, and o_irq is
+  // low in reset
+  always @(posedge clk) begin
+    if (por_n && !pready && (pslverr !== 1'b0 || prdata !== '0)) begin
+      fail($sformatf("PSLVERR %b PRDATA %h while PREADY is low", pslverr, prdata));
+    end
+    if (por_n && !rst_n && irq !== 1'b0) fail("o_irq high in functional reset");
+  end
+
   // Every block pulse carries the granted master index
   always @(posedge clk) begin
     if (rst_n && model_on && blk_valid != '0) begin
