@@ -62,14 +62,17 @@ def run_one(row):
     args = ["make", "--no-print-directory", "-C", str(copy), row["suite"], "BUILD=build", "JOBS=1"]
     args += shlex.split(row["target_args"])
     try:
-        out = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                             timeout=TIMEOUT).stdout
+        proc = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                              timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
         return row, "timeout", ""
+    out = proc.stdout
     (WORK / f"{row['id']}.log").write_text(out)
-    if re.search(r"^\s*FAIL\b", out, re.M) and not re.search(r"no-result|build failed", out):
+    results = re.findall(r"^\s*(PASS|FAIL)\b", out, re.M)
+    if "FAIL" in results:
         verdict = "killed"
-    elif re.search(r"build failed|%Error", out):
+    elif proc.returncode != 0 or not results:
+        # The suite stopped before any test ran: a build error is no kill
         verdict = "not-built"
     else:
         verdict = "survived"
