@@ -7,7 +7,7 @@ VERILATOR  ?= verilator
 YOSYS      ?= yosys
 SLANG      ?= slang
 PYTHON     ?= python3
-JOBS       ?= 2
+JOBS       ?= $(shell nproc 2>/dev/null || echo 2)
 
 SHIPPED_TOPS := kd_top kd_net_router kd_scan_ep kd_mem_collar
 

@@ -7,6 +7,8 @@
 line, prints no result at all or runs out of time counts as one failure.
 Names listed in dv/known_issues.txt are reported as known failures and are
 not counted as failures; every one of them is listed in the README."""
+import concurrent.futures
+import os
 import re
 import subprocess
 import sys
@@ -35,7 +37,7 @@ def main(argv):
     passed, failed, known_failed = [], [], []
     log_dir = ROOT / "build" / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
-    for suite in suites:
+    def run(suite):
         start = time.time()
         try:
             proc = subprocess.run(["make", "--no-print-directory", "-C", str(ROOT), suite],
@@ -43,29 +45,35 @@ def main(argv):
                                   text=True, timeout=timeout)
             out, code = proc.stdout, proc.returncode
         except subprocess.TimeoutExpired as exc:
-            out = (exc.stdout or b"").decode() if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+            out = exc.stdout.decode() if isinstance(exc.stdout, bytes) else (exc.stdout or "")
             code = None
         (log_dir / f"{suite}.log").write_text(out)
-        results = [RESULT.match(line) for line in out.splitlines()]
-        results = [m for m in results if m]
-        for m in results:
-            name = f"{suite}/{m.group(2)}"
-            if m.group(1) == "PASS":
-                passed.append(name)
-            elif m.group(2) in known or name in known:
-                known_failed.append(name)
-            else:
-                failed.append(name)
-        has_fail = any(m.group(1) == "FAIL" for m in results)
-        if code is None:
-            failed.append(f"{suite}/timeout")
-        elif code != 0 and not has_fail:
-            failed.append(f"{suite}/exit-{code}")
-        elif not results:
-            failed.append(f"{suite}/no-result")
-        print(f"{suite}: {sum(1 for m in results if m.group(1) == 'PASS')} passed, "
-              f"{sum(1 for m in results if m.group(1) == 'FAIL')} failed, "
-              f"{time.time() - start:.0f} s", flush=True)
+        return suite, out, code, time.time() - start
+
+    # Suites build their own simulators, so a few run side by side
+    workers = int(os.environ.get("SUITE_JOBS", max(1, (os.cpu_count() or 2) // 4)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        for suite, out, code, seconds in pool.map(run, suites):
+            results = [RESULT.match(line) for line in out.splitlines()]
+            results = [m for m in results if m]
+            for m in results:
+                name = f"{suite}/{m.group(2)}"
+                if m.group(1) == "PASS":
+                    passed.append(name)
+                elif m.group(2) in known or name in known:
+                    known_failed.append(name)
+                else:
+                    failed.append(name)
+            has_fail = any(m.group(1) == "FAIL" for m in results)
+            if code is None:
+                failed.append(f"{suite}/timeout")
+            elif code != 0 and not has_fail:
+                failed.append(f"{suite}/exit-{code}")
+            elif not results:
+                failed.append(f"{suite}/no-result")
+            print(f"{suite}: {sum(1 for m in results if m.group(1) == 'PASS')} passed, "
+                  f"{sum(1 for m in results if m.group(1) == 'FAIL')} failed, "
+                  f"{seconds:.0f} s", flush=True)
     for name in failed:
         print(f"FAILED {name}")
     for name in known_failed:

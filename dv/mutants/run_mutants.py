@@ -86,7 +86,7 @@ def main(argv):
         rows = [r for r in rows if r["unit"] in argv[1:] or r["id"] in argv[1:]]
     waived = load_waivers()
     WORK.mkdir(parents=True, exist_ok=True)
-    jobs = int(os.environ.get("MUTANT_JOBS", "2"))
+    jobs = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, verdict, _ in pool.map(run_one, rows):
