@@ -79,6 +79,7 @@ include $(sort $(wildcard dv/unit/*/*.mk))
 include $(sort $(wildcard dv/tests/*/*.mk))
 include $(sort $(wildcard dv/tb_*/*.mk))
 include syn/synth.mk
+include model/model.mk
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs applied to copies of the RTL

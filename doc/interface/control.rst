@@ -497,6 +497,15 @@ recommended sequence is:
    command is dropped (the next capture shows overrun 1); repeat step 3 with
    the same command.
 
+After Test-Logic-Reset, TRST or a functional reset the host has lost track of
+any access in flight, and a capture no longer tells it whether its own
+command was taken. It therefore scans reads of ``0x0000``, each followed by 8
+TCK cycles in Run-Test/Idle, until a capture shows done 1, and only then
+resumes step 1. A functional reset is not visible through REGACC, so the host
+learns of it by other means (a board reset it issued, or the management
+controller). This rule comes from the REGACC model (``make model``; see the
+model document) and is exercised by the ``tlr_resync`` case of ``ctl-tap``.
+
 With TCK at 48 MHz, an idle register bus and a target answering one cycle
 after its request, done is set within 8 TCK cycles of Run-Test/Idle after the
 Update-DR (make target ``ctl-tap``, test ``regacc_latency``). The i_clk side

@@ -48,33 +48,58 @@ module kd_ict_lanes
   // ---------------------------------------------------------------------------
   // Drive register
   // ---------------------------------------------------------------------------
-  // Slices enter at the top, so after ICT_WORDS shifts slice 0 sits on lanes
-  // 7:0. Bits are stored in physical polarity.
+  // A vector is assembled in a staging register and reaches the lanes whole
+  // with its last slice, so no lane shows a passing slice. Slices enter at the
+  // top; after ICT_WORDS shifts slice 0 sits on lanes 7:0. Bits are stored in
+  // physical polarity.
+  logic [D2D_LANES-1:0]      stage_r;
+  logic [D2D_LANES-1:0]      stage_nxt;
+  logic [ICT_WORD_AW-1:0]    shift_cnt_r;
+  logic                      shift_last;
+
+  assign shift_last = i_shift_valid && (shift_cnt_r == ICT_WORD_AW'(ICT_WORDS - 1));
+
   always_comb begin
-    tx_nxt = tx_r;
+    stage_nxt = stage_r;
+    tx_nxt    = tx_r;
     if (i_zero) begin
-      tx_nxt = '0;
+      stage_nxt = '0;
+      tx_nxt    = '0;
     end else if (i_clear) begin
-      tx_nxt = {D2D_LANES{i_inv}};
+      stage_nxt = {D2D_LANES{i_inv}};
+      tx_nxt    = {D2D_LANES{i_inv}};
     end else if (i_shift_valid) begin
-      tx_nxt = {i_shift_slice ^ {ICT_BEAT_LANES{i_inv}},
-                tx_r[D2D_LANES-1:ICT_BEAT_LANES]};
+      stage_nxt = {i_shift_slice ^ {ICT_BEAT_LANES{i_inv}},
+                   stage_r[D2D_LANES-1:ICT_BEAT_LANES]};
+      if (shift_last) begin
+        tx_nxt = stage_nxt;
+      end
     end else if (i_set_valid) begin
-      tx_nxt[i_set_lane] = !i_inv;
+      stage_nxt[i_set_lane] = !i_inv;
+      tx_nxt[i_set_lane]    = !i_inv;
     end
   end
 
   always_ff @(posedge i_clk or negedge i_rst_n) begin
     if (!i_rst_n) begin
-      tx_r      <= '0;
-      test_en_r <= 1'b0;
+      stage_r     <= '0;
+      tx_r        <= '0;
+      shift_cnt_r <= '0;
+      test_en_r   <= 1'b0;
     end else begin
+      stage_r   <= stage_nxt;
       tx_r      <= tx_nxt;
       test_en_r <= i_active;
+      if (i_zero || i_clear || shift_last) begin
+        shift_cnt_r <= '0;
+      end else if (i_shift_valid) begin
+        shift_cnt_r <= shift_cnt_r + ICT_WORD_AW'(1);
+      end
     end
   end
 
-  assign o_d2d_tx      = tx_r;
+  // Lock takes the lanes to zero in the cycle it rises, like test enable
+  assign o_d2d_tx      = i_lock ? '0 : tx_r;
   assign o_d2d_test_en = test_en_r && !i_lock;
 
   // ---------------------------------------------------------------------------
@@ -138,7 +163,9 @@ module kd_ict_lanes
   a_set_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_set_valid |-> (i_set_lane < D2D_LANE_W'(D2D_LANES)));
   a_lock_off : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_lock |-> !o_d2d_test_en);
+    i_lock |-> !o_d2d_test_en && (o_d2d_tx == '0));
+  a_whole_vector : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_shift_valid && !shift_last) |=> $stable(tx_r));
   a_one_drive_op : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_shift_valid && i_set_valid));
 `endif

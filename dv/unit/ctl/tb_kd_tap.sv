@@ -713,6 +713,49 @@ module tb_kd_tap;
     if (mem[8'h31] === 32'hBAD0_BAD0) fail("dropped write reached the target");
   endtask
 
+  // Counterexample of the REGACC model: after Test-Logic-Reset the host must
+  // read ID until done is 1 before it trusts a capture again
+  task automatic t_tlr_resync();
+    cap_t        c;
+    int unsigned n_before;
+    int unsigned tries;
+    int unsigned count_c;
+    test_name = "tlr_resync";
+    grant_max = 0;
+    rsp_min   = 1500;
+    rsp_max   = 1500;
+    ir_load(IR_REGACC);
+    n_before = seen.size();
+    regacc(1'b1, 16'h00D0, 32'hA000_00AA, c);
+    tlr();
+    ir_load(IR_REGACC);
+    regacc(1'b1, 16'h00D4, 32'hB000_00BB, c);
+    tries = 0;
+    do begin
+      wait_clk(300);
+      idle(8);
+      regacc(1'b0, 16'h0000, '0, c);
+      tries++;
+    end while (!c.done && tries < 50);
+    if (!c.done) fail("no done after resynchronizing reads");
+    rsp_min = 1;
+    rsp_max = 4;
+    idle(8);
+    regacc(1'b1, 16'h00D8, 32'hC000_00CC, c);
+    expect_cap(c, 1'b1, 1'b0, 1'b0, mem[0], "capture before C");
+    idle(8);
+    regacc(1'b0, 16'h0000, '0, c);
+    expect_cap(c, 1'b1, 1'b0, 1'b0, '0, "C done");
+    idle(8);
+    count_c = 0;
+    for (int unsigned i = n_before; i < seen.size(); i++) begin
+      if (seen[i].write && seen[i].addr == 16'h00D8) count_c++;
+      if (seen[i].write && seen[i].addr == 16'h00D4) fail("write B dropped at capture reached the bus");
+    end
+    if (count_c != 1) fail($sformatf("write C ran %0d times, expected once", count_c));
+    if (mem[8'h34] !== 32'hA000_00AA) fail("write A did not complete once");
+  endtask
+
   task automatic set_lock(input logic v);
     @(posedge clk);
     lock_r <= v;
@@ -855,6 +898,7 @@ module tb_kd_tap;
     t_regacc_latency();
     t_overrun();
     t_tlr_no_replay();
+    t_tlr_resync();
     t_lock_tck_stopped();
     t_bist_status();
     t_func_reset();
