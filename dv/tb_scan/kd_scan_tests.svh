@@ -1,0 +1,901 @@
+// =============================================================================
+// kd_scan_tests.svh : scan data path tests, one per +test
+// =============================================================================
+
+  localparam int unsigned SYNC_PC     = 0;
+  localparam int unsigned MAIN_PC     = 2;
+  localparam logic [15:0] SYNC_HALT   = 16'h005C;
+  localparam logic [15:0] MAIN_HALT   = 16'h00A1;
+  localparam int unsigned SYNC_WAIT   = 200_000;
+  localparam logic [1:0]  AXI_SLVERR  = 2'b10;
+
+  // ===========================================================================
+  // Boot
+  // ===========================================================================
+  task automatic boot();
+    logic [31:0] v;
+    int unsigned polls = 0;
+    #0.3;
+    por_n        = 1'b0;
+    rst_n        = 1'b0;
+    net_rst_hold = 1'b0;
+    wait_cycles(2);
+    net_rst_follow = 1'b1;
+    wait_cycles(8);
+    por_n = 1'b1;
+    rst_n = 1'b1;
+    fork
+      begin
+        wait (func_rst_n === 1'b1);
+      end
+      begin
+        wait_cycles(200_000);
+        fail("o_func_rst_n never rose after power-on");
+        finish_test();
+      end
+    join_any
+    disable fork;
+    $display("INFO %s: o_func_rst_n high at cycle %0d", test_name, cycle);
+    wait_cycles(4);
+    do begin
+      apb_rd(ra(BLOCK_GLOBAL, GLB_LOCK), v);
+      if (v[LOCK_EFFECTIVE_BIT]) wait_cycles(50);
+      polls++;
+      if (polls > 200) begin
+        fail($sformatf("quadrant never unlocks with a blank lifecycle: LOCK 0x%0h", v));
+        finish_test();
+      end
+    end while (v[LOCK_EFFECTIVE_BIT]);
+    check(lock === 1'b0, "o_lock low after an unlocked lifecycle read");
+  endtask
+
+  // ===========================================================================
+  // Reference objects and core setup
+  // ===========================================================================
+  logic [NUM_EPS-1:0] group_regs [NUM_GROUPS];
+
+  task automatic setup_cores(input int unsigned lens [NUM_EPS]);
+    for (int e = 0; e < NUM_EPS; e++) begin
+      if (refs[e] == null) refs[e] = new(e);
+      if (good[e] == null) good[e] = new(e);
+      refs[e].set_core(lens[e]);
+      good[e].set_core(lens[e]);
+    end
+    @(negedge clk);
+    core_setup = 1'b1;
+    @(negedge clk);
+    core_setup = 1'b0;
+  endtask
+
+  function automatic void add_defects(input int unsigned e, input int unsigned count);
+    defect_t d;
+    for (int unsigned i = 0; i < count; i++) begin
+      d.pos   = $urandom % refs[e].core_len;
+      d.chain = $urandom % refs[e].chains_planned;
+      d.value = $urandom % 2;
+      refs[e].defects.push_back(d);
+    end
+  endfunction
+
+  task automatic setup_cores_defects();
+    @(negedge clk);
+    core_setup = 1'b1;
+    @(negedge clk);
+    core_setup = 1'b0;
+  endtask
+
+  task automatic core_compare();
+    @(negedge clk);
+    core_check = 1'b1;
+    @(negedge clk);
+    core_check = 1'b0;
+    @(negedge clk);
+  endtask
+
+  // ===========================================================================
+  // Program and packet building
+  // ===========================================================================
+  scan_op                ops [$];
+  logic [AXI_ADDR_W-1:0] mem_next;
+  word_t                 tag_next;
+
+  function automatic pkt_spec_t mkspec(input dest_mode_e dm, input int unsigned id,
+                                       input pkt_type_sel_e ps, input bit s = 0,
+                                       input bit e = 0, input bit m = 0, input bit cap = 0);
+    pkt_spec_t sp;
+    sp           = '0;
+    sp.dest_mode = dm;
+    sp.dest_id   = 5'(id);
+    sp.ptype_sel = ps;
+    sp.kind_s    = s;
+    sp.kind_e    = e;
+    sp.kind_m    = m;
+    sp.capture   = cap;
+    return sp;
+  endfunction
+
+  function automatic logic [NUM_EPS-1:0] dest_mask(input dest_mode_e dm, input int unsigned id);
+    case (dm)
+      DEST_UNICAST:   return NUM_EPS'(1) << id;
+      DEST_GROUP:     return group_regs[id % NUM_GROUPS];
+      DEST_BROADCAST: return '1;
+      default:        return '0;
+    endcase
+  endfunction
+
+  task automatic p_begin();
+    logic [31:0] v;
+    asm_start();
+    // Sync stub used between runs
+    void'(a_nsync(6, 7));
+    void'(a_halt(SYNC_HALT));
+    org(MAIN_PC);
+    void'(a_fsel(0));
+    ops.delete();
+    apb_rd(ra(BLOCK_PROC, PROC_SYNC_TAG), v);
+    tag_next = v + 1;
+    mem_next = {8'h10, 32'h0}
+               + AXI_ADDR_W'(($urandom % 64) * 16);
+  endtask
+
+  function automatic void apply_good(input scan_op op);
+    for (int e = 0; e < NUM_EPS; e++) begin
+      case (op.kind)
+        SOP_CONFIG:  good[e].do_config(op.mask, op.payload);
+        SOP_SHIFT:   good[e].do_shift(op.mask, op.s, op.e, op.m, op.cap, op.length, op.payload);
+        SOP_CAPTURE: good[e].do_capture(op.mask);
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // Payload into memory at a random word offset, then ENQ
+  function automatic void emit_fetch(input scan_op op, input pkt_spec_t sp);
+    logic [AXI_ADDR_W-1:0] a;
+    a       = mem_next + AXI_ADDR_W'(4 * ($urandom % 4));
+    op.addr = a;
+    for (int unsigned i = 0; i < op.payload.size(); i++) begin
+      u_axi.write_word(a + AXI_ADDR_W'(4 * i), op.payload[i]);
+    end
+    mem_next = ((a + AXI_ADDR_W'(4 * op.payload.size()) + 15) & ~AXI_ADDR_W'(15))
+               + AXI_ADDR_W'(16 * ($urandom % 3));
+    void'(a_li32(1, a[31:0]));
+    void'(a_ldi(2, {8'h00, a[39:32]}));
+    void'(a_li32(3, op.length));
+    void'(a_enq(1, 2, 3, sp));
+  endfunction
+
+  function automatic void emit_send(input scan_op op, input pkt_spec_t sp);
+    void'(a_li32(1, op.length));
+    void'(a_send(1, sp));
+    foreach (op.payload[i]) void'(a_word(op.payload[i]));
+  endfunction
+
+  function automatic word_q_t pair(input word_t index, input word_t data);
+    word_q_t q;
+    q.push_back(index);
+    q.push_back(data);
+    return q;
+  endfunction
+
+  function automatic void p_config(input dest_mode_e dm, input int unsigned id,
+                                   input word_t pairs [$], input bit fetched = 0);
+    scan_op    op = new();
+    pkt_spec_t sp = mkspec(dm, id, PSEL_CONFIG);
+    op.kind    = SOP_CONFIG;
+    op.mask    = dest_mask(dm, id);
+    op.payload = pairs;
+    op.length  = pairs.size();
+    op.fetched = fetched;
+    if (fetched) emit_fetch(op, sp);
+    else emit_send(op, sp);
+    ops.push_back(op);
+    apply_good(op);
+  endfunction
+
+  function automatic void p_config_ep(input dest_mode_e dm, input int unsigned id,
+                                      input int unsigned chains, input int unsigned len,
+                                      input bit loc, input int unsigned gap,
+                                      input int unsigned dead, input bit clear,
+                                      input bit fetched = 0);
+    word_t pairs [$];
+    pairs.push_back(32'(EP_REG_CHAINS));
+    pairs.push_back(32'(chains));
+    pairs.push_back(32'(EP_REG_LENGTH));
+    pairs.push_back(32'(len));
+    pairs.push_back(32'(EP_REG_CAPMODE));
+    pairs.push_back({16'h0, 8'(gap), 7'h0, loc});
+    pairs.push_back(32'(EP_REG_DEAD));
+    pairs.push_back(32'(dead));
+    if (clear) begin
+      pairs.push_back(32'(EP_REG_CTRL));
+      pairs.push_back(32'h3);
+    end
+    p_config(dm, id, pairs, fetched);
+  endfunction
+
+  // A SHIFT whose expected values are the defect-free response of the lowest
+  // addressed endpoint; length_delta makes a deliberate format error
+  function automatic void p_shift(input dest_mode_e dm, input int unsigned id, input bit s,
+                                  input bit e, input bit m, input bit cap,
+                                  input int unsigned mask_pct, input int length_delta = 0,
+                                  input bit fetched = 1);
+    scan_op      op = new();
+    pkt_spec_t   sp = mkspec(dm, id, PSEL_SHIFT, s, e, m, cap);
+    int unsigned rep;
+    int unsigned chains;
+    int unsigned len;
+    int unsigned nw;
+    slice_t      sl_s [];
+    slice_t      sl_e [];
+    slice_t      sl_m [];
+    word_t       ws [];
+    word_t       we [];
+    word_t       wm [];
+    slice_t      cm;
+    word_t       pl [$];
+    op.kind = SOP_SHIFT;
+    op.mask = dest_mask(dm, id);
+    op.s    = s;
+    op.e    = e;
+    op.m    = m;
+    op.cap  = cap;
+    rep     = 0;
+    for (int i = NUM_EPS - 1; i >= 0; i--) if (op.mask[i]) rep = i;
+    chains = good[rep].chains;
+    len    = good[rep].len;
+    cm     = chain_mask(chains);
+    sl_s   = new[len];
+    sl_e   = new[len];
+    sl_m   = new[len];
+    for (int unsigned k = 0; k < len; k++) begin
+      sl_s[k] = {$urandom, $urandom} & cm;
+      sl_e[k] = good[rep].st[k] & cm;
+      sl_m[k] = '0;
+      for (int c = 0; c < MAX_CHAINS; c++) sl_m[k][c] = ($urandom % 100) < mask_pct;
+      sl_m[k] &= cm;
+    end
+    pack_kind(sl_s, chains, len, ws);
+    pack_kind(sl_e, chains, len, we);
+    pack_kind(sl_m, chains, len, wm);
+    nw = kind_words(chains, len);
+    interleave(s, e, m, ws, we, wm, nw, pl);
+    if (length_delta < 0) begin
+      repeat (-length_delta) if (pl.size() > 0) void'(pl.pop_back());
+    end else begin
+      repeat (length_delta) pl.push_back($urandom);
+    end
+    op.payload = pl;
+    op.length  = op.payload.size();
+    op.fetched = fetched;
+    if (fetched) emit_fetch(op, sp);
+    else emit_send(op, sp);
+    ops.push_back(op);
+    apply_good(op);
+  endfunction
+
+  function automatic void p_capture(input dest_mode_e dm, input int unsigned id);
+    scan_op    op = new();
+    pkt_spec_t sp = mkspec(dm, id, PSEL_CAPTURE);
+    op.kind   = SOP_CAPTURE;
+    op.mask   = dest_mask(dm, id);
+    op.length = 0;
+    emit_send(op, sp);
+    ops.push_back(op);
+    apply_good(op);
+  endfunction
+
+  function automatic void p_nsync(input logic [NUM_EPS-1:0] mask);
+    scan_op op = new();
+    op.kind   = SOP_READ;
+    op.mask   = mask;
+    op.length = 1;
+    op.tag    = tag_next;
+    op.payload.push_back({16'h0, tag_next[15:0]});
+    tag_next++;
+    void'(a_li32(4, mask));
+    void'(a_li32(5, SYNC_WAIT));
+    void'(a_nsync(4, 5));
+    ops.push_back(op);
+  endfunction
+
+  // ===========================================================================
+  // Running programs
+  // ===========================================================================
+  task automatic load_program();
+    apb_wr(ra(BLOCK_PROC, PROC_PROG_ADDR), 32'h0);
+    for (int unsigned a = 0; a < size; a++) apb_wr(ra(BLOCK_PROC, PROC_PROG_DATA), image[a]);
+  endtask
+
+  task automatic start_at(input int unsigned pc);
+    apb_wr(ra(BLOCK_PROC, PROC_CTRL), (32'(pc) << CTRL_PC_LSB) | 32'h1);
+  endtask
+
+  task automatic wait_stop(output logic [31:0] status);
+    do begin
+      wait_cycles(64);
+      apb_rd(ra(BLOCK_PROC, PROC_STATUS), status);
+    end while (status[2:0] == PROC_RUNNING);
+  endtask
+
+  task automatic run_main(output logic [31:0] status);
+    load_program();
+    mon_clear();
+    start_at(MAIN_PC);
+    wait_stop(status);
+  endtask
+
+  // No flit on any link and no shift or capture for a while
+  task automatic wait_quiet();
+    longint unsigned start = cycle;
+    while (cycle - last_act < 200) begin
+      wait_cycles(50);
+      if (cycle - start > 500_000) begin
+        fail("network never goes quiet");
+        finish_test();
+      end
+    end
+  endtask
+
+  // Ends a main program: waits for pattern fetch idle, so a read error
+  // still finds the processor running, then halts
+  function automatic void p_end();
+    void'(a_li32(1, 32'h8));
+    void'(a_li32(2, 32'h8));
+    void'(a_li32(3, 32'd2_000_000));
+    void'(a_rwait({BLOCK_FETCH, FETCH_STATUS}, 1, 2, 3));
+    void'(a_halt(MAIN_HALT));
+  endfunction
+
+  task automatic expect_halt(input logic [31:0] status, input logic [15:0] code);
+    check_eq(status[2:0], PROC_HALTED, "processor state after the run");
+    check_eq(status[31:16], code, "halt code");
+  endtask
+
+  // ===========================================================================
+  // Reference application and end-of-run checks
+  // ===========================================================================
+  // Ops before n_ok take effect; op abort_idx (or none, -1) is cut by an abort
+  function automatic void apply_ops(input int n_ok, input int abort_idx);
+    for (int i = 0; i < ops.size(); i++) begin
+      for (int e = 0; e < NUM_EPS; e++) begin
+        if (i < n_ok) begin
+          case (ops[i].kind)
+            SOP_CONFIG:  refs[e].do_config(ops[i].mask, ops[i].payload);
+            SOP_SHIFT:   refs[e].do_shift(ops[i].mask, ops[i].s, ops[i].e, ops[i].m, ops[i].cap,
+                                          ops[i].length, ops[i].payload);
+            SOP_CAPTURE: refs[e].do_capture(ops[i].mask);
+            default:     refs[e].do_read(ops[i].mask, ops[i].tag);
+          endcase
+        end else if (i == abort_idx) begin
+          refs[e].do_abort(ops[i].mask);
+        end
+      end
+    end
+  endfunction
+
+  // Every root link carried exactly the packets addressed to its router
+  function automatic void check_links(input int n_sent, input int abort_idx);
+    int unsigned j;
+    int unsigned w;
+    for (int r = 0; r < NUM_ROUTERS; r++) begin
+      j = 0;
+      w = 0;
+      for (int i = 0; i < ops.size() && i <= n_sent; i++) begin
+        if (i == n_sent && i != abort_idx) break;
+        if (ops[i].mask[8*r +: 8] == 0) continue;
+        if (j >= link_pkts[r].size()) begin
+          check(1'b0, $sformatf("link %0d: packet for op %0d never sent", r, i));
+          return;
+        end
+        check_eq(link_pkts[r][j].hdr, ops[i].header(),
+                 $sformatf("link %0d op %0d header flit", r, i));
+        check_eq(link_pkts[r][j].mask, ops[i].mask, $sformatf("link %0d op %0d mask flit", r, i));
+        if (i == abort_idx) begin
+          check(link_pkts[r][j].aborted, $sformatf("link %0d op %0d ends with abort", r, i));
+          check(link_pkts[r][j].payload <= ops[i].length,
+                $sformatf("link %0d op %0d aborted after %0d words", r, i,
+                          link_pkts[r][j].payload));
+        end else begin
+          check(!link_pkts[r][j].aborted && link_pkts[r][j].last_ok,
+                $sformatf("link %0d op %0d ends with last, no abort", r, i));
+          check_eq(link_pkts[r][j].payload, ops[i].length,
+                   $sformatf("link %0d op %0d payload words", r, i));
+        end
+        for (int unsigned k = 0; k < link_pkts[r][j].payload && k < ops[i].payload.size(); k++)
+        begin
+          if (link_words[r][w + k] !== ops[i].payload[k]) begin
+            check(1'b0, $sformatf("link %0d op %0d payload word %0d: 0x%08h, expected 0x%08h",
+                                  r, i, k, link_words[r][w + k], ops[i].payload[k]));
+            break;
+          end
+        end
+        w += link_pkts[r][j].payload;
+        j++;
+      end
+      check_eq(link_pkts[r].size(), j, $sformatf("link %0d packet count", r));
+    end
+  endfunction
+
+  // Drains the response FIFO and compares every answer with the reference
+  task automatic drain_responses(output int unsigned packets);
+    logic [31:0] level;
+    logic [31:0] w;
+    resp_hdr_t   h;
+    resp_t       exp_r;
+    int unsigned ep;
+    packets = 0;
+    apb_rd(ra(BLOCK_NET, NET_RSP_LEVEL), level);
+    check(level[8:0] % (RESP_WORDS + 1) == 0,
+          $sformatf("RSP_LEVEL %0d is not whole packets", level[8:0]));
+    while (level[8:0] != 0) begin
+      apb_rd(ra(BLOCK_NET, NET_RSP_DATA), w);
+      h = resp_hdr_t'(w);
+      check(h.ptype == PKT_RESP && h.length == RESP_WORDS,
+            $sformatf("response header 0x%08h", w));
+      ep = h.ep_id;
+      packets++;
+      if (refs[ep].answers.size() == 0) begin
+        check(1'b0, $sformatf("unexpected answer from endpoint %0d", ep));
+        for (int i = 0; i < RESP_WORDS; i++) apb_rd(ra(BLOCK_NET, NET_RSP_DATA), w);
+      end else begin
+        exp_r = refs[ep].answers[0];
+        refs[ep].answers.delete(0);
+        for (int i = 0; i < RESP_WORDS; i++) begin
+          apb_rd(ra(BLOCK_NET, NET_RSP_DATA), w);
+          check_eq(w, exp_r[i], $sformatf("endpoint %0d answer %s", ep, resp_name(i)));
+        end
+      end
+      apb_rd(ra(BLOCK_NET, NET_RSP_LEVEL), level);
+    end
+  endtask
+
+  function automatic void expect_no_answers_left();
+    for (int e = 0; e < NUM_EPS; e++) begin
+      check(refs[e].answers.size() == 0,
+            $sformatf("endpoint %0d: %0d expected answers missing", e, refs[e].answers.size()));
+      refs[e].answers.delete();
+    end
+  endfunction
+
+  // READ to a mask through the sync stub, then every answer and the flag
+  task automatic sync_check(input logic [NUM_EPS-1:0] mask);
+    logic [31:0] v;
+    logic [31:0] status;
+    logic [NUM_EPS-1:0] fails;
+    int unsigned packets;
+    apb_rd(ra(BLOCK_PROC, PROC_SYNC_TAG), v);
+    fails = '0;
+    for (int e = 0; e < NUM_EPS; e++) begin
+      refs[e].do_read(mask, v + 1);
+      if (mask[e] && refs[e].chain_fail != 0) fails[e] = 1'b1;
+    end
+    apb_wr(ra(BLOCK_PROC, PROC_GPR0 + 8'd24), mask);
+    apb_wr(ra(BLOCK_PROC, PROC_GPR0 + 8'd28), SYNC_WAIT);
+    apb_wr(ra(BLOCK_PROC, PROC_FLAGS), 32'h0);
+    apb_wr(ra(BLOCK_PROC, PROC_FSEL), 32'h0);
+    start_at(SYNC_PC);
+    wait_stop(status);
+    expect_halt(status, SYNC_HALT);
+    apb_rd(ra(BLOCK_PROC, PROC_FLAGS), v);
+    check_eq(v[0], fails != 0, $sformatf("NSYNC flag for mask 0x%08h", mask));
+    apb_rd(ra(BLOCK_NET, NET_ANS_MATCH), v);
+    check_eq(v & mask, mask, "ANS_MATCH after NSYNC");
+    apb_rd(ra(BLOCK_NET, NET_ANS_FAIL), v);
+    check_eq(v & mask, fails, "ANS_FAIL after NSYNC");
+    drain_responses(packets);
+    check_eq(packets, $countones(mask), "answers in the response FIFO");
+    expect_no_answers_left();
+  endtask
+
+  task automatic sync_all();
+    sync_check(32'h0000_FFFF);
+    sync_check(32'hFFFF_0000);
+  endtask
+
+  // Full end-of-run check of a run in which every op took effect
+  task automatic finish_run(input logic [31:0] status);
+    int unsigned packets;
+    expect_halt(status, MAIN_HALT);
+    wait_quiet();
+    check_links(ops.size(), -1);
+    apply_ops(ops.size(), -1);
+    drain_responses(packets);
+    expect_no_answers_left();
+    sync_all();
+    core_compare();
+  endtask
+
+  function automatic void axi_knobs(input int unsigned mean, input int unsigned spread,
+                                    input int unsigned ar_pct, input int unsigned r_pct);
+    u_axi.lat_mean    = mean;
+    u_axi.lat_spread  = spread;
+    u_axi.arready_pct = ar_pct;
+    u_axi.rvalid_pct  = r_pct;
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  localparam int unsigned ES [7] = '{1, 2, 31, 32, 33, 63, 64};
+  localparam int unsigned LS [6] = '{1, 2, 31, 32, 33, 1000};
+
+  // Every E and L value across the 32 endpoints, unicast, random masks,
+  // defects, both capture modes, random link stalls
+  task automatic t_matrix();
+    int unsigned lens [NUM_EPS];
+    int unsigned ch   [NUM_EPS];
+    logic [31:0] status;
+    for (int e = 0; e < NUM_EPS; e++) begin
+      ch[e]   = ES[e % 7];
+      lens[e] = LS[e % 6];
+    end
+    stall_pct = 5 + $urandom % 20;
+    axi_knobs(60, 40, 70, 70);
+    setup_cores(lens);
+    for (int e = 0; e < NUM_EPS; e++) begin
+      refs[e].chains_planned = ch[e];
+      if ($urandom % 2) add_defects(e, 1 + $urandom % 3);
+    end
+    setup_cores_defects();
+    p_begin();
+    p_config(DEST_BROADCAST, 0, pair(32'(EP_REG_CTRL), 32'h3));
+    for (int e = 0; e < NUM_EPS; e++) begin
+      p_config_ep(DEST_UNICAST, e, ch[e], lens[e], $urandom % 2, $urandom % 4, $urandom % 4, 0,
+                  e % 3 == 0);
+    end
+    for (int e = 0; e < NUM_EPS; e++) p_shift(DEST_UNICAST, e, 1, $urandom % 2, 0, 1, 100);
+    for (int e = 0; e < NUM_EPS; e++) p_shift(DEST_UNICAST, e, 1, 1, 1, 1, 40 + $urandom % 60);
+    for (int e = 0; e < NUM_EPS; e++) p_shift(DEST_UNICAST, e, 0, 1, $urandom % 2, 0,
+                                              40 + $urandom % 60);
+    p_end();
+    $display("INFO %s: %0d ops, %0d program words, stall %0d%%", test_name, ops.size(), size,
+             stall_pct);
+    run_main(status);
+    finish_run(status);
+  endtask
+
+  // Unicast, group and broadcast delivery, fetched and inline, CAPTURE packets
+  task automatic t_deliver();
+    int unsigned lens [NUM_EPS];
+    logic [31:0] status;
+    logic [NUM_EPS-1:0] grp;
+    int unsigned x;
+    int unsigned y;
+    for (int e = 0; e < NUM_EPS; e++) lens[e] = 33;
+    stall_pct = $urandom % 20;
+    axi_knobs(80, 60, 60, 80);
+    setup_cores(lens);
+    for (int e = 0; e < NUM_EPS; e++) begin
+      refs[e].chains_planned = 33;
+      if ($urandom % 3 == 0) add_defects(e, 1 + $urandom % 2);
+    end
+    setup_cores_defects();
+    grp = {$urandom} | 32'h0000_0101;
+    for (int g = 0; g < NUM_GROUPS; g++) group_regs[g] = '0;
+    group_regs[5] = grp;
+    group_regs[9] = ~grp;
+    apb_wr(ra(BLOCK_NET, NET_GROUP0 + 8'd20), grp);
+    apb_wr(ra(BLOCK_NET, NET_GROUP0 + 8'd36), ~grp);
+    x = $urandom % NUM_EPS;
+    y = $urandom % NUM_EPS;
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 33, 33, 0, 0, 1, 1);
+    p_config_ep(DEST_GROUP, 9, 33, 33, 1, 2, 0, 0, 1);
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
+    p_shift(DEST_GROUP, 5, 1, 1, 1, 1, 70);
+    p_shift(DEST_GROUP, 9, 1, 1, 0, 1, 100, 0, 0);
+    p_capture(DEST_UNICAST, x);
+    p_shift(DEST_UNICAST, y, 1, 1, 1, 1, 80);
+    p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 90);
+    p_capture(DEST_GROUP, 5);
+    p_shift(DEST_BROADCAST, 0, 0, 1, 1, 0, 90);
+    p_end();
+    $display("INFO %s: group 0x%08h, x %0d, y %0d, stall %0d%%", test_name, grp, x, y,
+             stall_pct);
+    run_main(status);
+    finish_run(status);
+  endtask
+
+  // Common setup of a broadcast test at one E and L
+  task automatic bcast_setup(input int unsigned chains, input int unsigned len,
+                             input int unsigned defect_eps);
+    int unsigned lens [NUM_EPS];
+    for (int e = 0; e < NUM_EPS; e++) lens[e] = len;
+    setup_cores(lens);
+    for (int e = 0; e < NUM_EPS; e++) begin
+      refs[e].chains_planned = chains;
+      if (($urandom % NUM_EPS) < defect_eps) add_defects(e, 1 + $urandom % 3);
+    end
+    setup_cores_defects();
+  endtask
+
+  // Read error in the middle of a packet (DR-15), then recovery
+  task automatic t_axi_err();
+    logic [31:0] status;
+    logic [31:0] v;
+    logic [31:0] completed0;
+    logic [AXI_ADDR_W-1:0] bad;
+    int abort_idx;
+    int n_ok;
+    int fetched_ok;
+    int j;
+    stall_pct = $urandom % 10;
+    axi_knobs(200, 50, 60, 70);
+    bcast_setup(64, 200, 8);
+    apb_wr(ra(BLOCK_GLOBAL, GLB_IRQ_ENABLE), 32'h4);
+    apb_rd(ra(BLOCK_FETCH, FETCH_COMPLETED), completed0);
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 64, 200, 0, 0, 0, 1);
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
+    for (int p = 0; p < 5; p++) p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 80);
+    p_end();
+    bad = ops[4].addr + AXI_ADDR_W'(4 * (100 + $urandom % 1000));
+    u_axi.arm_error(bad);
+    $display("INFO %s: read error at 0x%010h (op 4 at 0x%010h)", test_name, bad, ops[4].addr);
+    run_main(status);
+    check_eq(status[2:0], PROC_ERROR, "processor stops with an error");
+    check_eq(status[7:4], PERR_FETCH, "processor error code");
+    check_eq(u_axi.errors_injected, 1, "read error injected once");
+    wait_quiet();
+    // Which packet the root cut
+    abort_idx = -1;
+    j         = 0;
+    for (int i = 0; i < ops.size(); i++) begin
+      if (j < link_pkts[0].size()) begin
+        if (link_pkts[0][j].aborted) abort_idx = i;
+        j++;
+      end
+    end
+    n_ok = (abort_idx >= 0) ? abort_idx : link_pkts[0].size();
+    $display("INFO %s: %0d packets complete, aborted op %0d", test_name, n_ok, abort_idx);
+    check(n_ok <= 4, $sformatf("packets after the failing descriptor went out: %0d", n_ok));
+    check(abort_idx < 0 || link_pkts[0].size() == abort_idx + 1, "no packet after the abort");
+    check_links(n_ok, abort_idx);
+    // Fetch status, error address, interrupt
+    do begin
+      apb_rd(ra(BLOCK_FETCH, FETCH_STATUS), v);
+    end while (v[FST_DRAINING_BIT]);
+    check_eq(v, 32'h8 | 32'h1 | (32'(AXI_SLVERR) << FST_RRESP_LSB), "FETCH_STATUS in halt");
+    apb_rd(ra(BLOCK_FETCH, FETCH_ERR_ADDR_LO), v);
+    check_eq(v, u_axi.injected_addr[31:0], "FETCH_ERR_ADDR_LO");
+    apb_rd(ra(BLOCK_FETCH, FETCH_ERR_ADDR_HI), v);
+    check_eq(v, 32'(u_axi.injected_addr[39:32]), "FETCH_ERR_ADDR_HI");
+    fetched_ok = 0;
+    for (int i = 0; i < n_ok; i++) if (ops[i].fetched) fetched_ok++;
+    apb_rd(ra(BLOCK_FETCH, FETCH_COMPLETED), v);
+    check_eq(v - completed0, fetched_ok, "FETCH_COMPLETED counts the packets before the abort");
+    apb_rd(ra(BLOCK_GLOBAL, GLB_IRQ_STATUS), v);
+    check(v[IRQ_FETCH_ERROR], $sformatf("IRQ_STATUS fetch error bit: 0x%0h", v));
+    check(irq === 1'b1, "o_irq high with the fetch error enabled");
+    // Endpoints: completed patterns logged, the cut one discarded
+    apply_ops(n_ok, abort_idx);
+    core_compare();
+    // Clear and recover
+    apb_wr(ra(BLOCK_FETCH, FETCH_CTRL), 32'h1);
+    apb_wr(ra(BLOCK_GLOBAL, GLB_IRQ_STATUS), 32'hFFFF);
+    wait_cycles(4);
+    apb_rd(ra(BLOCK_FETCH, FETCH_STATUS), v);
+    check_eq(v, 32'h8, "FETCH_STATUS after the clear");
+    check(irq === 1'b0, "o_irq low after the clear");
+    sync_all();
+    p_begin();
+    p_config(DEST_BROADCAST, 0, pair(32'(EP_REG_CTRL), 32'h3));
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
+    p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 70);
+    p_shift(DEST_BROADCAST, 0, 0, 1, 1, 0, 70);
+    p_end();
+    run_main(status);
+    finish_run(status);
+  endtask
+
+  // Broadcast READs while nobody reads the response FIFO (DR-6)
+  task automatic t_rsp_drop();
+    logic [31:0] status;
+    logic [31:0] v;
+    logic [31:0] w;
+    logic [31:0] drops0;
+    resp_hdr_t   h;
+    bit          seen [NUM_EPS];
+    stall_pct = $urandom % 15;
+    axi_knobs(40, 20, 80, 80);
+    bcast_setup(2, 2, 16);
+    apb_rd(ra(BLOCK_NET, NET_DROP_COUNT), drops0);
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 2, 2, 0, 0, 0, 1);
+    p_shift(DEST_BROADCAST, 0, 1, 1, 0, 1, 100);
+    p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 100);
+    for (int i = 0; i < 3; i++) p_nsync('1);
+    p_end();
+    run_main(status);
+    expect_halt(status, MAIN_HALT);
+    wait_quiet();
+    check_links(ops.size(), -1);
+    apply_ops(ops.size(), -1);
+    core_compare();
+    apb_rd(ra(BLOCK_NET, NET_RSP_LEVEL), v);
+    check_eq(v[8:0], 28 * (RESP_WORDS + 1), "RSP_LEVEL holds 28 whole packets");
+    apb_rd(ra(BLOCK_NET, NET_DROP_COUNT), v);
+    check_eq(v - drops0, 3 * NUM_EPS - 28, "DROP_COUNT");
+    apb_rd(ra(BLOCK_GLOBAL, GLB_IRQ_STATUS), v);
+    check(v[IRQ_RSP_OVERFLOW], "IRQ_STATUS response overflow bit");
+    apb_rd(ra(BLOCK_NET, NET_ANSWERED), v);
+    check_eq(v, 32'hFFFF_FFFF, "ANSWERED after the READs");
+    for (int e = 0; e < NUM_EPS; e++) seen[e] = 0;
+    // Stored packets are the first READ's answers, each whole
+    for (int p = 0; p < 28; p++) begin
+      apb_rd(ra(BLOCK_NET, NET_RSP_DATA), w);
+      h = resp_hdr_t'(w);
+      check(h.ptype == PKT_RESP && h.length == RESP_WORDS, $sformatf("stored header 0x%08h", w));
+      check(!seen[h.ep_id], $sformatf("endpoint %0d stored twice", h.ep_id));
+      seen[h.ep_id] = 1;
+      for (int i = 0; i < RESP_WORDS; i++) begin
+        apb_rd(ra(BLOCK_NET, NET_RSP_DATA), w);
+        check_eq(w, refs[h.ep_id].answers[0][i],
+                 $sformatf("stored answer of endpoint %0d %s", h.ep_id, resp_name(i)));
+      end
+    end
+    apb_rd(ra(BLOCK_NET, NET_RSP_LEVEL), v);
+    check_eq(v[8:0], 0, "RSP_LEVEL after reading 28 packets");
+    for (int e = 0; e < NUM_EPS; e++) refs[e].answers.delete();
+    apb_wr(ra(BLOCK_GLOBAL, GLB_IRQ_STATUS), 32'hFFFF);
+    sync_all();
+  endtask
+
+  // Inline READ right after the last descriptor sees its compare (DR-5)
+  task automatic t_inline_read();
+    logic [31:0] status;
+    logic [31:0] v;
+    logic [NUM_EPS-1:0] fails;
+    int unsigned packets;
+    stall_pct = 0;
+    axi_knobs(200, 30, 50, 60);
+    bcast_setup(64, 300, 0);
+    for (int e = 0; e < 16; e += 3) add_defects(e, 2);
+    setup_cores_defects();
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 64, 300, 0, 0, 0, 1);
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
+    p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 100);
+    p_shift(DEST_BROADCAST, 0, 1, 1, 0, 1, 100);
+    p_nsync(32'h0000_FFFF);
+    p_end();
+    apb_wr(ra(BLOCK_PROC, PROC_FLAGS), 32'h0);
+    run_main(status);
+    expect_halt(status, MAIN_HALT);
+    wait_quiet();
+    check_links(ops.size(), -1);
+    apply_ops(ops.size(), -1);
+    fails = '0;
+    for (int e = 0; e < 16; e++) if (refs[e].chain_fail != 0) fails[e] = 1'b1;
+    check(fails != 0, "defects make the last pattern fail");
+    apb_rd(ra(BLOCK_PROC, PROC_FLAGS), v);
+    check_eq(v[0], fails != 0, "NSYNC flag after the last descriptor");
+    for (int e = 0; e < 16; e++) begin
+      check_eq(refs[e].answers[0][RESP_PATTERNS], 2, "reference pattern count");
+    end
+    core_compare();
+    drain_responses(packets);
+    check_eq(packets, 16, "answers of the inline READ");
+    expect_no_answers_left();
+    sync_all();
+  endtask
+
+  // Test-Logic-Reset by five TMS highs while packets are in flight
+  task automatic t_tlr();
+    logic [31:0] status;
+    stall_pct = $urandom % 20;
+    axi_knobs(100, 60, 70, 70);
+    bcast_setup(32, 64, 10);
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 32, 64, 1, 1, 2, 1);
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
+    for (int p = 0; p < 6; p++) p_shift(DEST_BROADCAST, 0, 1, 1, $urandom % 2, 1, 75);
+    p_shift(DEST_BROADCAST, 0, 0, 1, 1, 0, 75);
+    p_end();
+    load_program();
+    mon_clear();
+    start_at(MAIN_PC);
+    fork
+      begin
+        for (int i = 0; i < 3; i++) begin
+          wait_cycles(300 + $urandom % 800);
+          u_jtag.tlr_reset();
+          $display("INFO %s: Test-Logic-Reset at cycle %0d", test_name, cycle);
+        end
+      end
+    join
+    wait_stop(status);
+    finish_run(status);
+  endtask
+
+  // Length mismatch and an illegal CONFIG value are ignored with a format error
+  task automatic t_format();
+    logic [31:0] status;
+    stall_pct = $urandom % 15;
+    axi_knobs(50, 30, 70, 70);
+    bcast_setup(31, 31, 8);
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 31, 31, 0, 0, 0, 1);
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
+    p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 80, -1);
+    p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 80);
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 80, 2);
+    p_config(DEST_UNICAST, 3, pair(32'(EP_REG_CHAINS), 32'h0));
+    p_shift(DEST_BROADCAST, 0, 1, 1, 0, 1, 80);
+    p_shift(DEST_BROADCAST, 0, 0, 1, 1, 0, 80);
+    p_end();
+    run_main(status);
+    finish_run(status);
+    for (int e = 0; e < NUM_EPS; e++) check(refs[e].fmt_err, "reference format error set");
+  endtask
+
+  // Root utilization in the broadcast target case
+  task automatic t_perf();
+    logic [31:0] status;
+    real         util;
+    real         util_all;
+    stall_pct = 0;
+    axi_knobs(200, 50, 50, 60);
+    bcast_setup(64, 1000, 6);
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 64, 1000, 0, 0, 2, 1);
+    for (int p = 0; p < 6; p++) p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 90);
+    p_end();
+    run_main(status);
+    util     = 100.0 * real'(spay_cycles) / real'(spay_last - spay_first + 1);
+    util_all = 100.0 * real'(pay_cycles) / real'(pay_last - pay_first + 1);
+    $display("UTIL root SHIFT payload cycles %0d over %0d cycles (cycle %0d to %0d): %0.2f%%",
+             spay_cycles, spay_last - spay_first + 1, spay_first, spay_last, util);
+    $display("UTIL including the inline CONFIG and the first fetch latency: %0d over %0d: %0.2f%%",
+             pay_cycles, pay_last - pay_first + 1, util_all);
+    $display("UTIL AXI latency 200+-50, ARREADY 50%%, RVALID 60%%, most bursts outstanding %0d",
+             u_axi.max_outstanding);
+    check(util >= 90.0, $sformatf("root utilization %0.2f%% below 90%%", util));
+    finish_run(status);
+  endtask
+
+  // One run at L = 65,535
+  task automatic t_long();
+    logic [31:0] status;
+    stall_pct = 0;
+    axi_knobs(100, 50, 70, 80);
+    bcast_setup(3, 65535, 8);
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 3, 65535, 0, 0, 1, 1);
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
+    p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 80);
+    p_shift(DEST_BROADCAST, 0, 0, 1, 1, 0, 80);
+    p_end();
+    run_main(status);
+    finish_run(status);
+  endtask
+
+  // ===========================================================================
+  // Dispatcher
+  // ===========================================================================
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "matrix";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    case (test_name)
+      "long":  watchdog_limit = 3_000_000;
+      "perf":  watchdog_limit = 400_000;
+      default: watchdog_limit = 600_000;
+    endcase
+    $display("INFO test %s seed %0d watchdog %0d cycles", test_name, seed, watchdog_limit);
+    boot();
+    case (test_name)
+      "matrix":      t_matrix();
+      "deliver":     t_deliver();
+      "axi_err":     t_axi_err();
+      "rsp_drop":    t_rsp_drop();
+      "inline_read": t_inline_read();
+      "tlr":         t_tlr();
+      "format":      t_format();
+      "perf":        t_perf();
+      "long":        t_long();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end

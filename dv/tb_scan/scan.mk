@@ -1,0 +1,56 @@
+# =============================================================================
+# scan.mk : whole-quadrant scan data path tests
+# =============================================================================
+# From the repository root:
+#   make -f dv/tb_scan/scan.mk test-scan [SCAN_SEEDS="1 2"]
+#   make -f dv/tb_scan/scan.mk scan-long
+#   make -f dv/tb_scan/scan.mk perf-net
+
+VERILATOR  ?= verilator
+SCAN_DIR   ?= build/vscan
+SCAN_SEEDS ?= 1
+SCAN_TESTS := matrix deliver axi_err rsp_drop inline_read tlr format
+
+SCAN_BIN   := $(SCAN_DIR)/obj/Vkd_scan_tb
+SCAN_RTL   := $(shell cat rtl/kd_top.f) rtl/pkg/kd_ep_pkg.sv rtl/net/kd_net_router.sv \
+              $(filter-out rtl/ep/kd_scan_ep.sv,$(sort $(wildcard rtl/ep/*.sv))) \
+              rtl/ep/kd_scan_ep.sv
+SCAN_DV    := dv/ref/kd_ref_pkg.sv dv/tb/kd_asm_pkg.sv dv/tb/kd_apb_bfm.sv \
+              dv/tb/kd_jtag_bfm.sv dv/models/kd_efuse_model.sv \
+              dv/tb_scan/kd_scan_ref_pkg.sv dv/tb_scan/kd_axi_mem_bfm.sv \
+              dv/tb_scan/kd_scan_core_model.sv dv/tb_scan/kd_link_throttle.sv \
+              dv/tb_scan/kd_scan_tb.sv
+SCAN_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
+              -Wno-style -Wno-MULTIDRIVEN -O2 --x-assign unique --x-initial unique \
+              -MAKEFLAGS "OPT_SLOW=-O0 OPT_GLOBAL=-O0 OPT_FAST=-O1" \
+              -Irtl/top -Idv/tb_scan --top-module kd_scan_tb \
+              $(addprefix -y ,$(sort $(dir $(wildcard rtl/*/*.sv))))
+
+$(SCAN_BIN): $(SCAN_RTL) rtl/top/kd_top_ports.svh $(SCAN_DV) dv/tb_scan/kd_scan_tests.svh
+	@mkdir -p $(SCAN_DIR)
+	$(VERILATOR) $(SCAN_FLAGS) -Mdir $(SCAN_DIR)/obj $(SCAN_RTL) $(SCAN_DV) \
+	  > $(SCAN_DIR)/build.log 2>&1 || (tail -40 $(SCAN_DIR)/build.log; exit 1)
+
+# One line per run: the PASS or FAIL line of the log, or FAIL when none
+define scan_run
+	$(SCAN_BIN) +test=$(1) +seed=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 \
+	  > $(SCAN_DIR)/$(1).$(2).log 2>&1; \
+	grep -E '^(PASS|FAIL)' $(SCAN_DIR)/$(1).$(2).log | tail -1 | grep . \
+	  || echo "FAIL $(1) seed=$(2) no-result"
+endef
+
+.PHONY: test-scan scan-long perf-net scan-build
+scan-build: $(SCAN_BIN)
+
+test-scan: $(SCAN_BIN)
+	@for t in $(SCAN_TESTS); do for s in $(SCAN_SEEDS); do \
+	  $(call scan_run,$$t,$$s); \
+	done; done
+
+scan-long: $(SCAN_BIN)
+	@$(call scan_run,long,1)
+
+perf-net: $(SCAN_BIN)
+	@echo "command: $(SCAN_BIN) +test=perf +seed=1 +verilator+seed+1"
+	@$(call scan_run,perf,1)
+	@grep '^UTIL' $(SCAN_DIR)/perf.1.log
