@@ -6,7 +6,10 @@
 of the repository under build/mutants/<id>/ and the row's suite is run there
 with the row's make variables. A FAIL line from the tests (a check or the
 cycle watchdog) kills the mutant. A build error is no kill: such a row is
-reported as not built. A wall-clock time-out is no kill either. Rows listed
+reported as not built. A wall-clock time-out is no kill either. A survivor is
+then checked for equivalence: the mutated module and the original are
+elaborated by Yosys (read_slang) and compared with equiv_make, equiv_simple
+and equiv_induct over four cycles; only a complete proof counts. Rows listed
 in waivers.tsv are reported as waived survivors with their reason."""
 import concurrent.futures
 import os
@@ -38,6 +41,50 @@ def load_waivers():
                 mutant_id, reason = line.split("\t", 1)
                 waived[mutant_id] = reason
     return waived
+
+
+def module_of(path):
+    match = re.search(r"^module\s+(\w+)", path.read_text(), re.M)
+    return match.group(1) if match else None
+
+
+def prove_equivalent(row, copy):
+    """Yosys equivalence of the mutated module against the original."""
+    flist = None
+    for f in sorted((ROOT / "rtl").glob("*.f")):
+        if row["file"] in f.read_text().split():
+            flist = f
+            break
+    if flist is None:
+        return False
+    files = flist.read_text().split()
+    top = module_of(ROOT / row["file"])
+    gold = " ".join(str(ROOT / f) for f in files)
+    gate = " ".join(str((copy if f == row["file"] else ROOT) / f) for f in files)
+    script = f"""read_slang {gold} --top {top}
+rename {top} gold
+design -stash gold
+read_slang {gate} --top {top}
+rename {top} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+proc; flatten; opt_clean; async2sync
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple -seq 4
+equiv_induct -seq 4
+tee -o {copy}/equiv.status equiv_status -assert
+"""
+    (copy / "equiv.ys").write_text(script)
+    try:
+        proc = subprocess.run(["yosys", "-q", str(copy / "equiv.ys")], stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True, timeout=600)
+    except (subprocess.TimeoutExpired, FileNotFoundError):
+        return False
+    status = copy / "equiv.status"
+    return proc.returncode == 0 and status.exists() and \
+        "Equivalence successfully proven" in status.read_text()
 
 
 def run_one(row):
@@ -74,6 +121,8 @@ def run_one(row):
     elif proc.returncode != 0 or not results:
         # The suite stopped before any test ran: a build error is no kill
         verdict = "not-built"
+    elif prove_equivalent(row, copy):
+        verdict = "equivalent"
     else:
         verdict = "survived"
     shutil.rmtree(copy, ignore_errors=True)
@@ -94,6 +143,9 @@ def main(argv):
             if verdict == "killed":
                 print(f"PASS mutant-{row['id']} killed ({row['unit']} {row['file']}:{row['line']})",
                       flush=True)
+            elif verdict == "equivalent":
+                print(f"PASS mutant-{row['id']} survived, proved equivalent "
+                      f"({row['unit']} {row['file']}:{row['line']})", flush=True)
             elif verdict == "survived" and row["id"] in waived:
                 print(f"PASS mutant-{row['id']} survived, waived: {waived[row['id']]}", flush=True)
             else:

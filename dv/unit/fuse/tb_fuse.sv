@@ -488,6 +488,31 @@ module tb_fuse;
     check(u_efuse.violations == 0, "no eFuse timing violations");
   endtask
 
+  // A lock whose pulses are too short leaves the copies blank, and the
+  // controller reports that truthfully instead of claiming the lock
+  task automatic test_lc_lock_fail();
+    logic [31:0] value;
+    bit          error;
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    do_reset();
+    wait_boot();
+    reg_access(1'b1, FUSE_T_PULSE, 32'd16, value, error);
+    check(!error, "short pulse width accepted");
+    lc_valid_count = 0;
+    reg_access(1'b1, FUSE_CTRL, 32'h2, value, error);
+    check(!error, "lifecycle lock accepted");
+    repeat (200) @(posedge clk);
+    while (busy) @(posedge clk);
+    check(u_efuse.violations > 0, "the model saw the short pulses");
+    check(lc_valid_count == 1 && last_lc_unlocked, "failed lifecycle lock reports unlocked");
+    reg_read(FUSE_LIFECYCLE, value);
+    check(value[2:0] == 3'b111, $sformatf("LIFECYCLE 0x%0h after a failed lock", value));
+    for (int i = 0; i < LIFECYCLE_COPIES; i++) begin
+      check(u_efuse.peek(i) == LC_BLANK, "lifecycle copy left blank");
+    end
+  endtask
+
   initial begin
     string test;
     reg_valid = 1'b0;
@@ -507,12 +532,15 @@ module tb_fuse;
       "lifecycle":     test_lifecycle();
       "program":       test_program();
       "lc_lock":       test_lc_lock_and_window();
+      "lc_lock_fail":  test_lc_lock_fail();
       default: begin
         $display("FAIL %s: unknown test", test);
         $fatal(1);
       end
     endcase
-    check(u_efuse.violations == 0, "no eFuse timing violations");
+    if (test != "lc_lock_fail") begin
+      check(u_efuse.violations == 0, "no eFuse timing violations");
+    end
     if (errors == 0) begin
       $display("PASS fuse_%s seed=%0d", test, seed);
     end else begin
