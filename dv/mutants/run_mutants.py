@@ -92,12 +92,13 @@ def run_one(row):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    for item in ("rtl", "dv", "syn", "Makefile"):
-        src = ROOT / item
+    for src in ROOT.iterdir():
+        if src.name in ("build", ".git"):
+            continue
         if src.is_dir():
-            shutil.copytree(src, copy / item)
+            shutil.copytree(src, copy / src.name)
         else:
-            shutil.copy(src, copy / item)
+            shutil.copy(src, copy / src.name)
     target = copy / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
