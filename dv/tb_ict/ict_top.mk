@@ -19,7 +19,7 @@ ICT_TOP_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal 
                  -Wno-style -Wno-MULTIDRIVEN --x-assign unique --x-initial unique \
                  -Irtl/top -Idv/tb_ict
 
-$(ICT_TOP_BIN): $(ICT_TOP_RTL) rtl/top/kd_top_ports.svh $(ICT_TOP_DV) dv/tb_ict/kd_ict_top_tests.svh
+$(ICT_TOP_BIN): $(ICT_TOP_RTL) $(ICT_TOP_DV) dv/tb_ict/kd_ict_top_tests.svh
 	@mkdir -p $(VICTOP_DIR)
 	$(VERILATOR) $(ICT_TOP_FLAGS) --top-module kd_tb_ict_top -Mdir $(VICTOP_DIR)/obj \
 	  $(ICT_TOP_RTL) $(ICT_TOP_DV) > $(VICTOP_DIR)/build.log 2>&1 \

@@ -24,7 +24,7 @@ LOCK_FLAGS  := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -W
                -Wno-style -Wno-MULTIDRIVEN --x-assign unique --x-initial unique \
                -Irtl/top -Idv/tb_lock $(LOCK_YDIRS)
 
-$(LOCK_BIN): $(LOCK_RTL) rtl/top/kd_top_ports.svh $(LOCK_DV) dv/tb_lock/kd_lock_tests.svh
+$(LOCK_BIN): $(LOCK_RTL) $(LOCK_DV) dv/tb_lock/kd_lock_tests.svh
 	@mkdir -p $(VLOCK_DIR)
 	$(VERILATOR) $(LOCK_FLAGS) --top-module kd_tb_lock -Mdir $(VLOCK_DIR)/obj \
 	  $(LOCK_RTL) $(LOCK_DV) > $(VLOCK_DIR)/build.log 2>&1 \
@@ -49,7 +49,7 @@ RBB_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno
              -Wno-style -Wno-MULTIDRIVEN --x-assign unique --x-initial unique -Irtl/top \
              $(LOCK_YDIRS)
 
-$(RBB_BIN): $(shell cat rtl/kd_top.f) rtl/top/kd_top_ports.svh $(RBB_DV) dv/openocd/kd_rbb_server.c
+$(RBB_BIN): $(shell cat rtl/kd_top.f) $(RBB_DV) dv/openocd/kd_rbb_server.c
 	@mkdir -p $(VLOCK_DIR)/rbb
 	$(VERILATOR) $(RBB_FLAGS) --top-module kd_tb_rbb -Mdir $(VLOCK_DIR)/rbb \
 	  $(shell cat rtl/kd_top.f) $(RBB_DV) dv/openocd/kd_rbb_server.c \

@@ -23,7 +23,7 @@ MEM_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno
              -Irtl/top -Idv/tb_mem $(addprefix -y ,$(filter-out rtl/pkg,$(patsubst %/,%,$(wildcard rtl/*/)))) \
              --top-module kd_mem_tb
 
-$(MEM_BIN): $(MEM_RTL) rtl/top/kd_top_ports.svh $(MEM_DV) dv/tb_mem/kd_mem_tests.svh
+$(MEM_BIN): $(MEM_RTL) $(MEM_DV) dv/tb_mem/kd_mem_tests.svh
 	@mkdir -p $(MEM_DIR)
 	$(VERILATOR) $(MEM_FLAGS) -Mdir $(MEM_DIR)/obj $(MEM_RTL) $(MEM_DV) \
 	  > $(MEM_DIR)/build.log 2>&1 || (tail -40 $(MEM_DIR)/build.log; exit 1)

@@ -26,7 +26,7 @@ SCAN_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wn
               -Irtl/top -Idv/tb_scan --top-module kd_scan_tb \
               $(addprefix -y ,$(sort $(dir $(wildcard rtl/*/*.sv))))
 
-$(SCAN_BIN): $(SCAN_RTL) rtl/top/kd_top_ports.svh $(SCAN_DV) dv/tb_scan/kd_scan_tests.svh
+$(SCAN_BIN): $(SCAN_RTL) $(SCAN_DV) dv/tb_scan/kd_scan_tests.svh
 	@mkdir -p $(SCAN_DIR)
 	$(VERILATOR) $(SCAN_FLAGS) -Mdir $(SCAN_DIR)/obj $(SCAN_RTL) $(SCAN_DV) \
 	  > $(SCAN_DIR)/build.log 2>&1 || (tail -40 $(SCAN_DIR)/build.log; exit 1)
