@@ -20,7 +20,7 @@ TOPCTL_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -
                 -Irtl/top -Idv/tests/ctl --top-module kd_ctl_tb \
                 $(addprefix -y ,$(sort $(dir $(TOPCTL_RTL))))
 
-$(TOPCTL_BIN): $(TOPCTL_RTL) rtl/top/kd_top_ports.svh $(TOPCTL_DV) dv/tests/ctl/kd_ctl_tests.svh
+$(TOPCTL_BIN): $(TOPCTL_RTL) $(TOPCTL_DV) dv/tests/ctl/kd_ctl_tests.svh
 	@mkdir -p $(TOPCTL_DIR)
 	$(VERILATOR) $(TOPCTL_FLAGS) -Mdir $(TOPCTL_DIR)/obj $(TOPCTL_RTL) $(TOPCTL_DV) \
 	  > $(TOPCTL_DIR)/build.log 2>&1 || (tail -40 $(TOPCTL_DIR)/build.log; exit 1)
