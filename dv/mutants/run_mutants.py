@@ -62,14 +62,18 @@ def prove_equivalent(row, copy):
     gold = " ".join(str(ROOT / f) for f in files)
     gate = " ".join(str((copy if f == row["file"] else ROOT) / f) for f in files)
     script = f"""read_slang {gold} --top {top}
+hierarchy -top {top}
+proc; flatten; opt_clean
 rename {top} gold
 design -stash gold
 read_slang {gate} --top {top}
+hierarchy -top {top}
+proc; flatten; opt_clean
 rename {top} gate
 design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
-proc; flatten; opt_clean; async2sync
+async2sync
 equiv_make gold gate equiv
 hierarchy -top equiv
 equiv_simple -seq 4

@@ -510,6 +510,7 @@ module kd_proc_tb;
       "ext_div10":    t_ext(10, 7, 0);
       "ext_early":    t_ext_early();
       "ext_ops":      t_ext_ops();
+      "ext_default":  t_ext_default();
       "chain":        t_chain();
       "chain_rate":   t_chain_rate();
       "net":          t_net();

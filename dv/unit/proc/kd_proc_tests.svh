@@ -584,6 +584,24 @@
   endtask
 
   // ===========================================================================
+  // ext_default: the external master's reset configuration, no XCFG
+  // ===========================================================================
+  task automatic t_ext_default();
+    tck_div_expect = XTCK_DIV_MIN;
+    tck_check_en   = 1'b1;
+    tck_rises      = 0;
+    prog.delete();
+    emit(a_xtms(8));
+    emit(32'h0000_00FF);
+    emit(a_halt(16'h0601));
+    run_prog(0, 2000);
+    expect_status(PROC_HALTED, PERR_NONE, 16'h0601);
+    check(tck_rises == 8, $sformatf("%0d TCK rising edges at the reset divider", tck_rises));
+    expect_reg(PROC_XCFG, 32'h0007_0008, "XCFG reset value");
+    tck_check_en = 1'b0;
+  endtask
+
+  // ===========================================================================
   // chain: shift-compare, capture and RUNCLK on chain ports
   // ===========================================================================
   task automatic chain_case(input int unsigned port, input int unsigned len, input int flip_mode);

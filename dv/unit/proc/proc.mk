@@ -9,7 +9,7 @@ VERILATOR   ?= verilator
 SEED        ?= 1
 PROC_BUILD  := $(BUILD)/proc
 PROC_BIN    := $(PROC_BUILD)/obj/Vkd_proc_tb
-PROC_TESTS  := flow loops calls illegal pc_overflow regbus sync_wait ext_div8 ext_div10 \
+PROC_TESTS  := flow loops calls illegal pc_overflow regbus sync_wait ext_default ext_div8 ext_div10 \
                ext_div256 ext_early ext_ops chain chain_rate net nsync abort lock regs reset \
                random_flow abort_more
 PROC_RTL    := rtl/pkg/kd_pkg.sv rtl/pkg/kd_proc_pkg.sv rtl/common/kd_fifo.sv \
