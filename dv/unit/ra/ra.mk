@@ -10,13 +10,14 @@ RA_RTL      := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ra_pkg.sv rtl/mbist/kd_ra_bitlist.sv
                rtl/mbist/kd_ra_alloc.sv rtl/mbist/kd_ra.sv
 
 # name:WIDTH:AW:SPARE_ROWS:SPARE_COLS, as in ra_check.py
-RA_CONFIGS  := w72a12:72:12:4:2 w144a14:144:14:4:2 w8a6:8:6:4:2 w39a9:39:9:3:1
+RA_CONFIGS  ?= w72a12:72:12:4:2 w144a14:144:14:4:2 w8a6:8:6:4:2 w39a9:39:9:3:1
 
 ra_field     = $(word $(2),$(subst :, ,$(1)))
 RA_TB_BINS  := $(foreach c,$(RA_CONFIGS),$(RA_BUILD)/tb_$(call ra_field,$(c),1)/Vtb_kd_ra)
 
 define RA_TB_RULE
 $(RA_BUILD)/tb_$(call ra_field,$(1),1)/Vtb_kd_ra: $(RA_RTL) dv/unit/ra/tb_kd_ra.sv
+	@mkdir -p $(RA_BUILD)
 	verilator $(RA_VFLAGS) --top-module tb_kd_ra \
 	  -GWIDTH=$(call ra_field,$(1),2) -GAW=$(call ra_field,$(1),3) \
 	  -GSPARE_ROWS=$(call ra_field,$(1),4) -GSPARE_COLS=$(call ra_field,$(1),5) \
@@ -26,6 +27,7 @@ endef
 $(foreach c,$(RA_CONFIGS),$(eval $(call RA_TB_RULE,$(c))))
 
 $(RA_BUILD)/directed/Vtb_kd_ra_directed: $(RA_RTL) dv/unit/ra/tb_kd_ra_directed.sv
+	@mkdir -p $(RA_BUILD)
 	verilator $(RA_VFLAGS) --top-module tb_kd_ra_directed \
 	  --Mdir $(RA_BUILD)/directed -o Vtb_kd_ra_directed \
 	  $(RA_RTL) dv/unit/ra/tb_kd_ra_directed.sv > $(RA_BUILD)/build_directed.log
@@ -39,7 +41,8 @@ ra-check: $(RA_TB_BINS)
 	python3 dv/unit/ra/ra_check.py --maps 20000 --seed $(RA_SEED) --build $(RA_BUILD)
 
 ra-check-ci: $(RA_TB_BINS)
-	python3 dv/unit/ra/ra_check.py --maps 1000 --seed $(RA_SEED) --build $(RA_BUILD)
+	python3 dv/unit/ra/ra_check.py --maps 1000 --seed $(RA_SEED) --build $(RA_BUILD) \
+	  --configs $(subst $(space),$(comma),$(foreach c,$(RA_CONFIGS),$(call ra_field,$(c),1)))
 
 ra-lint:
 	verilator --lint-only -Wall -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD -Wno-SYNCASYNCNET \
@@ -48,9 +51,13 @@ ra-lint:
 	slang --top kd_ra rtl/pkg/kd_pkg.sv rtl/pkg/kd_ra_pkg.sv rtl/mbist/kd_ra_bitlist.sv \
 	  rtl/mbist/kd_ra_alloc.sv rtl/mbist/kd_ra.sv
 
-# Suite for `make test`: one PASS or FAIL line per check
+# Suite for `make test`: one PASS or FAIL line per check; the simulators are
+# built first so a build error stops the suite without a test verdict
+empty :=
+space := $(empty) $(empty)
+comma := ,
 .PHONY: test-ra
-test-ra:
+test-ra: $(RA_BUILD)/directed/Vtb_kd_ra_directed $(RA_TB_BINS)
 	@if $(MAKE) --no-print-directory ra-directed 2>&1 | tee $(RA_BUILD)/directed.log | grep -q '^TB PASS'; \
 	  then echo "PASS ra-directed seed=$(RA_SEED)"; else tail -20 $(RA_BUILD)/directed.log; echo "FAIL ra-directed seed=$(RA_SEED)"; fi
 	@if $(MAKE) --no-print-directory ra-check-ci 2>&1 | tee $(RA_BUILD)/check.log | grep -q '^disagreements 0$$'; \

@@ -52,7 +52,14 @@ def main():
     parser.add_argument("--maps", type=int, required=True)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--build", required=True)
+    parser.add_argument("--configs", default="",
+                        help="comma-separated configuration names; all when empty")
     args = parser.parse_args()
+    configs = CONFIGS
+    if args.configs:
+        configs = [c for c in CONFIGS if c[0] in args.configs.split(",")]
+        if not configs:
+            parser.error(f"no configuration named in {args.configs}")
 
     total = 0
     unrepairable = 0
@@ -61,9 +68,9 @@ def main():
     disagreements = []
     by_kind = {}
     first_id = 0
-    for index, (name, width, aw, spare_rows, spare_cols, share) in enumerate(CONFIGS):
+    for index, (name, width, aw, spare_rows, spare_cols, share) in enumerate(configs):
         count = int(round(args.maps * share))
-        if index == len(CONFIGS) - 1:
+        if index == len(configs) - 1:
             count = args.maps - total
         maps = ra_gen.generate(count, args.seed * 16 + index, width, aw,
                                spare_rows, spare_cols, first_id)
