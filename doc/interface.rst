@@ -80,6 +80,12 @@ are:
 * Sync inputs, the external TAP master's TDO and the die-to-die receive lanes
   (i_clk domain, asynchronous sources).
 
+The far tops (routers, endpoints and collars) take the same functional reset
+as ``kd_top`` (``i_rst_n`` combined with ``i_por_n``), not ``o_func_rst_n``.
+The collars must be out of reset while the fuse controller broadcasts the
+repair at boot; ``o_func_rst_n`` releases the cores and memories of the
+quadrant afterwards.
+
 No port accepts a transfer while the logic behind it is in reset. During
 functional reset APB answers nothing (``o_pready`` low) and every network and
 ring ready is low.
