@@ -2,8 +2,8 @@
 # hub.mk : unit tests of pattern fetch, network root and response sink
 # =============================================================================
 
-HUB_ROOT  ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-HUB_BUILD ?= $(HUB_ROOT)/build/hub
+HUB_ROOT  := .
+HUB_BUILD := $(BUILD)/hub
 
 HUB_RTL := $(addprefix $(HUB_ROOT)/rtl/, \
   pkg/kd_pkg.sv pkg/kd_net_pkg.sv \
