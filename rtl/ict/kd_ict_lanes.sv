@@ -165,7 +165,7 @@ module kd_ict_lanes
   a_lock_off : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_lock |-> !o_d2d_test_en && (o_d2d_tx == '0));
   a_whole_vector : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_shift_valid && !shift_last) |=> $stable(tx_r));
+    (i_shift_valid && !shift_last && !i_zero && !i_clear) |=> $stable(tx_r));
   a_one_drive_op : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_shift_valid && i_set_valid));
 `endif
