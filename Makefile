@@ -20,7 +20,7 @@ SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
 
 # Suites run by `make test`, each printing one PASS or FAIL line per case
 TEST_SUITES ?= ctl-test test-proc test-fuse test-ra test-mbist test-far test-hub ict-ci \
-               test-top-ctl test-lock openocd test-scan perf-net test-mem perf-march test-ict-top
+               test-top-ctl test-lock openocd test-scan+perf-net test-mem+perf-march test-ict-top
 
 .PHONY: all lint elab test ci mutants synth clean
 all: lint elab test

@@ -5,7 +5,8 @@
 """Each suite is a make target whose output carries one line per test case,
 "PASS <name>" or "FAIL <name>". A suite that exits nonzero without a FAIL
 line, prints no result at all or runs out of time counts as one failure.
-Names listed in dv/known_issues.txt are reported as known failures and are
+Suites joined by "+" share a simulator and run
+one after another. Names listed in dv/known_issues.txt are reported as known failures and are
 not counted as failures; every one of them is listed in the README."""
 import concurrent.futures
 import os
@@ -37,6 +38,10 @@ def main(argv):
     passed, failed, known_failed = [], [], []
     log_dir = ROOT / "build" / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
+    def run_group(group):
+        # Suites joined by "+" share a simulator, so they run one after another
+        return [run(suite) for suite in group.split("+")]
+
     def run(suite):
         start = time.time()
         try:
@@ -53,7 +58,7 @@ def main(argv):
     # Suites build their own simulators, so a few run side by side
     workers = int(os.environ.get("SUITE_JOBS", max(1, (os.cpu_count() or 2) // 4)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for suite, out, code, seconds in pool.map(run, suites):
+        for suite, out, code, seconds in (r for group in pool.map(run_group, suites) for r in group):
             results = [RESULT.match(line) for line in out.splitlines()]
             results = [m for m in results if m]
             for m in results:
