@@ -788,6 +788,42 @@ module kd_mbist_tb;
     expect_eq("free rows after clear", w[CST_ROWS_FREE_LSB+:3], 4);
   endtask
 
+  // A move on the final pass: the blamed spare row is retired and its row
+  // moved, and a successful move never marks the memory unrepairable
+  task automatic test_repair_final();
+    elem_t el[$];
+    longint cycles;
+    logic [31:0] w;
+    rb_spare_t sp;
+    int chosen;
+    int moved;
+    fault_mem s;
+
+    for (int b = 1; b <= 3; b++) add_fault(1, cell_fault(F_SA0, mk_cell(CELL_MAIN, 100, b)));
+    alg_march_c(el);
+    load_alg(el);
+    run(MMODE_REPAIR, 4096, BG_SOLID, 1, cycles);
+    check_done(1'b1, "first repair pass");
+    find_row_spare(1, 100, chosen, sp);
+    if (chosen < 0) begin
+      fail_check("no spare row repairs row 100");
+      return;
+    end
+    s = sram(1);
+    s.add(cell_fault(F_SA1, mk_cell(CELL_SROW, chosen, 10)));
+
+    // One pass only: the blamed spare is moved at the APPLY after it
+    run(MMODE_REPAIR, 4096, BG_SOLID, 1, cycles);
+    check_done(1'b1, "final pass with a blamed spare");
+    readback(1, rb_index_e'(int'(RB_SPARE_ROW0) + chosen), w);
+    sp = rb_spare_t'(w);
+    expect_eq("blamed spare retired", sp.state, SPARE_RETIRED);
+    find_row_spare(1, 100, moved, sp);
+    if (moved < 0 || moved == chosen) fail_check("row 100 did not move to a fresh spare");
+    readback(1, RB_STATUS, w);
+    expect_eq("moved memory repairable", w[CST_UNREP_BIT], 0);
+  endtask
+
   task automatic test_lock();
     elem_t el[$];
     logic [31:0] w;
@@ -1000,6 +1036,7 @@ module kd_mbist_tb;
       "march_y": test_march_y();
       "random":  test_random();
       "repair":  test_repair();
+      "repair_final": test_repair_final();
       "lock":    test_lock();
       "regs":    test_regs();
       "reset":   test_reset();
