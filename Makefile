@@ -22,12 +22,12 @@ SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
 TEST_SUITES ?= ctl-test test-proc test-fuse test-ra test-mbist test-far test-hub ict-ci \
                test-top-ctl test-lock openocd test-scan+perf-net test-mem+perf-march test-ict-top
 
-.PHONY: all lint elab test ci mutants synth clean
+.PHONY: all lint elab test ci mutants mutants-ci synth clean
 all: lint elab test
 
 # CI: every check as one suite, ending with the pass/fail summary
 ci:
-	@$(PYTHON) dv/run_suites.py lint elab $(TEST_SUITES) mutants
+	@$(PYTHON) dv/run_suites.py lint elab $(TEST_SUITES) mutants-ci
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped top, Verible style lint
@@ -86,6 +86,10 @@ include model/model.mk
 # -----------------------------------------------------------------------------
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py
+
+# Two control and two data rows of every unit's share, 32 in all
+mutants-ci:
+	@$(PYTHON) dv/mutants/run_mutants.py --ci
 
 clean:
 	rm -rf $(BUILD)

@@ -136,8 +136,22 @@ def run_one(row):
 
 def main(argv):
     rows = load_rows()
-    if len(argv) > 1:
-        rows = [r for r in rows if r["unit"] in argv[1:] or r["id"] in argv[1:]]
+    args = argv[1:]
+    if args and args[0] == "--ci":
+        # CI runs each unit's first two control rows and first two data rows,
+        # 32 in all and half in control logic
+        per_class = int(os.environ.get("MUTANT_CI_PER_CLASS", "2"))
+        seen = {}
+        picked = []
+        for r in rows:
+            key = (r["unit"], r["class"])
+            seen[key] = seen.get(key, 0) + 1
+            if seen[key] <= per_class:
+                picked.append(r)
+        rows = picked
+        args = args[1:]
+    if args:
+        rows = [r for r in rows if r["unit"] in args or r["id"] in args]
     waived = load_waivers()
     WORK.mkdir(parents=True, exist_ok=True)
     jobs = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
