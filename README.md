@@ -57,7 +57,10 @@ make ci
 
 It runs lint (Verilator `-Wall`, slang, Verible), elaboration (Yosys
 `read_slang`, no latch, loop, undriven or multiply driven net), every test
-suite and the mutants, and ends with the line `N passed, N failed`.
+suite and 32 of the mutants, and ends with the line `N passed, N failed`. A
+mutant is killed by a failing test or the cycle watchdog; a survivor counts
+only if Yosys proves it equivalent (`equiv_induct`), and `dv/mutants/waivers.tsv`
+lists the one waived row with its reason.
 `.ci/run` installs what is missing and runs it. The tools are Verilator 5,
 Yosys with `read_slang`, slang, Verible, Python 3 with NumPy, and OpenOCD.
 
@@ -70,7 +73,8 @@ The main make targets are listed in the following table.
 | `ctl-test`, `test-proc`, `test-hub`, `test-far`, `test-mbist`, `test-ra`, `test-fuse`, `ict-ci` | Unit testbenches |
 | `test-top-ctl`, `test-scan`, `test-mem`, `test-ict-top`, `test-lock` | Whole-quadrant tests |
 | `openocd` | OpenOCD over remote_bitbang to four chained quadrants |
-| `mutants` | The planted-bug table `dv/mutants/mutants.tsv` |
+| `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, eight per unit |
+| `mutants-ci` | Two control and two data rows of every unit, 32 in all; run by `make ci` |
 | `perf-net`, `perf-march`, `perf-ict`, `ra-check`, `scan-long` | Long statistical and performance runs, outside CI |
 | `synth` | ASAP7 synthesis and slow-corner timing, outside CI |
 | `model` | Murphi models of the REGACC crossing and the root ordering, outside CI |
