@@ -35,6 +35,8 @@ ict-build: $(ICT_BIN)
 ict-ci: $(ICT_BIN)
 	@$(ICT_BIN) +TEST=ci +SEED=$(ICT_SEED) +CASES=$(ICT_CASES) > $(ICT_BUILD)/ci.log 2>&1; \
 	  grep -E "^(PASS|FAIL|ERROR)" $(ICT_BUILD)/ci.log | head -60; \
+	  if grep -qE "%Error|%Fatal" $(ICT_BUILD)/ci.log || ! grep -q "done, " $(ICT_BUILD)/ci.log; then \
+	    echo "FAIL ict-ci stopped: $$(grep -m1 -E '%Error|%Fatal' $(ICT_BUILD)/ci.log)"; fi; \
 	  ! grep -qE "^(FAIL|ERROR)|%Error|%Fatal" $(ICT_BUILD)/ci.log \
 	  && grep -q "done, " $(ICT_BUILD)/ci.log
 
