@@ -94,7 +94,10 @@ target that produced it.
 
 Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock
 (`make synth`) gave the following. This is timing after synthesis, with
-ideal clocks and no wire parasitics; layout was not run.
+ideal clocks and no wire parasitics; layout was not run. The run predates
+three later RTL changes (the interconnect lane staging register, the March
+start hold during fuse programming and the REGACC capture-busy term), so
+kd_top's figures do not include them; `make synth` was not rerun.
 
 | Top | Cells | Area (µm²) | Worst slack (ps) |
 |---|---|---|---|
