@@ -94,14 +94,13 @@ target that produced it.
 
 Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock
 (`make synth`) gave the following. This is timing after synthesis, with
-ideal clocks and no wire parasitics; layout was not run. The run predates
-three later RTL changes (the interconnect lane staging register, the March
-start hold during fuse programming and the REGACC capture-busy term), so
-kd_top's figures do not include them; `make synth` was not rerun.
+ideal clocks and no wire parasitics; layout was not run. kd_top was rerun
+on the final RTL (`make synth SYNTH_RUNS=kd_top:kd_top:`); the far tops were
+measured on RTL that has not changed since.
 
 | Top | Cells | Area (µm²) | Worst slack (ps) |
 |---|---|---|---|
-| kd_top | 156,572 | 38,452.8 (16,718 in RAM macros) | +1,531.1 |
+| kd_top | 159,854 | 38,870.9 (16,700 in RAM macros) | +1,437.0 |
 | kd_net_router | 11,047 | 1,606.6 | +1,487.8 |
 | kd_scan_ep | 20,537 | 2,848.9 | +1,322.2 |
 | kd_mem_collar 4,096×72 | 27,965 | 3,688.0 | +1,114.9 |
