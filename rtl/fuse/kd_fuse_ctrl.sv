@@ -198,7 +198,6 @@ module kd_fuse_ctrl
   logic                                  lc_consistent_r;
   logic                                  lc_unlocked_r;
   logic                                  func_rst_n_r;
-  logic                                  boot_done_r;
   logic                                  busy;
   logic                                  write_ok;
   logic [DATA_W-1:0]                     status;
@@ -393,7 +392,6 @@ module kd_fuse_ctrl
       lc_consistent_r <= 1'b0;
       lc_unlocked_r   <= 1'b0;
       func_rst_n_r    <= 1'b0;
-      boot_done_r     <= 1'b0;
       next_free_r     <= (FUSE_AW + 1)'(REPAIR_BASE);
     end else begin
       if (boot_crc_error) begin
@@ -413,9 +411,10 @@ module kd_fuse_ctrl
       if (prog_lc_valid) begin
         lc_unlocked_r <= prog_lc_unlocked;
       end
+      // The reset release is boot done one cycle late, so it also marks the
+      // first cycle of boot done
       func_rst_n_r <= boot_done;
-      boot_done_r <= boot_done;
-      if (boot_done && !boot_done_r) begin
+      if (boot_done && !func_rst_n_r) begin
         next_free_r <= boot_next_free;
       end
       if (prog_done) begin

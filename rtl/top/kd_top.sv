@@ -5,7 +5,7 @@
 module kd_top
   import kd_pkg::*;
 #(
-  parameter logic [10:0] MFR_ID = IDCODE_MFR_DEFAULT
+  parameter logic [$bits(IDCODE_MFR_DEFAULT)-1:0] MFR_ID = IDCODE_MFR_DEFAULT
 ) (
   // Clocks and resets
   input  logic                                   i_clk,
