@@ -14,7 +14,9 @@ SHIPPED_TOPS := kd_top kd_net_router kd_scan_ep kd_mem_collar
 RTL_PKGS   := rtl/pkg/kd_pkg.sv $(filter-out rtl/pkg/kd_pkg.sv,$(sort $(wildcard rtl/pkg/*.sv)))
 RTL_COMMON := $(sort $(wildcard rtl/common/*.sv))
 
-LINT_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD -Wno-SYNCASYNCNET
+# UNUSEDPARAM: the packages serve all four tops, and each top uses a part
+# SYMRSVDWORD: the link field `abort` is the protocol's name, a C++ word only
+LINT_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD
 SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
                 -Wno-MULTIDRIVEN -O2 --x-assign unique --x-initial unique
 

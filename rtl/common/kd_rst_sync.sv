@@ -11,7 +11,8 @@ module kd_rst_sync (
   kd_sync #(
     .WIDTH       (1),
     .STAGES      (2),
-    .RESET_VALUE (1'b0)
+    .RESET_VALUE (1'b0),
+    .ASYNC_RESET (1'b1)
   ) u_sync (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),

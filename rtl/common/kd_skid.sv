@@ -28,7 +28,7 @@ module kd_skid #(
   assign o_valid = out_valid_r;
   assign o_data  = out_data_r;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r  <= 1'b0;
       skid_valid_r <= 1'b0;

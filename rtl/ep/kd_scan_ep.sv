@@ -45,7 +45,7 @@ module kd_scan_ep
 
   // Lock is registered for the control paths only; the output gate uses the
   // port directly so the core outputs drop in the cycle lock rises.
-  always_ff @(posedge i_clk or negedge rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       locked_r <= 1'b1;
     end else begin
@@ -96,7 +96,7 @@ module kd_scan_ep
     end
   end
 
-  always_ff @(posedge i_clk or negedge rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       ready_r <= 1'b0;
     end else begin

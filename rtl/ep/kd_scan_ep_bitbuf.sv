@@ -75,7 +75,7 @@ module kd_scan_ep_bitbuf
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
       ptr_r   <= '0;

@@ -66,7 +66,7 @@ module kd_scan_ep_cmp
   // ===========================================================================
   // Stages
   // ===========================================================================
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       unl_valid_r  <= 1'b0;
       diff_valid_r <= 1'b0;
@@ -125,7 +125,7 @@ module kd_scan_ep_cmp
   // ===========================================================================
   // Record of the current SHIFT
   // ===========================================================================
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chain_fail_r  <= '0;
       fail_count_r  <= '0;

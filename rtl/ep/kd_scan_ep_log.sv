@@ -56,7 +56,7 @@ module kd_scan_ep_log
   // ===========================================================================
   assign count_sum = {1'b0, fail_count_r} + {1'b0, i_fail_count};
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chain_fail_r  <= '0;
       patterns_r    <= '0;
@@ -141,7 +141,7 @@ module kd_scan_ep_log
     snap_nxt[RESP_CHAIN_HI]   = chain_fail_r[MAX_CHAINS-1:DATA_W];
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       merge_r      <= '0;
       snap_valid_r <= 1'b0;

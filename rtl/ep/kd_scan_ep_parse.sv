@@ -120,7 +120,7 @@ module kd_scan_ep_parse
   // A two-stage product keeps the multiply off the header path; settle_r
   // holds headers back until it reflects the last CHAINS or LENGTH write,
   // and for the same three cycles after reset.
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prod_r <= '0;
       wpk_r  <= '0;
@@ -174,7 +174,7 @@ module kd_scan_ep_parse
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chains_r  <= CHAIN_CNT_W'(1);
       length_r  <= SCAN_LEN_W'(1);
@@ -430,7 +430,7 @@ module kd_scan_ep_parse
 
   assign o_read_tag = i_flit.data;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r      <= P_HDR;
       hdr_type_r    <= PKT_CONFIG;

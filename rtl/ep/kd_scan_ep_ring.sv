@@ -94,7 +94,7 @@ module kd_scan_ep_ring
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r <= 1'b0;
     end else begin
@@ -167,7 +167,7 @@ module kd_scan_ep_ring
     endcase
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r    <= R_IDLE;
       prio_own_r <= 1'b1;

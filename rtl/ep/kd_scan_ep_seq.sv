@@ -97,7 +97,7 @@ module kd_scan_ep_seq
   // ===========================================================================
   // Chain mask
   // ===========================================================================
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       emask_r <= '0;
     end else begin
@@ -226,7 +226,7 @@ module kd_scan_ep_seq
     endcase
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r    <= S_IDLE;
       kinds_r    <= '0;

@@ -141,7 +141,7 @@ module kd_fuse_boot
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r         <= BOOT_IDLE;
       lc_index_r      <= '0;
@@ -323,7 +323,7 @@ module kd_fuse_boot
   // ---------------------------------------------------------------------------
   // Record decoder
   // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       field_r        <= FIELD_MEM_ID;
       acc_r          <= '0;

@@ -47,7 +47,7 @@ module kd_fuse_ctrl
   // Boot start, one cycle after reset release
   // ---------------------------------------------------------------------------
   logic boot_pending_r;
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       boot_pending_r <= 1'b1;
     end else begin
@@ -243,7 +243,7 @@ module kd_fuse_ctrl
                          && i_reg_req.wdata[CTRL_LC_LOCK_BIT]
                          && !i_lock && !busy && boot_done;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       t_read_r        <= T_READ_DEFAULT;
       t_pulse_r       <= T_PULSE_DEFAULT;
@@ -383,7 +383,7 @@ module kd_fuse_ctrl
   // ---------------------------------------------------------------------------
   // Boot status, lifecycle and reset release
   // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       crc_sticky_r    <= 1'b0;
       region_sticky_r <= 1'b0;

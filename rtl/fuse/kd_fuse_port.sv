@@ -57,7 +57,7 @@ module kd_fuse_port
 
   // Address and bit stay stable from the command to the end of its gap or
   // recovery, so the macro sees no change while read or program is high.
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r     <= PORT_IDLE;
       count_r     <= '0;

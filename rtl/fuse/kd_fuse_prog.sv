@@ -196,7 +196,7 @@ module kd_fuse_prog
   block_hdr_t header_next;
   assign header_next = '{marker: BLOCK_MARKER, records: records_r, bits: total_bits_r};
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r        <= PROG_IDLE;
       walk_r         <= WALK_REQUEST;

@@ -56,7 +56,7 @@ module kd_ict_codegen
     succ   = ~(ripple | ones) & p_mask;
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       code_r <= '0;
     end else if (i_load) begin

@@ -80,7 +80,7 @@ module kd_ict_lanes
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_r     <= '0;
       tx_r        <= '0;
@@ -126,7 +126,7 @@ module kd_ict_lanes
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cap_r <= '0;
     end else begin
@@ -142,7 +142,7 @@ module kd_ict_lanes
   assign cap_pad    = PAD_LANES'(cap_r);
   assign pick_chunk = i_pick_lane[D2D_LANE_W-1:ICT_CHUNK_BW];
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chunk_r        <= '0;
       pick_bit_idx_r <= '0;

@@ -263,7 +263,7 @@ module kd_ict_regs
     endcase
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cfg_r.n          <= ICT_N_W'(ICT_N_RST);
       cfg_r.s          <= '0;

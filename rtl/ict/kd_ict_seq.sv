@@ -389,7 +389,7 @@ module kd_ict_seq
   // ===========================================================================
   // Sequencer
   // ===========================================================================
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r        <= S_IDLE;
       pass_r         <= PASS_GROUP;
@@ -596,7 +596,7 @@ module kd_ict_seq
   // ===========================================================================
   logic [ICT_BEAT_W-1:0]  lane_rd_slot_r;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lane_rd_slot_r <= '0;
     end else if (i_lane_rd) begin

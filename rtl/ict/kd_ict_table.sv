@@ -171,7 +171,7 @@ module kd_ict_table
 
   assign g5_gid = g4_is_leader_r ? groups_r[ICT_ENTRY_W-1:0] : gid_r[g4_leader_r];
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       g1_v_r         <= 1'b0;
       g1_idx_r       <= '0;
@@ -244,7 +244,7 @@ module kd_ict_table
   assign s3_key     = {s3_cls_r, i_pick_bit};
   assign s3_new_cls = map_valid_r[s3_key] ? map_id_r[s3_key] : next_cls_r[ICT_ENTRY_W-1:0];
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_v_r      <= 1'b0;
       s1_idx_r    <= '0;
@@ -300,7 +300,7 @@ module kd_ict_table
   ict_kind_e                         c2_kind;
   logic [ICT_ENTRY_W-1:0]            c2_sid;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       c1_v_r     <= 1'b0;
       c1_idx_r   <= '0;
@@ -356,7 +356,7 @@ module kd_ict_table
     endcase
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r        <= T_IDLE;
       iss_r          <= '0;
@@ -558,7 +558,7 @@ module kd_ict_table
   // ===========================================================================
   // Window read
   // ===========================================================================
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_rd_valid <= 1'b0;
       o_rd_entry <= '0;

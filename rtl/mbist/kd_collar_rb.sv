@@ -24,7 +24,7 @@ module kd_collar_rb (
   logic [RB_W-1:0]       data_r;
 
   // Byte sequencer
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       word_r  <= '0;
       busy_r  <= 1'b0;

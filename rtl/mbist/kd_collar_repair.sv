@@ -233,7 +233,7 @@ module kd_collar_repair #(
   // ===========================================================================
   // Registers
   // ===========================================================================
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rows_r      <= {NR{SPARE_RESET}};
       cols_r      <= {NC{SPARE_RESET}};
@@ -285,7 +285,7 @@ module kd_collar_repair #(
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       col_mask_r      <= '0;
       col_onehot_r    <= '0;

@@ -273,7 +273,7 @@ module kd_mbist_ctrl (
   end
 
   // Configuration writes
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mode_r   <= MMODE_MARCH;
       passes_r <= PASS_W'(1);
@@ -298,7 +298,7 @@ module kd_mbist_ctrl (
   end
 
   // Answers; an RB_SEL write waits for its read-back
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_valid_r   <= 1'b0;
       rsp_r         <= '0;
@@ -400,7 +400,7 @@ module kd_mbist_ctrl (
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mop_r  <= '0;
       tagq_r <= '0;
@@ -422,7 +422,7 @@ module kd_mbist_ctrl (
   assign o_mop = mop_r;
 
   // Pending register command (apply, clear soft repair, read-back)
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cmd_pend_r <= 1'b0;
       cmd_mop_r  <= '0;
@@ -442,7 +442,7 @@ module kd_mbist_ctrl (
   end
 
   // Run state machine
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r     <= S_RESET_ABORT;
       alive_r     <= 1'b0;
@@ -552,7 +552,7 @@ module kd_mbist_ctrl (
   assign log_in.addr = fail_tag.addr;
   assign log_in.mask = mfail_r;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mfail_r     <= '0;
       fail_mask_r <= '0;
@@ -620,7 +620,7 @@ module kd_mbist_ctrl (
   assign rb_complete = rb_busy_r &&
                        ((mrb_valid_r && (rb_byte_r == BYTE_IDX_W'(RB_BYTES - 1))) || rb_timeout);
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mrb_valid_r    <= 1'b0;
       mrb_data_r     <= '0;

@@ -52,7 +52,7 @@ module kd_mbist_ctrl_seq (
   // ===========================================================================
   // Sweep
   // ===========================================================================
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
       elem_r   <= '0;

@@ -78,6 +78,17 @@ module kd_mem_collar #(
   endfunction
 
   // ===========================================================================
+  // Reset
+  // ===========================================================================
+  logic rst_n;
+
+  kd_rst_sync u_rst_sync (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .o_rst_n (rst_n)
+  );
+
+  // ===========================================================================
   // Op bus input register and decode
   // ===========================================================================
   mop_t        mop_r;
@@ -96,8 +107,8 @@ module kd_mem_collar #(
   logic        cmd_clear_soft;
   logic        cmd_readback;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
-    if (!i_rst_n) begin
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
       mop_r <= '0;
     end else begin
       mop_r <= i_mop;
@@ -120,8 +131,8 @@ module kd_mem_collar #(
                           (mop_r.cmd == MCMD_READBACK);
 
   // Test state and mode
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
-    if (!i_rst_n) begin
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
       test_r <= 1'b0;
       mode_r <= MMODE_MARCH;
     end else begin
@@ -145,8 +156,8 @@ module kd_mem_collar #(
   logic [WIDTH-1:0] req_wdata_r;
   logic             use_test;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
-    if (!i_rst_n) begin
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
       req_en_r    <= 1'b0;
       req_we_r    <= 1'b0;
       req_addr_r  <= '0;
@@ -176,8 +187,8 @@ module kd_mem_collar #(
 
   assign flush = i_lock || cmd_abort;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
-    if (!i_rst_n) begin
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
       tag_r <= '0;
     end else begin
       tag_r[0].read   <= cmd_read && !flush;
@@ -217,8 +228,8 @@ module kd_mem_collar #(
   assign al_tag  = tag_r[TAG_DEPTH-1];
   assign al_data = rd_r[RD_DEPTH-1];
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
-    if (!i_rst_n) begin
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
       cmp_read_r    <= 1'b0;
       cmp_finish_r  <= 1'b0;
       cmp_addr_r    <= '0;
@@ -271,8 +282,8 @@ module kd_mem_collar #(
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
-    if (!i_rst_n) begin
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
       fail_r        <= 1'b0;
       ra_valid_r    <= 1'b0;
       ra_row_r      <= '0;
@@ -343,7 +354,7 @@ module kd_mem_collar #(
     .SPARE_COLS (SPARE_COLS)
   ) u_repair (
     .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
+    .i_rst_n         (rst_n),
     .i_set           (cmd_set),
     .i_set_is_col    (set_arg.is_col),
     .i_set_index     (set_arg.index),
@@ -382,8 +393,8 @@ module kd_mem_collar #(
   );
 
   // Free spares are frozen for the analyser from RUN_START on
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
-    if (!i_rst_n) begin
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
       ra_row_free_r <= '0;
       ra_col_free_r <= '0;
     end else if (cmd_start) begin
@@ -399,7 +410,7 @@ module kd_mem_collar #(
     .SPARE_COLS (SPARE_COLS)
   ) u_ra (
     .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
+    .i_rst_n        (rst_n),
     .i_clear        (ra_clear_r),
     .i_row_free     (ra_row_free_r),
     .i_col_free     (ra_col_free_r),
@@ -435,8 +446,8 @@ module kd_mem_collar #(
 
   assign first_pad = (GROUPS * GROUP_W)'(first_bits_r);
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
-    if (!i_rst_n) begin
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
       grp_any_r <= '0;
       grp_lo_r  <= '0;
       grp_hi_r  <= '0;
@@ -459,8 +470,8 @@ module kd_mem_collar #(
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
-    if (!i_rst_n) begin
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
       first_lo_r <= '0;
       first_hi_r <= '0;
     end else begin
@@ -533,7 +544,7 @@ module kd_mem_collar #(
 
   kd_collar_rb u_rb (
     .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
+    .i_rst_n    (rst_n),
     .i_req      (cmd_readback),
     .i_word     (rb_word),
     .o_rb_valid (o_rb_valid),
@@ -552,11 +563,11 @@ module kd_mem_collar #(
       else $fatal(1, "spare count range");
   end
 
-  a_no_test_write_locked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_no_test_write_locked : assert property (@(posedge i_clk) disable iff (!rst_n)
     i_lock |-> (o_sram_we == i_func_we) && (o_sram_en == i_func_en));
-  a_fail_only_after_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_fail_only_after_read : assert property (@(posedge i_clk) disable iff (!rst_n)
     o_fail |-> $past(cmp_read_r));
-  a_ra_fail_nonzero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ra_fail_nonzero : assert property (@(posedge i_clk) disable iff (!rst_n)
     ra_valid_r |-> (ra_bits_r != '0));
 `endif
 

@@ -46,7 +46,7 @@ module kd_ra
   logic                       fin_seen_r;
   logic                       accept;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       row_free_r      <= '0;
       col_free_r      <= '0;
@@ -60,7 +60,7 @@ module kd_ra
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fin_seen_r <= 1'b0;
     end else if (i_clear) begin
@@ -80,7 +80,7 @@ module kd_ra
   logic [AW-1:0]     s0_row_r;
   logic [WIDTH-1:0]  s0_bits_r;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s0_valid_r <= 1'b0;
       s0_fin_r   <= 1'b0;
@@ -119,7 +119,7 @@ module kd_ra
     .o_idx   (s2_idx)
   );
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_fin_r <= 1'b0;
       s2_fin_r <= 1'b0;
@@ -195,7 +195,7 @@ module kd_ra
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lk_valid_r    <= 1'b0;
       lk_fin_r      <= 1'b0;
@@ -408,7 +408,7 @@ module kd_ra
   end
 
   // State update
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tab_valid_r     <= '0;
       tab_row_r       <= '0;

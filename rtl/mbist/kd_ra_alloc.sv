@@ -52,7 +52,7 @@ module kd_ra_alloc
   ra_state_e                    state_r;
   logic [RA_SLOT_W-1:0]         cnt_r;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= RA_ST_RUN;
       cnt_r   <= '0;
@@ -113,7 +113,7 @@ module kd_ra_alloc
   logic [RA_ROW_CNT_W-1:0]          rows_left_r;
   logic [RA_COL_CNT_W-1:0]          cols_left_r;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       same_row_r  <= '0;
       same_col_r  <= '0;
@@ -131,7 +131,7 @@ module kd_ra_alloc
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lead_r <= '0;
     end else if (state_r == RA_ST_LEAD) begin
@@ -184,7 +184,7 @@ module kd_ra_alloc
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       e1_valid_r <= 1'b0;
       e1_a_r     <= '0;
@@ -226,7 +226,7 @@ module kd_ra_alloc
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       e2_valid_r <= 1'b0;
       e2_a_r     <= '0;
@@ -261,7 +261,7 @@ module kd_ra_alloc
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       best_r <= '0;
     end else if (i_clear || (state_r == RA_ST_PREP)) begin
@@ -333,7 +333,7 @@ module kd_ra_alloc
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rec_col_use_r <= '0;
       rec_col_bit_r <= '0;
@@ -368,7 +368,7 @@ module kd_ra_alloc
   logic [MAX_SPARE_COLS-1:0]                col_use_r;
   logic [MAX_SPARE_COLS-1:0][MEM_BIT_W-1:0] col_bit_r;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       done_r      <= 1'b0;
       unrep_out_r <= 1'b0;

@@ -100,7 +100,7 @@ module kd_ra_bitlist
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mid_valid_r <= 1'b0;
       mid_r       <= '0;
@@ -133,7 +133,7 @@ module kd_ra_bitlist
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       root_valid_r <= 1'b0;
       root_r       <= '0;

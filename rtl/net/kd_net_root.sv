@@ -61,7 +61,7 @@ module kd_net_root
   logic                    data_take;
   flit_t                   abort_flit;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_r <= 1'b0;
     end else begin
@@ -145,7 +145,7 @@ module kd_net_root
   assign seq_push = seq_valid_r && ((obuf_ready | ~seq_sel_r) == '1);
   assign seq_free = !seq_valid_r || seq_push;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r     <= ROOT_IDLE;
       src_r       <= SRC_FETCH;

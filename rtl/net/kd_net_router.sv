@@ -74,7 +74,7 @@ module kd_net_router
     end
   end
 
-  always_ff @(posedge i_clk or negedge rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       ready_r <= 1'b0;
     end else begin
@@ -131,7 +131,7 @@ module kd_net_router
   assign in_pop     = in_valid && (!stage_valid_r || stage_done);
   assign out_push   = stage_emit ? sel_now : '0;
 
-  always_ff @(posedge i_clk or negedge rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       stage_valid_r <= 1'b0;
       stage_first_r <= 1'b1;

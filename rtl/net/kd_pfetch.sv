@@ -64,7 +64,7 @@ module kd_pfetch
   assign run = (state_r == FETCH_RUN);
 
   // Ports stay closed during reset
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_r <= 1'b0;
     end else begin
@@ -214,7 +214,7 @@ module kd_pfetch
   assign ar_issue     = run && !i_lock && ag_active_r && ar_slot_free && bf_ready
                      && (free_r >= PBUF_CNT_W'(burst_len));
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ag_active_r <= 1'b0;
       ag_addr_r   <= '0;
@@ -235,7 +235,7 @@ module kd_pfetch
   end
 
   // An address already offered is held until taken, even while draining
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       arvalid_r <= 1'b0;
       araddr_r  <= '0;
@@ -291,7 +291,7 @@ module kd_pfetch
   logic [WORD_IDX_W+1:0]   r_idx_r;
   logic [AXI_ADDR_W-1:0]   beat_addr;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rready_r <= 1'b0;
     end else begin
@@ -310,7 +310,7 @@ module kd_pfetch
                       bf_addr[PAGE_BEAT_W-1:0] + PAGE_BEAT_W'(r_idx_r),
                       AXI_BEAT_SHIFT'(0)};
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       r_idx_r <= '0;
     end else if (r_beat) begin
@@ -319,7 +319,7 @@ module kd_pfetch
   end
 
   // Buffer pointers and credits
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pb_waddr_r <= '0;
       pb_raddr_r <= '0;
@@ -398,7 +398,7 @@ module kd_pfetch
   assign rd_error   = run && r_bad;
   assign lock_abort = run && i_lock && !idle;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= FETCH_RUN;
     end else begin
@@ -423,7 +423,7 @@ module kd_pfetch
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_error_r <= 1'b0;
       lock_abort_r <= 1'b0;
@@ -465,7 +465,7 @@ module kd_pfetch
   assign completed_inc = (run && req_take && (pq_req.length == '0))
                       || (out_take && o_flit.last && !o_flit.abort);
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       accepted_r  <= '0;
       completed_r <= '0;
@@ -531,7 +531,7 @@ module kd_pfetch
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_valid_r <= 1'b0;
       rsp_r       <= '0;

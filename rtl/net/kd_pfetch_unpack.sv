@@ -47,7 +47,7 @@ module kd_pfetch_unpack
   assign o_pbuf_ren = i_run && i_pbuf_avail
                    && ((BQ_CNT_W'(rd_inflight_r) + bq_count) < BQ_CNT_W'(BEAT_QUEUE_DEPTH));
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_inflight_r <= 1'b0;
     end else begin
@@ -96,7 +96,7 @@ module kd_pfetch_unpack
   assign pkt_start = i_run && !active_r && i_pkt_valid;
   assign o_pkt_ready = pkt_start;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= 1'b0;
       left_r   <= '0;
@@ -134,7 +134,7 @@ module kd_pfetch_unpack
     abort_flit.abort = 1'b1;
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
       out_flit_r  <= '0;
@@ -158,7 +158,7 @@ module kd_pfetch_unpack
   end
 
   // Open from request acceptance until the last or abort flit is taken
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_r <= 1'b0;
     end else if (i_req_open) begin

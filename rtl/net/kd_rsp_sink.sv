@@ -37,7 +37,7 @@ module kd_rsp_sink
   logic   in_valid_r;
   flit_t  in_flit_r;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ring_ready_r <= 1'b0;
       in_valid_r   <= 1'b0;
@@ -113,7 +113,7 @@ module kd_rsp_sink
   assign store = (is_hdr && !flit_ends && !hdr_bad && hdr_fit)
               || (is_word && in_pkt_r && pk_fit_r && !pk_bad_r && !word_over);
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_pkt_r  <= 1'b0;
       pk_bad_r  <= 1'b0;
@@ -157,7 +157,7 @@ module kd_rsp_sink
 
   assign wr_ptr_nxt = wr_ptr_r + RSP_PTR_W'(store);
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r     <= '0;
       commit_ptr_r <= '0;
@@ -203,7 +203,7 @@ module kd_rsp_sink
 
   assign tag_hit = (pk_tag_r == DATA_W'(tag_r));
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       answered_r   <= '0;
       fail_r       <= '0;
@@ -240,7 +240,7 @@ module kd_rsp_sink
   logic              drop_count_write;
   logic              bad_count_write;
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drop_count_r <= '0;
       bad_count_r  <= '0;
@@ -287,7 +287,7 @@ module kd_rsp_sink
   assign drop_count_write = wr && (offset == NET_DROP_COUNT);
   assign bad_count_write  = wr && (offset == NET_BAD_COUNT);
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       group_r <= '0;
     end else if (wr && is_group) begin
@@ -322,7 +322,7 @@ module kd_rsp_sink
   end
 
   // A data read waits one more cycle for the RAM
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_valid_r    <= 1'b0;
       rsp_r          <= '0;

@@ -44,7 +44,7 @@ module kd_proc_chain
   end
 
   // Unload bit is scan out in the shift cycle itself, before the shift
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       si_r        <= '0;
       se_r        <= '0;

@@ -753,7 +753,7 @@ module kd_proc_core
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r       <= CS_IDLE;
       status_r      <= PROC_IDLE;

@@ -254,7 +254,7 @@ module kd_proc_regs
   // ---------------------------------------------------------------------------
   // Window addresses and START_PC
   // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       start_pc_r  <= '0;
       prog_addr_r <= '0;
@@ -280,7 +280,7 @@ module kd_proc_regs
   // Answer
   // ---------------------------------------------------------------------------
   // Plain registers answer next cycle; window reads wait one more for the RAM
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_kind_r   <= RD_NONE;
       rdata_r     <= '0;

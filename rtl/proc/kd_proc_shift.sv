@@ -116,7 +116,7 @@ module kd_proc_shift
   // ---------------------------------------------------------------------------
   // Command
   // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mode_r    <= SMODE_SHIFT;
       ext_r     <= 1'b1;
@@ -174,7 +174,7 @@ module kd_proc_shift
     endcase
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       l_active_r <= 1'b0;
       l_left_r   <= '0;
@@ -252,7 +252,7 @@ module kd_proc_shift
     s_cap_word[s_idx_r] = s_smp_data;
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s_active_r <= 1'b0;
       s_left_r   <= '0;
@@ -302,7 +302,7 @@ module kd_proc_shift
   // ---------------------------------------------------------------------------
   // Capture buffer and mismatch
   // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       miss_r      <= 1'b0;
       tail_r      <= 1'b0;

@@ -47,7 +47,7 @@ module kd_proc_stack
   assign call_top_idx  = call_push_idx - CALL_IDX_W'(1);
 
   // Remaining repeats, so zero means the body runs its last time
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       loop_start_r <= '0;
       loop_cnt_r   <= '0;

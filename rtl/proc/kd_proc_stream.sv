@@ -62,7 +62,7 @@ module kd_proc_stream
   assign o_ram_en    = issue;
   assign o_ram_addr  = addr_r[PROG_AW-1:0];
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mode_r     <= STREAM_PLAIN;
       active_r   <= 1'b0;

@@ -119,7 +119,7 @@ module kd_proc_xtap
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       div_r     <= DIV_MIN;
       sample_r  <= DIV_MIN - XTCK_DIV_W'(1);
@@ -213,7 +213,7 @@ module kd_proc_xtap
     end
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r     <= XT_IDLE;
       cnt_r       <= '0;

@@ -42,7 +42,7 @@ module kd_apb_slave
   assign local_error = (i_paddr[ALIGN_W-1:0] != '0) || i_pprot[PPROT_INSN_BIT];
 
   // Idle takes PSEL in either phase, so a setup lost in reset still completes
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r   <= APB_IDLE;
       req_r     <= '0;

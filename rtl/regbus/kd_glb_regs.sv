@@ -85,7 +85,7 @@ module kd_glb_regs
 
   assign sw_lock_nxt = sw_lock_r || lock_wr;
 
-  always_ff @(posedge i_clk or negedge i_por_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_por_rst_n) begin
       fuse_lock_r <= 1'b1;
       sw_lock_r   <= 1'b0;
@@ -132,7 +132,7 @@ module kd_glb_regs
     bist_nxt.fuse_boot_ok   = i_fuse_boot_done && !i_fuse_boot_error;
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       irq_status_r <= '0;
       irq_enable_r <= '0;
@@ -188,7 +188,7 @@ module kd_glb_regs
     endcase
   end
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_valid_r <= 1'b0;
       rsp_r       <= '0;

@@ -99,7 +99,7 @@ module kd_regbus
 
   assign blk_answer = |(i_blk_rsp_valid & blk_sel_r);
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r     <= BUS_IDLE;
       last_r      <= NUM_MASTERS'(1) << (NUM_MASTERS - 1);

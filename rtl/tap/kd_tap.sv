@@ -64,13 +64,15 @@ module kd_tap
 
   assign view_rst_n = tap_rst_n & xing_rst_n;
 
-  // Lock sets through the asynchronous reset, so no TCK edge is needed
+  // Lock sets through the asynchronous reset, so no TCK edge is needed while
+  // TCK is stopped
   assign lock_rst_n = !i_lock && tap_rst_n;
 
   kd_sync #(
     .WIDTH       (1),
     .STAGES      (2),
-    .RESET_VALUE (1'b1)
+    .RESET_VALUE (1'b1),
+    .ASYNC_RESET (1'b1)
   ) u_lock_sync (
     .i_clk   (i_tck),
     .i_rst_n (lock_rst_n),
@@ -113,6 +115,8 @@ module kd_tap
   assign ir_eff_nxt  = ir_effective(ir_nxt, 1'b0);
   assign bsr_sel_nxt = (ir_eff_nxt == IR_EXTEST) || (ir_eff_nxt == IR_SAMPLE);
 
+  // TRST is asynchronous in 1149.1 and TCK may be stopped, so every TAP
+  // process resets asynchronously
   always_ff @(posedge i_tck or negedge tap_rst_n) begin
     if (!tap_rst_n) begin
       state_r       <= TAP_TEST_LOGIC_RESET;
@@ -168,7 +172,8 @@ module kd_tap
   kd_sync #(
     .WIDTH       (BIST_STATUS_W),
     .STAGES      (2),
-    .RESET_VALUE ('0)
+    .RESET_VALUE ('0),
+    .ASYNC_RESET (1'b1)
   ) u_bist_sync (
     .i_clk   (i_tck),
     .i_rst_n (tap_rst_n),
@@ -211,7 +216,8 @@ module kd_tap
   kd_sync #(
     .WIDTH       (1),
     .STAGES      (2),
-    .RESET_VALUE (1'b0)
+    .RESET_VALUE (1'b0),
+    .ASYNC_RESET (1'b1)
   ) u_ack_sync (
     .i_clk   (i_tck),
     .i_rst_n (xing_rst_n),
@@ -226,6 +232,7 @@ module kd_tap
   assign regacc_update  = regacc_sel && (state_r == TAP_UPDATE_DR);
   assign regacc_start   = regacc_update && !cap_busy_r;
 
+  // Asynchronous, so an i_clk reset clears the toggles while TCK is stopped
   always_ff @(posedge i_tck or negedge xing_rst_n) begin
     if (!xing_rst_n) begin
       req_tgl_r  <= 1'b0;

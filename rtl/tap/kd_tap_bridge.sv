@@ -52,7 +52,7 @@ module kd_tap_bridge
   // Acts only on a toggle edge, so no reset of TCK alone can replay (DR-4)
   assign new_req = (state_r == BRG_IDLE) && (req_sync != req_seen_r);
 
-  always_ff @(posedge i_clk or negedge i_rst_n) begin
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r    <= BRG_IDLE;
       req_seen_r <= 1'b0;
