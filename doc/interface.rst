@@ -54,12 +54,23 @@ The resets are listed in the following table.
 Reset       Effect
 ==========  =================================================================
 i_por_n     Power-on reset. Resets both domains, including the lock state.
-i_rst_n     Functional reset of the i_clk domain. Asserts asynchronously and
-            is released synchronously. It does not reset the TAP, and it
-            does not reset the lock state (see 6.3).
+i_rst_n     Functional reset of the i_clk domain. It does not reset the
+            TAP, and it does not reset the lock state (see 6.3).
 i_trst_n    Resets the TCK domain only, as does Test-Logic-Reset reached by
             five TMS highs.
 ==========  =================================================================
+
+Each top passes ``i_rst_n`` (with ``i_por_n`` in ``kd_top``) through its
+own ``kd_rst_sync``, which asserts asynchronously and releases on the second
+i_clk edge. Every i_clk flop resets synchronously from that output, so i_clk
+must run during reset. A reset pulse of any length is seen, because the
+synchronizer output falls at once and stays low for at least two i_clk
+edges. Only two processes reset asynchronously, both in the TCK domain:
+the TAP's flops on TRST or power-on reset, because 1149.1 defines TRST as
+asynchronous and TCK may be stopped, and the TCK copy of the lock, which is
+set from the registered i_clk lock while TCK may be stopped. The REGACC
+toggles on the TCK side reset asynchronously with the i_clk side for the
+same reason.
 
 A reset of the TCK domain alone returns the boundary controls to functional
 mode and drops an unfinished REGACC access from the TAP's view. Programs,
