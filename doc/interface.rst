@@ -99,7 +99,11 @@ quadrant afterwards.
 
 No port accepts a transfer while the logic behind it is in reset. During
 functional reset APB answers nothing (``o_pready`` low) and every network and
-ring ready is low.
+ring ready is low. Because the flops reset at an edge, the handshake outputs
+of ``kd_top`` (``o_pready``, ``o_arvalid``, ``o_rready``, ``o_net_valid`` and
+``o_ring_ready``) are gated by the synchronizer output and fall as soon as
+reset asserts. Every other output takes its reset value at the first i_clk
+edge of reset.
 
 3. Top-level ports
 ==================

@@ -73,6 +73,25 @@ module kd_net_hub
   output logic                          o_irq_rsp_overflow
 );
 
+  // Handshake outputs, held low in reset
+  logic                                desc_ready;
+  logic                                arvalid;
+  logic                                rready;
+  logic                                inl_req_ready;
+  logic                                inl_ready;
+  logic [NUM_ROUTERS-1:0]              net_valid;
+  logic                                ring_ready;
+
+  // The reset flops act only at the next edge, so the handshakes are gated
+  // to keep a neighbour from seeing a transfer in the first reset cycle.
+  assign o_desc_ready    = desc_ready && i_rst_n;
+  assign o_arvalid       = arvalid && i_rst_n;
+  assign o_rready        = rready && i_rst_n;
+  assign o_inl_req_ready = inl_req_ready && i_rst_n;
+  assign o_inl_ready     = inl_ready && i_rst_n;
+  assign o_net_valid     = net_valid & {NUM_ROUTERS{i_rst_n}};
+  assign o_ring_ready    = ring_ready && i_rst_n;
+
   logic                                fetch_req_valid;
   logic                                fetch_req_ready;
   pkt_req_t                            fetch_req;
@@ -94,12 +113,12 @@ module kd_net_hub
     .o_reg_rsp_valid (o_fetch_reg_rsp_valid),
     .o_reg_rsp       (o_fetch_reg_rsp),
     .i_desc_valid    (i_desc_valid),
-    .o_desc_ready    (o_desc_ready),
+    .o_desc_ready    (desc_ready),
     .i_desc          (i_desc),
     .o_idle          (fetch_idle),
     .o_error         (o_fetch_error),
     .o_irq_error     (o_irq_fetch_error),
-    .o_arvalid       (o_arvalid),
+    .o_arvalid       (arvalid),
     .i_arready       (i_arready),
     .o_arid          (o_arid),
     .o_araddr        (o_araddr),
@@ -109,7 +128,7 @@ module kd_net_hub
     .o_arcache       (o_arcache),
     .o_arprot        (o_arprot),
     .i_rvalid        (i_rvalid),
-    .o_rready        (o_rready),
+    .o_rready        (rready),
     .i_rid           (i_rid),
     .i_rdata         (i_rdata),
     .i_rresp         (i_rresp),
@@ -140,13 +159,13 @@ module kd_net_hub
     .i_fetch_flit      (fetch_flit),
     .i_fetch_idle      (fetch_idle),
     .i_inl_req_valid   (i_inl_req_valid),
-    .o_inl_req_ready   (o_inl_req_ready),
+    .o_inl_req_ready   (inl_req_ready),
     .i_inl_req         (i_inl_req),
     .i_inl_valid       (i_inl_valid),
-    .o_inl_ready       (o_inl_ready),
+    .o_inl_ready       (inl_ready),
     .i_inl_data        (i_inl_data),
     .i_inl_last        (i_inl_last),
-    .o_net_valid       (o_net_valid),
+    .o_net_valid       (net_valid),
     .i_net_ready       (i_net_ready),
     .o_net_flit        (o_net_flit)
   );
@@ -163,7 +182,7 @@ module kd_net_hub
     .o_reg_rsp       (o_net_reg_rsp),
     .o_group         (group),
     .i_ring_valid    (i_ring_valid),
-    .o_ring_ready    (o_ring_ready),
+    .o_ring_ready    (ring_ready),
     .i_ring_flit     (i_ring_flit),
     .i_sync_tag      (i_sync_tag),
     .i_sync_tag_load (i_sync_tag_load),

@@ -96,9 +96,10 @@ module kd_apb_slave
     end
   end
 
-  assign o_pready  = pready_r;
-  assign o_prdata  = prdata_r;
-  assign o_pslverr = pslverr_r;
+  // Gated, because the reset flops act only at the next edge
+  assign o_pready  = pready_r && i_rst_n;
+  assign o_prdata  = i_rst_n ? prdata_r : '0;
+  assign o_pslverr = pslverr_r && i_rst_n;
   assign o_m_valid = (state_r == APB_REQ);
   assign o_m_req   = req_r;
 

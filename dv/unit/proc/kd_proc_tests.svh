@@ -1094,8 +1094,9 @@
     check(running, "running before reset");
     rst_n <= 1'b0;
     @(posedge clk);
+    @(negedge clk);
     check(!running && !xtck && xtms && xtdi && xtrst_n && sync_out == 0 && chain_ce == 0,
-          "pins at reset values during reset");
+          "pins at reset values from the first edge of reset");
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     bus_access(MASTER_APB, 1'b0, preg(PROC_STATUS), 0, q, e);
