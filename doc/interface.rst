@@ -434,11 +434,13 @@ manufacturer[10:0], 1}``, with the manufacturer field a parameter of
 
 REGACC is 49 bits, shifted least significant bit first. At Update-DR the
 register holds ``{wdata[31:0], addr[15:0], write}`` and starts an access. At
-Capture-DR it loads ``{rdata[31:0], 14'b0, overrun, error, done}`` for the
-last access: done is set once its answer has arrived, error is the bus error,
-and overrun is set when the access was started before the previous one had
-finished (the new access is then dropped). Test-Logic-Reset drops the TAP's
-view of a pending access and never starts one.
+Capture-DR it loads ``{rdata[31:0], 13'b0, busy, overrun, error, done}`` for
+the last access: done is set once its answer has arrived, error is the bus
+error, and overrun is set when the access was started before the previous one
+had finished (the new access is then dropped). Busy is set when an access is
+in flight, so the Update-DR of the same scan will be dropped.
+Test-Logic-Reset drops the TAP's view of a pending access and never starts
+one.
 
 7.4 BIST_STATUS
 ---------------
@@ -500,8 +502,8 @@ SHIFT       0x1E    Shift R[ra] bits on target imm16[6:4]; imm16 bit 0
                     on the last bit (external target)
 ENQ         0x1F    Enqueue a fetch descriptor: address {R[rb][7:0], R[ra]},
                     length R[rc], ``pkt_spec_t`` imm16; ``DEST_MASK``
-                    is for inline sends only, and the root discards a
-                    fetched packet that uses it
+                    is for inline sends only, and a descriptor that uses
+                    it stops the pattern with a fetch format error
 SEND        0x20    Inline packet: ``pkt_spec_t`` imm16, length R[ra],
                     payload from the following program words
 NSYNC       0x21    Sync with endpoint mask R[ra]: send READ, wait up to R[rc]

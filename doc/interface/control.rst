@@ -288,27 +288,36 @@ edges with TMS high reach Test-Logic-Reset from any state.
 3.2 Edge timing
 ---------------
 
-Every TAP flop except the TDO pair changes at the rising edge of TCK. The
+The TAP follows the edges of IEEE 1149.1. The state machine, the shift
+registers and the boundary capture, shift and update enables change at the
+rising edge of TCK. The instruction register, the boundary mode and high-Z
+flops, the REGACC request and the TDO pair change at the falling edge. The
 rules are given in the following table. "At Capture-DR" means at the rising
-edge that leaves Capture-DR, and likewise for the other states.
+edge that leaves Capture-DR, and likewise for the other states. "Falling
+edge in Update-IR" means the falling edge while the state is Update-IR.
 
 ================  ===============================================================
 Event             Action
 ================  ===============================================================
-Enter             Instruction becomes IDCODE, boundary mode and high-Z go low,
-Test-Logic-Reset  REGACC host view clears. These happen at the rising edge that
-                  enters the state, and are held while in it.
+Enter             REGACC host view clears, at the rising edge that enters the
+Test-Logic-Reset  state.
+Falling edge in   Instruction becomes IDCODE, boundary mode and high-Z go low.
+Test-Logic-Reset  Repeated at every falling edge while in the state.
 At Capture-IR     IR shift register loads ``IR_CAPTURE_VALUE`` (``00001``).
 In Shift-IR       At each rising edge in Shift-IR (including the one leaving
                   it), the IR shift register shifts right: TDI enters bit 4.
-At Update-IR      The instruction register loads the IR shift register. The
-                  boundary mode and high-Z flops load their values for the new
+Falling edge in   The instruction register loads the IR shift register. The
+Update-IR         boundary mode and high-Z flops load their values for the new
                   instruction at the same edge.
 At Capture-DR     The selected data register loads its capture value.
 In Shift-DR       At each rising edge in Shift-DR, the selected data register
                   shifts right: TDI enters its most significant bit.
-At Update-DR      REGACC starts an access (section 4).
-Falling edge      ``o_tdo`` loads bit 0 of the IR shift register in Shift-IR,
+Falling edge in   REGACC loads the request word and flips the request toggle
+Update-DR         when its access starts (section 4). The boundary register
+                  loads its update stage while ``o_bsr_update`` is high.
+At Update-DR      REGACC host view records the start or the overrun
+                  (section 4).
+Every falling     ``o_tdo`` loads bit 0 of the IR shift register in Shift-IR,
                   bit 0 of the selected data register in Shift-DR, and 0 in
                   any other state. ``o_tdo_en`` loads 1 in Shift-IR and
                   Shift-DR and 0 in any other state.
@@ -316,10 +325,11 @@ Falling edge      ``o_tdo`` loads bit 0 of the IR shift register in Shift-IR,
 
 The first bit out of a scan is therefore the captured bit 0, presented at
 the falling edge after the rising edge that enters Shift-IR or Shift-DR. A
-host samples TDO at the next rising edge, as IEEE 1149.1 requires. The
-instruction register takes the new code half a cycle later than IEEE 1149.1
-(at the rising edge that leaves Update-IR instead of the falling edge in it);
-the next Capture-DR already uses the new instruction.
+host samples TDO at the next rising edge, as IEEE 1149.1 requires. A new
+instruction drives ``o_bsr_mode`` and ``o_bsr_highz`` from the falling edge
+in Update-IR, half a TCK period before the state machine leaves Update-IR.
+TRST sets the instruction to IDCODE and clears mode and high-Z
+asynchronously.
 
 3.3 Instructions and lock decode
 --------------------------------
@@ -331,18 +341,18 @@ except IDCODE, BYPASS and BIST_STATUS decodes as BYPASS. The raw code is
 kept, so an instruction loaded while locked takes effect when the lock
 clears. The instructions in effect are given in the following table.
 
-=============  ======  ==================  ====  =====  ======================
-Instruction    Code    Data register       mode  highz  capture/shift/update
-=============  ======  ==================  ====  =====  ======================
-EXTEST         0x00    Boundary (external) 1     0      yes
-SAMPLE         0x01    Boundary (external) 0     0      yes
-IDCODE         0x02    IDCODE (32)         0     0      no
-CLAMP          0x03    BYPASS (1)          1     0      no
-HIGHZ          0x04    BYPASS (1)          0     1      no
-REGACC         0x08    REGACC (49)         0     0      no
-BIST_STATUS    0x09    BIST_STATUS (16)    0     0      no
-BYPASS         0x1F    BYPASS (1)          0     0      no
-=============  ======  ==================  ====  =====  ======================
+=============  ======  ====================  ====  =====  ======================
+Instruction    Code    Data register         mode  highz  capture/shift/update
+=============  ======  ====================  ====  =====  ======================
+EXTEST         0x00    Boundary (external)   1     0      yes
+SAMPLE         0x01    Boundary (external)   0     0      yes
+IDCODE         0x02    IDCODE (32)           0     0      no
+CLAMP          0x03    BYPASS (1)            1     0      no
+HIGHZ          0x04    BYPASS (1)            0     1      no
+REGACC         0x08    REGACC (49)           0     0      no
+BIST_STATUS    0x09    BIST_STATUS (16)      0     0      no
+BYPASS         0x1F    BYPASS (1)            0     0      no
+=============  ======  ====================  ====  =====  ======================
 
 3.4 Boundary register controls
 ------------------------------
@@ -352,11 +362,12 @@ The boundary register sits outside ``kd_top``. Its controls are as follows.
 * ``o_bsr_capture``, ``o_bsr_shift`` and ``o_bsr_update`` are high while the
   state is Capture-DR, Shift-DR and Update-DR respectively and EXTEST or
   SAMPLE is in effect. Each is a rising-edge flop of the state and
-  instruction, gated low by the TCK lock.
+  instruction, gated low by the TCK lock. The boundary register is
+  expected to load its update stage at the falling edge of TCK while
+  ``o_bsr_update`` is high, which is the falling edge in Update-DR.
 * ``o_bsr_mode`` is high while EXTEST or CLAMP is in effect. ``o_bsr_highz``
-  is high while HIGHZ is in effect. Both are rising-edge flops loaded at
-  Update-IR and cleared on entering Test-Logic-Reset, gated low by the TCK
-  lock.
+  is high while HIGHZ is in effect. Both are falling-edge flops loaded in
+  Update-IR and cleared in Test-Logic-Reset, gated low by the TCK lock.
 * ``o_bsr_tdi`` is ``i_tdi``. In Shift-DR with EXTEST or SAMPLE in effect,
   ``o_tdo`` takes ``i_bsr_tdo`` at each falling edge.
 
@@ -426,7 +437,8 @@ Bits     Field      Meaning
 0        done       The last started access has its answer
 1        error      Answer's error bit (valid when done)
 2        overrun    The last Update-DR was dropped (see 4.3)
-16:3     zero       Zero
+3        busy       The Update-DR of this scan will be dropped (see 4.2)
+16:4     zero       Zero
 48:17    rdata      Answer's rdata (valid when done; zero for writes and
                     errors)
 =======  =========  ==========================================================
@@ -434,52 +446,67 @@ Bits     Field      Meaning
 Every REGACC access is a register-bus request from ``MASTER_TAP`` with
 ``wstrb`` all ones.
 
-4.2 Host view and in-flight flag
---------------------------------
+4.2 Host view and busy flag
+---------------------------
 
 The TCK side keeps two kinds of state:
 
 * In flight: the request toggle differs from the synchronized acknowledge
-  toggle. An access is in flight from its Update-DR until its acknowledge
-  reaches TCK, whatever the host view says.
-* Host view: pending, done, error, overrun and rdata. These are what Capture-DR
-  reports.
+  toggle. An access is in flight from the falling edge in its Update-DR until
+  its acknowledge reaches TCK, whatever the host view says.
+* Host view: pending, done, error, overrun and rdata.
+
+Busy is high when an access is in flight, when pending is set, or while the
+TCK side of the crossing is in functional reset (``xing_rst_n`` low). Busy
+covers pending because the acknowledge reaches the in-flight flag one edge
+before it sets done. Capture-DR reports busy and keeps a copy of it, the
+capture-busy flag, which decides the Update-DR of the same scan.
 
 4.3 Rules
 ---------
 
-The rules are applied at rising TCK edges, in this order.
+The rules are applied at TCK edges, in this order.
 
 1. At Capture-DR with REGACC in effect, the data register loads
-   ``{rdata, 14'b0, overrun, error, done}`` and the TAP records whether an
-   access is in flight or pending (the capture-busy flag).
-2. At Update-DR with REGACC in effect, if the capture-busy flag of this scan
-   is set, the new access is dropped and overrun is set; done, error and
-   rdata keep their values. Otherwise the access starts: the request word is
-   loaded from the data register, the request toggle flips, pending is set and
-   done, error, overrun and rdata clear.
-3. When the acknowledge toggle edge reaches TCK and pending is set, done
+   ``{rdata, 13'b0, busy, overrun, error, done}`` and the capture-busy flag
+   loads busy.
+2. At the falling edge in Update-DR with REGACC in effect and the
+   capture-busy flag clear, the access starts: the request word is loaded
+   from the data register and the request toggle flips. At the rising edge
+   that leaves Update-DR, pending is set and done, error, overrun and rdata
+   clear.
+3. At Update-DR with REGACC in effect and the capture-busy flag set, nothing
+   is sent. At the rising edge that leaves Update-DR overrun is set, and done,
+   error and rdata keep their values.
+4. When the acknowledge toggle edge reaches TCK and pending is set, done
    is set, error and rdata load the answer and pending clears. When pending is
    clear the answer is discarded.
-4. On entering Test-Logic-Reset (by TMS or TRST), pending, done, error,
+5. On entering Test-Logic-Reset (by TMS or TRST), pending, done, error,
    overrun, rdata and the capture-busy flag clear. The in-flight flag, the
    toggles and the held words are not touched.
+6. While the host view is in reset (TRST or functional reset) the
+   capture-busy flag is held set.
 
 Consequences:
 
-* A scan whose Capture-DR sees an access in flight or pending never starts an
-  access, even if the access finishes before that scan's Update-DR. The host
-  knows at capture whether its new command will be taken: after a command of
-  its own it is taken if and only if the captured done is 1.
+* The command of a scan is taken if and only if the scan's own capture shows
+  busy 0. A scan whose capture shows busy 1 never starts an access, even if
+  the access in flight finishes before its Update-DR.
+* After a command of its own and no reset, a capture shows done equal to
+  the inverse of busy.
 * An Update-DR after Test-Logic-Reset while the dropped access is still in
   flight sets overrun and starts nothing. Test-Logic-Reset never replays an
   access: the i_clk side acts only on a toggle edge, and Test-Logic-Reset
   does not touch the toggles. Note that five TMS highs taken from Shift-DR or
   Pause-DR pass through Update-DR, which offers the partly shifted register as
-  a command as 1149.1 defines; a host resets from Run-Test/Idle or with TRST
+  a command as 1149.1 defines. A host resets from Run-Test/Idle or with TRST
   to avoid it.
 * After Test-Logic-Reset the answer of a dropped access never appears as
   done.
+* A capture during the functional reset of the crossing shows busy 1. An
+  Update-DR while the crossing is in reset starts nothing and sets nothing.
+  An Update-DR after the reset ends whose capture fell in the reset is
+  dropped and sets overrun.
 * While the TCK lock is set REGACC decodes as BYPASS: no capture, no access.
 
 4.4 Host sequence and latency
@@ -491,27 +518,28 @@ recommended sequence is:
 1. Scan the command. Its Update-DR starts the access.
 2. Stay in Run-Test/Idle for at least 8 TCK cycles.
 3. Scan the next command, or a read of ``0x0000`` (GLOBAL ID, no side
-   effect) when there is none. If the capture shows done 1, error, rdata and
-   overrun belong to the command of step 1, and this scan's command is taken.
-   If it shows done 0, the step 1 access is still in flight and this scan's
-   command is dropped (the next capture shows overrun 1); repeat step 3 with
-   the same command.
+   effect) when there is none. If the capture shows busy 1, this scan's
+   command is dropped (the next capture shows overrun 1), so the host repeats
+   step 3 with the same command. If it shows busy 0, this scan's command is
+   taken, and done tells what became of the previous command. With done 1,
+   error and rdata are its answer. With done 0, its answer was lost to a
+   Test-Logic-Reset, TRST or functional reset, and its effect on the target
+   may or may not have happened.
 
-After Test-Logic-Reset, TRST or a functional reset the host has lost track of
-any access in flight, and a capture no longer tells it whether its own
-command was taken. It therefore scans reads of ``0x0000``, each followed by 8
-TCK cycles in Run-Test/Idle, until a capture shows done 1, and only then
-resumes step 1. A functional reset is not visible through REGACC, so the host
-learns of it by other means (a board reset it issued, or the management
-controller). This rule comes from the REGACC model (``make model``; see the
-model document) and is exercised by the ``tlr_resync`` case of ``ctl-tap``.
+After Test-Logic-Reset, TRST or a functional reset the host needs no
+resynchronizing reads. It selects REGACC again and continues with step 3,
+repeating its next command while the capture shows busy 1. A host that
+needs the outcome of a command lost to a reset reads the target again. This
+rule comes from the REGACC model (``make model``; see the model document)
+and is exercised by the ``regacc_busy_tlr`` test of ``ctl-tap`` and the
+``tlr_resync`` case of the quadrant tests.
 
 With TCK at 48 MHz, an idle register bus and a target answering one cycle
 after its request, done is set within 8 TCK cycles of Run-Test/Idle after the
-Update-DR (make target ``ctl-tap``, test ``regacc_latency``). The i_clk side
-takes 3 cycles from the toggle to the bus request, the bus takes 4 cycles
-plus the target latency, and the acknowledge takes 3 TCK edges to reach the
-host view.
+Update-DR (make target ``ctl-tap``, test ``regacc_latency``). The request
+toggle flips at the falling edge in Update-DR. The i_clk side takes 3 cycles
+from the toggle to the bus request, the bus takes 4 cycles plus the target
+latency, and the acknowledge takes 3 TCK edges to reach the host view.
 
 The acknowledge moves on TCK edges only. An answer is seen by a Capture-DR
 whose capturing edge is at least the fifth rising TCK edge after the i_clk
@@ -768,12 +796,14 @@ ctl-test`` builds and runs both with Verilator (``--binary --timing
 target model with random grant and answer latency) checks the walk through
 all 16 states with the state-dependent outputs, IR capture, IDCODE after TRST
 and after TMS reset, BYPASS length, the instruction decode table and boundary
-controls, REGACC writes and reads against a model, overrun, Test-Logic-Reset
-amid REGACC traffic without replay or stale done, a command dropped because its
-capture saw an access in flight that ended before its update, REGACC latency,
-lock decode
-to BYPASS, a lock raised with TCK stopped, BIST_STATUS ordering and functional
-reset of the crossing alone.
+controls, the falling-edge update of the instruction seen on boundary mode
+and high-Z (``update_ir_edge``), REGACC writes and reads against a model,
+overrun, Test-Logic-Reset amid REGACC traffic without replay or stale done, a
+command dropped because its capture saw an access in flight that ended before
+its update, the busy bit read across a Test-Logic-Reset with an access in
+flight (``regacc_busy_tlr``), REGACC latency, lock decode to BYPASS, a lock
+raised with TCK stopped, BIST_STATUS ordering and functional reset of the
+crossing alone.
 
 ``ctl-regbus`` (``tb_kd_regbus``: ``kd_apb_slave``, ``kd_regbus``,
 ``kd_glb_regs``, two register-bus master models and nine block models)

@@ -33,8 +33,9 @@ o_net_reg_rsp          out  reg_rsp_t
 i_desc_valid           in   logic                       Descriptor from ENQ
 o_desc_ready           out  logic
 i_desc                 in   fetch_desc_t
-o_fetch_idle           out  logic                       Fetch idle (section 2.6)
-o_fetch_error          out  logic                       Read error held
+o_fetch_idle           out  logic                       Fetch idle (section 2.7)
+o_fetch_error          out  logic                       Read or format error
+                                                        held
 i_inl_req_valid        in   logic                       Inline header request
 o_inl_req_ready        out  logic
 i_inl_req              in   pkt_req_t
@@ -98,6 +99,10 @@ descriptor therefore reads ``ceil((addr[3:2] + length) / 4)`` beats. A
 descriptor of length zero reads nothing and still sends its two header
 flits.
 
+A descriptor carries no destination mask, so its destination mode must be
+``DEST_UNICAST``, ``DEST_GROUP`` or ``DEST_BROADCAST``. A descriptor with
+``DEST_MASK`` is a format error (section 2.5).
+
 2.2 AXI4 reads
 --------------
 
@@ -146,10 +151,14 @@ A beat whose RRESP is not OKAY is a read error. At the error the fetch:
 
 * ends the packet in progress, if any, with an abort flit. The packet in
   progress is the one whose request the root has accepted and whose last
-  payload word it has not yet taken. A word already presented is sent first;
-  the abort flit follows at once, without waiting for read data. The aborted
-  packet is the one being sent when the error arrives, which may be an
-  earlier descriptor than the one that read the failing beat.
+  payload word it has not yet taken. A word already presented is sent first,
+  and the abort flit follows at once, without waiting for read data. The
+  aborted packet is the one being sent when the error arrives, which may be
+  an earlier descriptor than the one that read the failing beat. An error
+  that arrives between packets (no request accepted, or the last word of
+  the accepted packet already taken) sends no abort flit, because no packet
+  is open. The pattern still stops with status as below, and the endpoints
+  record no abort.
 * withdraws every request not yet accepted and flushes the descriptor queue
   and the pattern buffer, so no later descriptor produces a packet.
 * enters the drain state. An ARVALID already raised is held until ARREADY,
@@ -169,7 +178,25 @@ state answers error and changes nothing. In the run state bit 0 has no
 effect. ``o_fetch_error`` is high from the cycle after the error beat until
 the clear.
 
-2.5 Lock
+2.5 Format errors
+-----------------
+
+A descriptor accepted with destination mode ``DEST_MASK`` is not queued and
+reads nothing. At the rising edge that accepts it, the fetch stops the
+pattern exactly as for a read error (section 2.4), with the following
+differences:
+
+* it sets ``FORMAT_ERROR`` (``FETCH_STATUS`` bit 6) instead of
+  ``READ_ERROR`` and leaves the RRESP field at 0.
+* it captures the descriptor's byte address, bits 1:0 zero, in
+  ``FETCH_ERR_ADDR_LO`` and ``FETCH_ERR_ADDR_HI``.
+
+It pulses ``o_irq_fetch_error`` and raises ``o_fetch_error`` as a read error
+does, and the descriptor counts in ``ACCEPTED``. A format error and a read
+error at the same edge set both bits, and the address and RRESP are those of
+the failing beat. The clear of section 2.4 clears ``FORMAT_ERROR`` too.
+
+2.6 Lock
 --------
 
 While ``i_lock`` is high ``o_desc_ready`` is low. When ``i_lock`` is high in
@@ -179,7 +206,7 @@ captures no address, raises neither ``o_fetch_error`` nor
 ``o_irq_fetch_error``, and still needs the clear to return to the run
 state. A lock while the fetch is idle aborts nothing and sets nothing.
 
-2.6 Idle
+2.7 Idle
 --------
 
 ``o_fetch_idle`` is high when the descriptor queue is empty, no descriptor is
@@ -189,7 +216,7 @@ fetch is not draining. A descriptor accepted at an edge makes
 ``o_fetch_idle`` low in the next cycle. ``o_fetch_idle`` is high in the halt
 state.
 
-2.7 FETCH registers
+2.8 FETCH registers
 -------------------
 
 The FETCH block registers are given in the following table. Reads of
@@ -204,13 +231,13 @@ Offset  Name            Access  Reset  Fields
 0x00    STATUS          RO      0x8    Bit 0 READ_ERROR, bit 1 LOCK_ABORT,
                                        bit 2 DRAINING, bit 3 IDLE
                                        (``o_fetch_idle``), bits 5:4 RRESP of
-                                       the failing beat
-0x04    ERR_ADDR_LO     RO      0      Failing beat address bits 31:0
-0x08    ERR_ADDR_HI     RO      0      Bits 7:0 failing beat address bits
-                                       39:32
-0x0C    CTRL            WO      0      Bit 0 clear READ_ERROR, LOCK_ABORT and
-                                       the error address (halt state only),
-                                       bit 1 clear both counters
+                                       the failing beat, bit 6 FORMAT_ERROR
+0x04    ERR_ADDR_LO     RO      0      Error address bits 31:0
+0x08    ERR_ADDR_HI     RO      0      Bits 7:0 error address bits 39:32
+0x0C    CTRL            WO      0      Bit 0 clear READ_ERROR, LOCK_ABORT,
+                                       FORMAT_ERROR and the error address
+                                       (halt state only), bit 1 clear both
+                                       counters
 0x10    LEVEL           RO      0      Bits 3:0 descriptors queued, bits 12:8
                                        bursts outstanding, bits 24:16 buffer
                                        beats reserved
@@ -247,8 +274,9 @@ Payload words are taken from a source only after its request has been
 accepted. Flit 1 is the destination mask. ``DEST_UNICAST`` sets bit
 ``dest_id``. ``DEST_GROUP`` takes group register ``dest_id[3:0]`` as it is in
 the cycle the request is accepted. ``DEST_BROADCAST`` sets all 32 bits.
-``DEST_MASK`` takes the request's ``mask`` field. A descriptor carries no
-mask, so a fetched packet with ``DEST_MASK`` has mask zero. A packet of
+``DEST_MASK`` takes the request's ``mask`` field. Only inline requests use
+``DEST_MASK``, because pattern fetch stops at a descriptor with that mode
+(section 2.5). A packet of
 length zero has ``last`` on its mask flit. The source must mark exactly the
 ``length``-th payload word last. Payload flits pass unchanged.
 
@@ -308,11 +336,16 @@ changes no summary.
 4.2 Response FIFO
 -----------------
 
-The response FIFO holds 256 words. A well-formed packet is stored whole (the
+The response FIFO holds 512 words in a ``kd_ram_1r1w`` RAM. A broadcast
+READ to all 32 endpoints brings 288 words (32 packets of a header and 8
+words), so it fits whole with room for 224 more words. A well-formed packet
+is stored whole (the
 header flit, then its words) when ``length + 1`` is at most the free space
 when its header arrives. Otherwise it is dropped whole, ``DROP_COUNT`` is
 incremented and ``o_irq_rsp_overflow`` pulses for one cycle when the packet
-ends (at the edge that updates the summaries, section 4.3). Words of a packet
+ends (at the edge that updates the summaries, section 4.3). Software that
+never reads ``RSP_DATA`` therefore loses whole packets only, each counted.
+Words of a packet
 become readable only when its last flit has arrived, so ``RSP_LEVEL`` and
 ``RSP_DATA`` never show a partial packet. A register request sampled two or
 more rising edges after the edge that takes the packet's last flit from the
@@ -355,7 +388,7 @@ Offset  Name            Access  Reset  Fields
                                        latest answer
 0x48    SUM_CLEAR       WO      0      Bit e = 1 clears ANSWERED[e] and
                                        FAIL[e]
-0x4C    RSP_LEVEL       RO      0      Bits 8:0 readable words
+0x4C    RSP_LEVEL       RO      0      Bits 9:0 readable words
 0x50    RSP_DATA        RO      0      Oldest word, read removes it
 0x54    DROP_COUNT      RW      0      Packets dropped for space,
                                        saturating; a write sets it to zero
@@ -409,12 +442,17 @@ order    Inline sends after fetched packets (DR-5), directed on an idle hub
 mask     Unicast, group, broadcast, explicit and zero masks from both
          sources, routers ready 20% to 100%
 error    Read error in a chosen beat: abort flit, drain, halt, status,
-         failing address, one event, refusal, clear while draining, recovery
+         failing address, one event, refusal, clear while draining, recovery.
+         Read error between packets: no abort flit, status and event
+format   Descriptor with ``DEST_MASK`` alone and behind a packet in progress:
+         no packet from it, abort flit for the open packet, FORMAT_ERROR,
+         address, one event, halt, clear and recovery
 lock     Lock during fetch and during an inline packet: abort flit,
          LOCK_ABORT, refusal of requests, recovery
-sink     Whole-packet store and drop (DR-6), malformed packets, counts,
-         overflow events, summaries, per-endpoint clear, tag matching, and
-         reads racing the ring
+sink     Whole-packet store and drop (DR-6), a broadcast READ of 32
+         answers stored whole, malformed packets, counts, overflow events,
+         summaries, per-endpoint clear, tag matching, and reads racing the
+         ring
 reset    Reset in mid-traffic, then a register read, a descriptor and a ring
          packet in the first cycle after it
 perf     Broadcast of six descriptors of 6,000 words (64 chains of 1,000
