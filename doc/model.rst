@@ -22,8 +22,8 @@ Both models were written from ``doc/interface/control.rst`` sections 2 and 4,
 ``doc/interface/fetch_net.rst`` sections 2 and 3, ``doc/interface/proc.rst``
 section 7.3, and the RTL files ``rtl/tap/kd_tap.sv``,
 ``rtl/tap/kd_tap_bridge.sv``, ``rtl/net/kd_net_root.sv``,
-``rtl/net/kd_pfetch.sv`` and ``rtl/net/kd_pfetch_unpack.sv``. The RTL was
-not changed.
+``rtl/net/kd_pfetch.sv`` and ``rtl/net/kd_pfetch_unpack.sv``. The REGACC
+model follows the RTL with the busy bit and the falling-edge request.
 
 ``make -f model/model.mk model`` runs every model configuration and prints
 one PASS or FAIL line each. ``make -f model/model.mk model-mutants`` runs the
@@ -46,20 +46,27 @@ is an error, so a pass is not vacuous.
 TCK side (``kd_tap``):
 
 * The request toggle and the held request word (operation, write data id and
-  a ghost tag naming the Update-DR that started it).
+  a ghost tag naming the Update-DR that started it). Both move at the falling
+  edge in Update-DR.
 * The two-flop acknowledge synchronizer and the acknowledge-seen flop.
 * The host view: pending, done, overrun, rdata and the ghost tag of the
   answer, and the capture-busy flag.
-* The rules of control.rst 4.3 in their order at one edge: capture-busy
-  loads ``in_flight | pending`` at Capture-DR; Update-DR with capture-busy
-  set sets overrun and starts nothing; a start flips the toggle, loads the
-  word, sets pending and clears the rest; an acknowledge edge with pending
-  set loads done and the answer; with pending clear it is discarded.
-* Test-Logic-Reset by TMS at any edge and TRST at any time: both clear the
-  host view and the capture-busy flag and touch neither toggle nor word.
-* Functional reset at any time: both sides are cleared together; the TCK
-  side and the i_clk side leave reset at independent later edges; an
-  Update-DR while the TCK side is in reset starts nothing.
+* The rules of control.rst 4.3 in their order. At Capture-DR busy is
+  ``in_flight | pending | xing_rst`` and capture-busy loads it. At the falling
+  edge in Update-DR a start flips the toggle and loads the word. At the rising
+  edge that leaves Update-DR a start sets pending and clears the rest, and
+  capture-busy set sets overrun. An acknowledge edge with pending set loads
+  done and the answer, and with pending clear it is discarded. Update-DR is
+  two rule firings, so i_clk edges fall between its falling edge and the
+  next rising edge.
+* Test-Logic-Reset by TMS at any rising edge: it clears the host view and the
+  capture-busy flag and touches neither toggle nor word. TRST at any time
+  clears the host view and holds capture-busy set.
+* Functional reset at any time: both sides are cleared together and
+  capture-busy is held set. The TCK side and the i_clk side leave reset at
+  independent later edges, the TCK side never between the falling edge in
+  Update-DR and the next rising edge. An Update-DR while the TCK side is in
+  reset starts nothing.
 
 i_clk side (``kd_tap_bridge``):
 
@@ -70,8 +77,9 @@ i_clk side (``kd_tap_bridge``):
   read returns it) and answers at any later edge.
 
 Host: at each TCK edge it idles, selects a DR scan, captures, exits to
-Update-DR, updates with a command (read, write 0 or write 1), or enters
-Test-Logic-Reset.
+Update-DR, updates with a command (read, write 0 or write 1), leaves
+Update-DR, or enters Test-Logic-Reset. It takes a command as started when
+its capture showed busy 0.
 
 2.2 Properties
 --------------
@@ -83,9 +91,14 @@ Test-Logic-Reset.
 * Fresh answer: a Capture-DR showing done 1 reports the answer of the last
   started access, which has executed, with the data the target returned, and
   never an access started before the last Test-Logic-Reset or reset.
-* Host rule (control.rst 4.4): at Update-DR, the scan's command starts if
-  and only if its Capture-DR showed done 1. It is checked once the host has
-  seen done 1 since the last Test-Logic-Reset (section 2.3, decision 1).
+* Host rule (control.rst 4.4): at Update-DR the scan's command starts if
+  and only if its Capture-DR showed busy 0. The "if" half is not checked
+  when a functional reset fell between the capture and the update (section
+  2.3, decision 2).
+* Host attribution: a capture showing done 1 reports the command the host
+  last took as started. A capture showing done 0 and busy 0 after such a
+  command comes only after a Test-Logic-Reset, TRST or functional reset
+  since that command's capture.
 * Quasi-static word: the bridge reads the request word once per toggle; the
   model undefines it after that read, so a second read fails.
 * Progress (Rumur ``liveness``, from every reachable state some path
@@ -97,26 +110,30 @@ Test-Logic-Reset.
 2.3 What the writer had to decide
 ---------------------------------
 
-1. The host rule of control.rst 4.4 does not hold as written after
-   Test-Logic-Reset with an access in flight (counterexample in 2.6). The
-   model checks the rule from the first capture showing done 1 after
-   Test-Logic-Reset, TRST or functional reset. Switch
-   ``HOST_RULE_AS_WRITTEN`` checks the text as written.
-2. REGACC shows the host nothing of a functional reset. The model assumes
-   the host learns of it by other means and treats it as Test-Logic-Reset
-   (switch ``HOST_SEES_FUNC_RESET``). Without that the host rule fails
-   (counterexample in 2.7).
-3. The two clocks are unrelated, so the model interleaves TCK and i_clk
+1. The first host rule (taken if and only if the capture showed done 1)
+   does not hold after Test-Logic-Reset or TRST with an access in flight
+   (counterexample in 2.6). The capture now reports busy, and the rule is
+   stated on busy. Switch ``DONE_RULE`` checks the first rule.
+2. A functional reset that asserts between Capture-DR and Update-DR stops a
+   command whose capture showed busy 0 (counterexample in 2.7). REGACC
+   cannot foresee it. The host sees it afterwards as done 0 with busy 0, and
+   the attribution property checks that this reading always means a reset.
+   Switch ``STRICT_BUSY`` checks the rule without this exception.
+3. Busy includes the reset of the TCK side of the crossing and capture-busy
+   is held set in reset, so a capture in reset shows busy 1 and its update
+   is dropped even when the reset ends before it. Without the reset term the
+   host rule fails (seeded fault ``mut-busy-ignores-reset``).
+4. The two clocks are unrelated, so the model interleaves TCK and i_clk
    edges in every order. A synchronizer is two flops; its delay is any
    number of the other clock's edges. A flop that goes metastable and
    settles to the old value is the same as the other clock's edge coming
    first, so it needs no rule of its own.
-4. The target acts when the arbiter grants. A functional reset after the
+5. The target acts when the arbiter grants. A functional reset after the
    grant leaves the effect; before it the access is lost (control.rst 2.2).
-5. After Test-Logic-Reset the instruction is IDCODE and a real host scans
+6. After Test-Logic-Reset the instruction is IDCODE and a real host scans
    REGACC in again. That scan only adds TCK edges, which the model already
    allows, so the model keeps REGACC selected.
-6. Three ghost tags tell the last access from the two before it.
+7. Three ghost tags tell the last access from the two before it.
 
 2.4 What it leaves out
 ----------------------
@@ -131,6 +148,7 @@ Test-Logic-Reset.
 * Addresses and more than one target register. The side effect of a write
   is the one register; the ghost tag tells accesses apart.
 * The recommended wait of 8 TCK cycles. The model allows any timing.
+* Falling edges outside Update-DR, which move no crossing state.
 
 2.5 Results
 -----------
@@ -140,23 +158,22 @@ Test-Logic-Reset.
 ===================================  ======  ============  ==================
 Configuration                        Result  States        Run time
 ===================================  ======  ============  ==================
-regacc (functional reset on)         PASS    8,904         under 1 s
-regacc-no-func-reset                 PASS    8,072         under 1 s
-regacc-host-rule-as-written          error   488 to error  under 1 s
-regacc-func-reset-unseen             error   668 to error  under 1 s
+regacc (functional reset on)         PASS    19,394        under 1 s
+regacc-no-func-reset                 PASS    14,146        under 1 s
+regacc-done-rule                     error   838 to error  under 1 s
+regacc-busy-strict                   error   41 to error   under 1 s
 ===================================  ======  ============  ==================
 
 The two "error" lines are the counterexamples of sections 2.6 and 2.7. They
-break the host rule as first written and no other property of section 2.2.
-The specification now carries option (a) of 2.6, and ``make model`` expects
-these two configurations to keep finding their errors, so they print PASS
-when the error is found. No other property fails in any configuration.
+break the host rule in the form the switch selects and no other property of
+section 2.2. ``make model`` expects these two configurations to keep finding
+their errors, so they print PASS when the error is found. No other property
+fails in any configuration.
 
-2.6 Counterexample: host rule after Test-Logic-Reset
+2.6 Counterexample: done rule after Test-Logic-Reset
 ----------------------------------------------------
 
-Configuration ``regacc-host-rule-as-written``. The shortest trace found,
-written as scans:
+Configuration ``regacc-done-rule``. The case, written as scans:
 
 ==  ======  =============================================================
 #   Clock   Event and effect
@@ -176,74 +193,41 @@ written as scans:
 ==  ======  =============================================================
 
 After the host's own command B, C's capture showed done 0, yet C started.
-Following control.rst 4.4 the host takes C as dropped and scans C again.
-When C has finished, that capture shows done 1, so the repeat is taken too:
-C executes twice, B never executes, and the host files C's answer as B's.
-The capture at step 7 (done 0, overrun 1) is the same as that of a scan
-dropped behind an access still in flight, so the host cannot tell the two
-apart.
+Under the done rule the host takes C as dropped and scans C again, so C
+executes twice, B never executes, and the host files C's answer as B's. The
+captures at steps 3 and 7 show busy 1 and busy 0, so the busy rule tells
+them apart. The shortest trace of the current model is the same case with
+TRST in place of Test-Logic-Reset.
 
-Test case for the team (make target ``ctl-tap``, kd_tap and kd_tap_bridge
-with a target model that counts writes):
-
-* Test: ``regacc_tlr_inflight_resync``.
-* Sequence: target answer latency long enough that A is in flight at B's
-  Capture-DR (longer than Test-Logic-Reset plus an IR scan, about 20 TCK
-  cycles). Scan write A. At once, 5 TMS highs from Run-Test/Idle. IR scan
-  REGACC. Scan write B. Wait 8 TCK cycles in Run-Test/Idle after A's
-  answer. Scan write C. Wait 8 TCK cycles. Scan write C again. Scan a read
-  of ``0x0000``.
-* Expected by control.rst 4.4 as written: C's first scan captures done 0 and
-  is dropped; the target counts A once and C once.
-* Seen in the model: C's first scan captures done 0, overrun 1, and starts;
-  the trace ends there. By the rules of control.rst 4.3 the repeat then
-  captures done 1 once C has finished, and starts too, so the target counts
-  A once, C twice and B never.
-
-Fix options (the RTL is not changed here): (a) specification: after
-Test-Logic-Reset or TRST the host scans reads of ``0x0000`` until a capture
-shows done 1, and only then applies the 4.4 rule; the model checks this and
-it passes; (b) RTL and specification: report the capture-busy flag in a
-spare capture bit (bits 16:3 are zero), so the host knows at every capture
-whether its command will be taken.
+This case is the unit test ``regacc_busy_tlr`` of ``ctl-tap`` (Test-Logic-Reset
+and TRST with write A in flight, write B repeated while busy reads 1, then
+A and B each executed once) and the ``tlr_resync`` case of the quadrant
+tests.
 
 2.7 Counterexample: functional reset between capture and update
 ---------------------------------------------------------------
 
-Configuration ``regacc-func-reset-unseen``. The shortest trace found:
+Configuration ``regacc-busy-strict``. The shortest trace found:
 
 ==  ======  =============================================================
 #   Clock   Event and effect
 ==  ======  =============================================================
-1   TCK     Scan A (read) starts A.
-2   i_clk   The target executes A and answers; the acknowledge toggle
-            flips.
-3   TCK     Three edges: the acknowledge passes the synchronizer and
-            sets done 1.
-4   TCK     Scan B: Capture-DR shows done 1. Capture-busy 0.
-5   both    Functional reset: toggles, words and host view cleared; the
-            TCK side of the crossing is in reset.
-6   TCK     Update-DR of B: the crossing is in reset, so B starts nothing
+1   TCK     Scan B: Capture-DR shows busy 0. Capture-busy 0.
+2   both    Functional reset: toggles, words and host view cleared,
+            capture-busy held set. The TCK side of the crossing is in
+            reset.
+3   TCK     Update-DR of B: the crossing is in reset, so B starts nothing
             and sets nothing (control.rst 2.2).
 ==  ======  =============================================================
 
-The host saw done 1 and takes B as started. B never executes. The next
-capture shows done 0 and overrun 0. In the same way a reset after a start
-and before the target takes the access loses the access, and the host's next
-command, captured with done 0, starts while the host takes it as dropped.
-This follows from control.rst 2.2 and is not an RTL fault. The host rule
-holds only if the host learns of the reset otherwise and resynchronizes as
-in 2.6 option (a).
+The host saw busy 0 and takes B as started. B never executes. The next
+capture shows done 0 and busy 0, which by control.rst 4.4 tells the host
+that B's answer was lost to a reset and its effect is unknown. The
+attribution property of 2.2 holds on this trace.
 
-Test case for the team:
-
-* Test: ``regacc_func_reset_mid_scan``.
-* Sequence: scan read ``0x0000``; wait 8 TCK cycles; scan write B and pulse
-  ``i_rst_n`` low between its Capture-DR and Update-DR (in Shift-DR); scan
-  a read of ``0x0000``.
-* Expected: B does not execute; the last capture shows done 0 and overrun
-  0. The test documents that REGACC gives no sign of the reset.
-* Seen in the model: as expected.
+The unit test ``func_reset`` of ``ctl-tap`` covers the neighbouring case: a
+capture during the reset shows busy 1, and an update after the reset ends
+whose capture fell in it is dropped with overrun.
 
 3. Network root order (DR-5)
 ============================
@@ -316,7 +300,9 @@ which it leaves the root.
 3.4 What it leaves out
 ----------------------
 
-* The lock and lock abort (fetch_net.rst 2.5 and 3.4).
+* The lock and lock abort (fetch_net.rst 2.6 and 3.4).
+* The format error of a ``DEST_MASK`` descriptor (fetch_net.rst 2.5). It
+  stops the pattern by the same path as a read error.
 * Bursts split at 16 beats and 4 KB, the 16-burst and buffer-space limits
   (folded into the free choice of when a burst issues), RID and RRESP
   values other than error or not.
@@ -332,9 +318,9 @@ which it leaves the root.
 =====================  ======  ========  ==========
 Configuration          Result  States    Run time
 =====================  ======  ========  ==========
-root-order             PASS    36,988    8 s
-root-order-no-error    PASS    24,240    7 s
-root-order-large       PASS    182,637   43 s
+root-order             PASS    36,988    13 s
+root-order-no-error    PASS    24,240    11 s
+root-order-large       PASS    182,637   69 s
 =====================  ======  ========  ==========
 
 ``root-order`` is the model as committed (read error on). The RTL rule of
@@ -363,8 +349,9 @@ Fault                            Change                                    Caugh
 ===============================  ========================================  =============================================
 mut-tlr-clears-toggle            TLR clears the request toggle (DR-4       one access at a time (replay follows)
                                  before its fix)
-mut-busy-ignores-pending         capture-busy without pending              host rule
-mut-update-ignores-busy          Update-DR ignores capture-busy            one access at a time
+mut-busy-ignores-pending         busy without pending                      host attribution
+mut-busy-ignores-reset           busy without the crossing reset           host rule
+mut-update-ignores-busy          Update-DR ignores capture-busy            host rule
 mut-ack-taken-when-not-pending   acknowledge loads done with pending 0     fresh answer (access before TLR)
 mut-ack-sync-stuck               acknowledge synchronizer stuck            cover not reached; done unreachable
 mut-inline-ignores-idle          inline rule without fetch idle (DR-5)     order
@@ -373,7 +360,7 @@ mut-no-flush-on-error            queues not flushed on error               deadl
 mut-abort-flit-not-last          abort flit without ``last``               whole packet
 ===============================  ========================================  =============================================
 
-All nine were caught in the run of this target.
+All ten were caught in the run of this target.
 
 5. Commands
 ===========

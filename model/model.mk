@@ -13,13 +13,14 @@ MODEL_CFLAGS  := -O2 -mcx16
 MODEL_THREADS ?= 2
 
 # Configurations: a model source with some const values changed
-MODEL_CONFIGS ?= regacc regacc-no-func-reset regacc-host-rule-as-written \
-                 regacc-func-reset-unseen root-order root-order-no-error root-order-large
-# The two host-rule configurations keep the counterexamples of the rule as
-# first written: each must still find its error
+MODEL_CONFIGS ?= regacc regacc-no-func-reset regacc-done-rule \
+                 regacc-busy-strict root-order root-order-no-error root-order-large
+# The done-rule and strict busy-rule configurations keep the counterexamples
+# of the host rule: each must still find its error
 
 # Seeded faults: each must be caught (the verifier reports an error)
-MODEL_MUTANTS ?= mut-tlr-clears-toggle mut-busy-ignores-pending mut-update-ignores-busy \
+MODEL_MUTANTS ?= mut-tlr-clears-toggle mut-busy-ignores-pending mut-busy-ignores-reset \
+                 mut-update-ignores-busy \
                  mut-ack-taken-when-not-pending mut-ack-sync-stuck mut-inline-ignores-idle \
                  mut-idle-ignores-desc-queue mut-no-flush-on-error mut-abort-flit-not-last
 
@@ -63,10 +64,10 @@ model:
 	    regacc) run_cfg $$cfg regacc '' 1 pass;; \
 	    regacc-no-func-reset) run_cfg $$cfg regacc \
 	      's/FUNC_RESET : true/FUNC_RESET : false/' 1 pass;; \
-	    regacc-host-rule-as-written) run_cfg $$cfg regacc \
-	      's/HOST_RULE_AS_WRITTEN : false/HOST_RULE_AS_WRITTEN : true/; s/FUNC_RESET : true/FUNC_RESET : false/' 1 error;; \
-	    regacc-func-reset-unseen) run_cfg $$cfg regacc \
-	      's/HOST_SEES_FUNC_RESET : true/HOST_SEES_FUNC_RESET : false/' 1 error;; \
+	    regacc-done-rule) run_cfg $$cfg regacc \
+	      's/DONE_RULE : false/DONE_RULE : true/; s/FUNC_RESET : true/FUNC_RESET : false/' 1 error;; \
+	    regacc-busy-strict) run_cfg $$cfg regacc \
+	      's/STRICT_BUSY : false/STRICT_BUSY : true/' 1 error;; \
 	    root-order) run_cfg $$cfg root_order '' $(MODEL_THREADS) pass;; \
 	    root-order-no-error) run_cfg $$cfg root_order \
 	      's/READ_ERROR : true/READ_ERROR : false/' $(MODEL_THREADS) pass;; \
@@ -83,13 +84,15 @@ model-mutants:
 	for mut in $(MODEL_MUTANTS); do \
 	  case $$mut in \
 	    mut-tlr-clears-toggle) run_cfg $$mut regacc \
-	      's/^      clear_view();$$/      clear_view(); req_tgl := false;/' 1 error;; \
+	      's/^        clear_view();$$/        clear_view(); req_tgl := false;/' 1 error;; \
 	    mut-busy-ignores-pending) run_cfg $$mut regacc \
-	      's/cap_busy := in_flight | pend;/cap_busy := in_flight;/' 1 error;; \
+	      's/busy      := in_flight | pend | xing_rst;/busy      := in_flight | xing_rst;/' 1 error;; \
+	    mut-busy-ignores-reset) run_cfg $$mut regacc \
+	      's/busy      := in_flight | pend | xing_rst;/busy      := in_flight | pend;/; s/seen_busy := true;/seen_busy := false;/' 1 error;; \
 	    mut-update-ignores-busy) run_cfg $$mut regacc \
-	      's/start     := (act = 4) \& !cap_busy \& !xing_rst;/start     := (act = 4) \& !xing_rst;/' 1 error;; \
+	      's/start := !cap_busy \& !xing_rst;/start := !xing_rst;/' 1 error;; \
 	    mut-ack-taken-when-not-pending) run_cfg $$mut regacc \
-	      's/elsif ack_edge \& pend then/elsif ack_edge then/' 1 error;; \
+	      's/if ack_edge \& pend \& /if ack_edge \& /' 1 error;; \
 	    mut-ack-sync-stuck) run_cfg $$mut regacc \
 	      's/ack_s1   := ack_tgl;/ack_s1   := ack_s1;/' 1 error;; \
 	    mut-inline-ignores-idle) run_cfg $$mut root_order \

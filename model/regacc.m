@@ -13,12 +13,12 @@
 const
   -- Functional reset of both sides (control.rst 2.2)
   FUNC_RESET : true;
-  -- Host rule checked: true = control.rst 4.4 as written (any own command
-  -- since Test-Logic-Reset); false = only after a capture has shown done 1
-  -- since Test-Logic-Reset
-  HOST_RULE_AS_WRITTEN : false;
-  -- Host learns of a functional reset out of band (REGACC shows it nothing)
-  HOST_SEES_FUNC_RESET : true;
+  -- Host rule checked: false = the busy rule of control.rst 4.4; true = the
+  -- first rule, taken iff the capture showed done 1 after any own command
+  DONE_RULE : false;
+  -- Busy rule checked even when a functional reset falls between the
+  -- capture and the update
+  STRICT_BUSY : false;
   -- Ghost tags told apart; three tell the last access from the two before it
   NTAG : 3;
 
@@ -34,8 +34,9 @@ type
     val : val_t;   -- write data id
     tag : tag_t;   -- ghost: which Update-DR started it
   end;
-  -- Abstract TAP position: RTI stands for every state outside the DR column
-  tap_t  : enum { T_RTI, T_CAPDR, T_SHIFT, T_UPDDR };
+  -- Abstract TAP position: RTI stands for every state outside the DR column.
+  -- T_UPDLO is Update-DR after its falling edge.
+  tap_t  : enum { T_RTI, T_CAPDR, T_SHIFT, T_UPDDR, T_UPDLO };
   brg_t  : enum { BRG_IDLE, BRG_REQ, BRG_WAIT };
 
 var
@@ -54,6 +55,8 @@ var
   rtag      : tag_t;     -- ghost, undefined unless done
   cap_busy  : boolean;
   tap       : tap_t;
+  upd_start : boolean;   -- access started at the falling edge, undefined
+                         -- outside T_UPDLO
   -- i_clk side
   brg_rst   : boolean;
   rq_s1     : boolean;
@@ -68,7 +71,13 @@ var
   target    : val_t;     -- the one register of the target
   -- Host and ghosts
   seen_done : boolean;   -- done captured in this scan, undefined outside it
-  host_ok   : boolean;   -- host may apply the 4.4 rule
+  seen_busy : boolean;   -- busy captured in this scan, undefined outside it
+  host_ok   : boolean;   -- done rule: host has scanned a command
+  rst_cap   : boolean;   -- functional reset since this scan's capture
+  h_valid   : boolean;   -- host has a command it takes as started
+  h_tag     : tag_t;     -- its tag, undefined when it was not started
+  h_reset   : boolean;   -- TLR, TRST or reset since that command
+  c_busy_old : boolean;  -- cover: busy 1 captured after TLR, access in flight
   g_open    : boolean;   -- last started access not yet executed
   g_tag     : tag_t;     -- tag of the last started access
   g_exec    : boolean;   -- last started access executed
@@ -91,7 +100,10 @@ end;
 procedure host_reset_seen();
 begin
   undefine seen_done;
+  undefine seen_busy;
   host_ok := false;
+  rst_cap := false;
+  h_reset := true;
 end;
 
 -- =============================================================================
@@ -107,6 +119,7 @@ begin
   ack_seen := false;
   clear_view();
   tap      := T_RTI;
+  undefine upd_start;
   brg_rst  := false;
   rq_s1    := false;
   rq_sync  := false;
@@ -119,6 +132,9 @@ begin
   ack_tag  := 0;
   target   := 0;
   host_reset_seen();
+  h_valid  := false;
+  undefine h_tag;
+  c_busy_old := false;
   g_open   := false;
   g_tag    := 0;
   g_exec   := false;
@@ -127,117 +143,159 @@ begin
 end;
 
 -- =============================================================================
--- TCK edge: kd_tap flops from the values before the edge
+-- TCK edges: kd_tap flops from the values before the edge
 -- =============================================================================
 -- act: 0 idle, 1 select (RTI to Capture-DR), 2 capture, 3 exit (to
--- Update-DR), 4 update with command cmd_op/cmd_val, 5 TMS into TLR
-ruleset act : 0..5; cmd_op : op_t; cmd_val : val_t do
+-- Update-DR), 4 falling edge in Update-DR with command cmd_op/cmd_val,
+-- 5 TMS into TLR, 6 rising edge that leaves Update-DR
+ruleset act : 0..6; cmd_op : op_t; cmd_val : val_t do
 rule "tck"
   (act = 0 -> (tap = T_RTI | tap = T_SHIFT))
   & (act = 1 -> tap = T_RTI)
   & (act = 2 -> tap = T_CAPDR)
   & (act = 3 -> tap = T_SHIFT)
   & (act = 4 -> tap = T_UPDDR)
+  & (act = 5 -> tap != T_UPDLO)
+  & (act = 6 -> tap = T_UPDLO)
   & ((act != 4 & cmd_op = OP_RD & cmd_val = 0)
      | (act = 4 & !(cmd_op = OP_RD & cmd_val = 1)))
 ==>
 var
   in_flight : boolean;
   ack_edge  : boolean;
+  busy      : boolean;
   start     : boolean;
   nw        : word_t;
 begin
   in_flight := (req_tgl != ack_sync);
   ack_edge  := (ack_sync != ack_seen);
-  start     := (act = 4) & !cap_busy & !xing_rst;
+  busy      := in_flight | pend | xing_rst;
 
-  -- Host rule of control.rst 4.4, checked at Update-DR
-  if act = 4 & host_ok then
-    assert (start = seen_done) "host: taken iff captured done 1";
-  end;
+  if act = 4 then
+    -- Falling edge: only the request toggle and word move
+    start := !cap_busy & !xing_rst;
 
-  if start then
-    -- One access at a time, else the bridge can miss a toggle (a_one_in_flight)
-    assert !in_flight "start while an access is in flight";
-    assert !g_open "start before the previous access executed";
-    g_tag  := (g_tag + 1) % NTAG;
-    g_open := true;
-    g_exec := false;
-    g_old  := false;
-    undefine g_rdata;
-    nw.op  := cmd_op;
-    nw.val := cmd_val;
-    nw.tag := g_tag;
-  end;
-
-  -- Capture: the host sees the view before this edge
-  if act = 2 & !xing_rst then
-    if done then
-      assert !g_old "done 1 for an access started before TLR";
-      assert g_exec "done 1 for an access not executed";
-      assert rtag = g_tag "done 1 with a stale answer";
-      assert rdata = g_rdata "done 1 with wrong rdata";
-    end;
-    seen_done := done;
-    if done then
-      host_ok := true;
-    end;
-  elsif act = 2 then
-    -- Crossing held in reset: the view reads zero
-    seen_done := false;
-  end;
-
-  -- Host view (view_rst_n released)
-  if !xing_rst then
-    if act = 5 then
-      clear_view();
+    if DONE_RULE then
+      if host_ok then
+        assert (start = seen_done) "host: taken iff captured done 1";
+      end;
     else
-      if act = 2 then
-        cap_busy := in_flight | pend;
-      end;
-      if act = 4 & cap_busy then
-        ovr := true;
-      end;
-      if start then
-        pend  := true;
-        done  := false;
-        ovr   := false;
-        undefine rdata;
-        undefine rtag;
-      elsif ack_edge & pend then
-        pend  := false;
-        done  := true;
-        rdata := ack_rdata;
-        rtag  := ack_tag;
+      assert (seen_busy -> !start) "host: busy 1 captured, yet taken";
+      if STRICT_BUSY | !rst_cap then
+        assert (!seen_busy -> start) "host: busy 0 captured, yet dropped";
       end;
     end;
-  end;
 
-  -- Crossing flops (xing_rst_n): Test-Logic-Reset never touches them
-  if !xing_rst then
-    ack_seen := ack_sync;
-    ack_sync := ack_s1;
-    ack_s1   := ack_tgl;
     if start then
+      -- One access at a time, else the bridge can miss a toggle (a_one_in_flight)
+      assert !in_flight "start while an access is in flight";
+      assert !g_open "start before the previous access executed";
+      g_tag  := (g_tag + 1) % NTAG;
+      g_open := true;
+      g_exec := false;
+      g_old  := false;
+      undefine g_rdata;
+      nw.op  := cmd_op;
+      nw.val := cmd_val;
+      nw.tag := g_tag;
       req_tgl  := !req_tgl;
       req_word := nw;
     end;
-  end;
 
-  -- TAP position and host bookkeeping
-  if act = 1 then tap := T_CAPDR;
-  elsif act = 2 then tap := T_SHIFT;
-  elsif act = 3 then tap := T_UPDDR;
-  elsif act = 4 then
-    tap := T_RTI;
-    undefine seen_done;
-    if HOST_RULE_AS_WRITTEN then
-      host_ok := true;
+    -- The host takes its command as started when it captured busy 0
+    if !seen_busy then
+      h_valid := true;
+      h_reset := rst_cap;
+      if start then
+        h_tag := g_tag;
+      else
+        undefine h_tag;
+      end;
     end;
-  elsif act = 5 then
-    tap := T_RTI;
-    host_reset_seen();
-    g_old := true;
+
+    upd_start := start;
+    host_ok   := true;
+    tap := T_UPDLO;
+  else
+    -- Rising edge
+    if act = 2 & !xing_rst then
+      -- Capture: the host sees the view before this edge
+      if done then
+        assert !g_old "done 1 for an access started before TLR";
+        assert g_exec "done 1 for an access not executed";
+        assert rtag = g_tag "done 1 with a stale answer";
+        assert rdata = g_rdata "done 1 with wrong rdata";
+        if !DONE_RULE then
+          assert h_valid & !isundefined(h_tag) "done 1 with no command taken";
+          assert rtag = h_tag "done 1 for another command than the host's";
+        end;
+      end;
+      if !DONE_RULE & !done & !busy & h_valid then
+        assert h_reset "done 0, busy 0 after a taken command, no reset";
+      end;
+      if busy & g_old & in_flight then
+        c_busy_old := true;
+      end;
+      seen_done := done;
+      seen_busy := busy;
+      rst_cap   := false;
+    elsif act = 2 then
+      -- Crossing held in reset: the view reads zero, busy reads 1
+      seen_done := false;
+      seen_busy := true;
+      rst_cap   := false;
+    end;
+
+    -- Host view (view_rst_n released)
+    if !xing_rst then
+      if act = 5 then
+        clear_view();
+      else
+        if act = 2 then
+          cap_busy := busy;
+        end;
+        if act = 6 then
+          if upd_start then
+            pend  := true;
+            done  := false;
+            ovr   := false;
+            undefine rdata;
+            undefine rtag;
+          elsif cap_busy then
+            ovr := true;
+          end;
+        end;
+        if ack_edge & pend & !(act = 6 & upd_start) then
+          pend  := false;
+          done  := true;
+          rdata := ack_rdata;
+          rtag  := ack_tag;
+        end;
+      end;
+    end;
+
+    -- Crossing flops (xing_rst_n): Test-Logic-Reset never touches them
+    if !xing_rst then
+      ack_seen := ack_sync;
+      ack_sync := ack_s1;
+      ack_s1   := ack_tgl;
+    end;
+
+    -- TAP position and host bookkeeping
+    if act = 1 then tap := T_CAPDR;
+    elsif act = 2 then tap := T_SHIFT;
+    elsif act = 3 then tap := T_UPDDR;
+    elsif act = 6 then
+      tap := T_RTI;
+      undefine upd_start;
+      undefine seen_done;
+      undefine seen_busy;
+      rst_cap := false;
+    elsif act = 5 then
+      tap := T_RTI;
+      host_reset_seen();
+      g_old := true;
+    end;
   end;
 end;
 end;
@@ -246,14 +304,17 @@ end;
 rule "trst"
 begin
   clear_view();
+  -- Held set while the view is in reset
+  cap_busy := true;
   tap := T_RTI;
+  undefine upd_start;
   host_reset_seen();
   g_old := true;
 end;
 
 -- Release of xing_rst_n at a TCK edge
 rule "xing_release"
-  xing_rst
+  xing_rst & tap != T_UPDLO
 ==>
 begin
   xing_rst := false;
@@ -333,6 +394,10 @@ begin
   ack_sync := false;
   ack_seen := false;
   clear_view();
+  cap_busy := true;
+  if tap = T_SHIFT | tap = T_UPDDR | tap = T_UPDLO then
+    rst_cap := true;
+  end;
   brg_rst  := true;
   rq_s1    := false;
   rq_sync  := false;
@@ -345,9 +410,8 @@ begin
   ack_tag  := 0;
   target   := 0;
   g_old    := true;
-  if HOST_SEES_FUNC_RESET then
-    host_reset_seen();
-  end;
+  -- REGACC shows the host nothing of the reset; only the ghost knows
+  h_reset  := true;
 end;
 
 -- =============================================================================
@@ -375,3 +439,5 @@ cover "ack in transit while the next scan has captured"
   ack_tgl != ack_sync & tap = T_SHIFT;
 cover "functional reset with an access taken by the target"
   !FUNC_RESET | (xing_rst & g_exec & !g_open);
+cover "busy 1 captured after Test-Logic-Reset with an access in flight"
+  c_busy_old;

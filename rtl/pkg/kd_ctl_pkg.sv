@@ -22,7 +22,8 @@ package kd_ctl_pkg;
   // ===========================================================================
   // TAP
   // ===========================================================================
-  localparam int unsigned REGACC_STATUS_W = REGACC_DATA_LSB - REGACC_OVERRUN_BIT - 1;
+  localparam int unsigned REGACC_BUSY_BIT = REGACC_OVERRUN_BIT + 1;
+  localparam int unsigned REGACC_STATUS_W = REGACC_DATA_LSB - REGACC_BUSY_BIT - 1;
 
   // IEEE 1149.1 state transition table
   function automatic tap_state_e tap_next(input tap_state_e state, input logic tms);

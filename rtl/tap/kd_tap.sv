@@ -89,31 +89,23 @@ module kd_tap
   logic [IR_W-1:0]  ir_r;
   logic [IR_W-1:0]  ir_nxt;
   ir_code_e         ir_eff;
-  ir_code_e         ir_eff_nxt;
+  ir_code_e         ir_open;
+  ir_code_e         ir_open_nxt;
   logic             mode_r;
   logic             highz_r;
   logic             bsr_capture_r;
   logic             bsr_shift_r;
   logic             bsr_update_r;
-  logic             bsr_sel_nxt;
+  logic             bsr_sel;
   logic             enter_tlr;
 
   assign state_nxt  = tap_next(state_r, i_tms);
   assign enter_tlr  = (state_nxt == TAP_TEST_LOGIC_RESET);
   assign ir_eff     = ir_effective(ir_r, tck_lock);
 
-  always_comb begin
-    ir_nxt = ir_r;
-    if (enter_tlr) begin
-      ir_nxt = IR_IDCODE;
-    end else if (state_r == TAP_UPDATE_IR) begin
-      ir_nxt = ir_sr_r;
-    end
-  end
-
   // Unlocked decode; the lock gates the outputs after the flops
-  assign ir_eff_nxt  = ir_effective(ir_nxt, 1'b0);
-  assign bsr_sel_nxt = (ir_eff_nxt == IR_EXTEST) || (ir_eff_nxt == IR_SAMPLE);
+  assign ir_open = ir_effective(ir_r, 1'b0);
+  assign bsr_sel = (ir_open == IR_EXTEST) || (ir_open == IR_SAMPLE);
 
   // TRST is asynchronous in 1149.1 and TCK may be stopped, so every TAP
   // process resets asynchronously
@@ -121,27 +113,43 @@ module kd_tap
     if (!tap_rst_n) begin
       state_r       <= TAP_TEST_LOGIC_RESET;
       ir_sr_r       <= '0;
-      ir_r          <= IR_IDCODE;
-      mode_r        <= 1'b0;
-      highz_r       <= 1'b0;
       bsr_capture_r <= 1'b0;
       bsr_shift_r   <= 1'b0;
       bsr_update_r  <= 1'b0;
     end else begin
       state_r       <= state_nxt;
-      ir_r          <= ir_nxt;
-      bsr_capture_r <= bsr_sel_nxt && (state_nxt == TAP_CAPTURE_DR);
-      bsr_shift_r   <= bsr_sel_nxt && (state_nxt == TAP_SHIFT_DR);
-      bsr_update_r  <= bsr_sel_nxt && (state_nxt == TAP_UPDATE_DR);
+      bsr_capture_r <= bsr_sel && (state_nxt == TAP_CAPTURE_DR);
+      bsr_shift_r   <= bsr_sel && (state_nxt == TAP_SHIFT_DR);
+      bsr_update_r  <= bsr_sel && (state_nxt == TAP_UPDATE_DR);
       if (state_r == TAP_CAPTURE_IR) begin
         ir_sr_r <= IR_CAPTURE_VALUE;
       end else if (state_r == TAP_SHIFT_IR) begin
         ir_sr_r <= {i_tdi, ir_sr_r[IR_W-1:1]};
       end
-      if (enter_tlr || (state_r == TAP_UPDATE_IR)) begin
-        mode_r  <= (ir_eff_nxt == IR_EXTEST) || (ir_eff_nxt == IR_CLAMP);
-        highz_r <= (ir_eff_nxt == IR_HIGHZ);
-      end
+    end
+  end
+
+  // Instruction, falling edge
+  always_comb begin
+    ir_nxt = ir_r;
+    if (state_r == TAP_TEST_LOGIC_RESET) begin
+      ir_nxt = IR_IDCODE;
+    end else if (state_r == TAP_UPDATE_IR) begin
+      ir_nxt = ir_sr_r;
+    end
+  end
+
+  assign ir_open_nxt = ir_effective(ir_nxt, 1'b0);
+
+  always_ff @(negedge i_tck or negedge tap_rst_n) begin
+    if (!tap_rst_n) begin
+      ir_r    <= IR_IDCODE;
+      mode_r  <= 1'b0;
+      highz_r <= 1'b0;
+    end else begin
+      ir_r    <= ir_nxt;
+      mode_r  <= (ir_open_nxt == IR_EXTEST) || (ir_open_nxt == IR_CLAMP);
+      highz_r <= (ir_open_nxt == IR_HIGHZ);
     end
   end
 
@@ -207,6 +215,7 @@ module kd_tap
   logic                 overrun_r;
   logic [DATA_W-1:0]    rdata_r;
   logic                 cap_busy_r;
+  logic                 busy;
   logic                 regacc_sel;
   logic                 regacc_capture;
   logic                 regacc_update;
@@ -227,6 +236,7 @@ module kd_tap
 
   assign in_flight      = req_tgl_r ^ ack_sync;
   assign ack_edge       = ack_sync ^ ack_seen_r;
+  assign busy           = in_flight || pend_r || !xing_rst_n;
   assign regacc_sel     = (ir_eff == IR_REGACC);
   assign regacc_capture = regacc_sel && (state_r == TAP_CAPTURE_DR);
   assign regacc_update  = regacc_sel && (state_r == TAP_UPDATE_DR);
@@ -235,22 +245,28 @@ module kd_tap
   // Asynchronous, so an i_clk reset clears the toggles while TCK is stopped
   always_ff @(posedge i_tck or negedge xing_rst_n) begin
     if (!xing_rst_n) begin
-      req_tgl_r  <= 1'b0;
-      req_word_r <= '0;
       ack_seen_r <= 1'b0;
     end else begin
       ack_seen_r <= ack_sync;
-      if (regacc_start) begin
-        req_tgl_r  <= !req_tgl_r;
-        req_word_r <= regacc_sr_r;
-      end
+    end
+  end
+
+  // Request leaves at the falling edge in Update-DR
+  always_ff @(negedge i_tck or negedge xing_rst_n) begin
+    if (!xing_rst_n) begin
+      req_tgl_r  <= 1'b0;
+      req_word_r <= '0;
+    end else if (regacc_start) begin
+      req_tgl_r  <= !req_tgl_r;
+      req_word_r <= regacc_sr_r;
     end
   end
 
   assign o_req_tgl  = req_tgl_r;
   assign o_req_word = req_word_r;
 
-  // Host view: TLR clears it but never touches the toggles
+  // Host view: TLR clears it but never touches the toggles. The capture-busy
+  // flag resets to 1 so that a scan whose capture fell in a reset is dropped.
   always_ff @(posedge i_tck or negedge view_rst_n) begin
     if (!view_rst_n) begin
       pend_r     <= 1'b0;
@@ -258,7 +274,7 @@ module kd_tap
       error_r    <= 1'b0;
       overrun_r  <= 1'b0;
       rdata_r    <= '0;
-      cap_busy_r <= 1'b0;
+      cap_busy_r <= 1'b1;
     end else if (enter_tlr) begin
       pend_r     <= 1'b0;
       done_r     <= 1'b0;
@@ -270,7 +286,7 @@ module kd_tap
       // Pending covers the edge where the acknowledge has arrived but done
       // is not yet set, so a capture showing done 0 always refuses the update
       if (regacc_capture) begin
-        cap_busy_r <= in_flight || pend_r;
+        cap_busy_r <= busy;
       end
       if (regacc_update && cap_busy_r) begin
         overrun_r <= 1'b1;
@@ -313,7 +329,7 @@ module kd_tap
         case (ir_eff)
           IR_IDCODE:      idcode_sr_r <= idcode_value(i_instance, MFR_ID);
           IR_BIST_STATUS: bist_sr_r <= bist_cap;
-          IR_REGACC:      regacc_sr_r <= {rdata_r, REGACC_STATUS_W'(0), overrun_r, error_r, done_r};
+          IR_REGACC:      regacc_sr_r <= {rdata_r, REGACC_STATUS_W'(0), busy, overrun_r, error_r, done_r};
           default:        bypass_r <= 1'b0;
         endcase
       end else if (dr_shift) begin
@@ -371,7 +387,7 @@ module kd_tap
   // ===========================================================================
 `ifndef SYNTHESIS
   // No second access while one is in flight
-  a_one_in_flight : assert property (@(posedge i_tck) disable iff (!xing_rst_n)
+  a_one_in_flight : assert property (@(negedge i_tck) disable iff (!xing_rst_n)
     regacc_start |-> !in_flight);
 
   // Boundary test controls never active while locked

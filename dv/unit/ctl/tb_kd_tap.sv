@@ -142,6 +142,10 @@ module tb_kd_tap;
     end else if (bsr_shift) begin
       bsr_sr <= {bsr_tdi, bsr_sr[N_BSR-1:1]};
     end
+  end
+
+  // Update stage loads at the falling edge in Update-DR
+  always @(negedge tck) begin
     if (bsr_update) begin
       bsr_upd <= bsr_sr;
       bsr_updates++;
@@ -350,11 +354,13 @@ module tb_kd_tap;
     return v;
   endfunction
 
+  // Bit 3 is busy, bits 16:4 zero
   typedef struct {
     logic        done;
     logic        error;
     logic        overrun;
-    logic [13:0] zero;
+    logic        busy;
+    logic [12:0] zero;
     logic [31:0] rdata;
   } cap_t;
 
@@ -363,7 +369,8 @@ module tb_kd_tap;
     c.done    = v[REGACC_DONE_BIT];
     c.error   = v[REGACC_ERROR_BIT];
     c.overrun = v[REGACC_OVERRUN_BIT];
-    c.zero    = v[16:3];
+    c.busy    = v[3];
+    c.zero    = v[16:4];
     c.rdata   = v[REGACC_DATA_LSB +: 32];
     return c;
   endfunction
@@ -377,11 +384,13 @@ module tb_kd_tap;
   endtask
 
   task automatic expect_cap(input cap_t c, input logic done, input logic err,
-                            input logic ovr, input logic [31:0] rdata, input string what);
-    if (c.done !== done || c.error !== err || c.overrun !== ovr ||
+                            input logic ovr, input logic busy, input logic [31:0] rdata,
+                            input string what);
+    if (c.done !== done || c.error !== err || c.overrun !== ovr || c.busy !== busy ||
         (done && c.rdata !== rdata)) begin
-      fail($sformatf("%s: capture done %b err %b ovr %b rdata %h, expected %b %b %b %h",
-                     what, c.done, c.error, c.overrun, c.rdata, done, err, ovr, rdata));
+      fail($sformatf("%s: capture done %b err %b ovr %b busy %b rdata %h, expected %b %b %b %b %h",
+                     what, c.done, c.error, c.overrun, c.busy, c.rdata, done, err, ovr, busy,
+                     rdata));
     end
   endtask
 
@@ -537,6 +546,117 @@ module tb_kd_tap;
     if (bsr_mode !== 1'b0) fail("mode after TLR");
   endtask
 
+  // Half-cycle steps: the rising edge leaves TCK high, the falling edge ends the cycle
+  task automatic rise(input logic m);
+    tms = m;
+    #(tck_half_ps);
+    tck = 1'b1;
+    ref_state = ref_next(ref_state, m);
+    #1;
+  endtask
+
+  task automatic fall();
+    #(tck_half_ps - 1);
+    tck = 1'b0;
+    #1;
+  endtask
+
+  // IR or DR scan that stops in Exit1
+  task automatic scan_to_exit1(input logic ir, input int unsigned n, input logic [127:0] din);
+    logic        q;
+    logic [127:0] dout;
+    to_idle();
+    clock(1'b1, 1'b0, q);
+    if (ir) clock(1'b1, 1'b0, q);
+    clock(1'b0, 1'b0, q);
+    clock(1'b0, 1'b0, q);
+    shift(n, din, dout);
+  endtask
+
+  task automatic t_update_ir_edge();
+    logic [IR_W-1:0] codes [6] = '{IR_EXTEST, IR_HIGHZ, IR_SAMPLE, IR_CLAMP, IR_BYPASS, IR_EXTEST};
+    logic            old_mode;
+    logic            old_highz;
+    logic            exp_mode;
+    logic            exp_highz;
+    logic [IR_W-1:0] old_ir;
+    logic [N_BSR-1:0] pattern;
+    logic            old_tgl;
+    cap_t            c;
+    test_name = "update_ir_edge";
+    tlr();
+    foreach (codes[i]) begin
+      exp_mode  = (codes[i] == IR_EXTEST) || (codes[i] == IR_CLAMP);
+      exp_highz = (codes[i] == IR_HIGHZ);
+      old_mode  = bsr_mode;
+      old_highz = bsr_highz;
+      old_ir    = u_tap.ir_r;
+      scan_to_exit1(1'b1, IR_W, 128'(codes[i]));
+      rise(1'b1);
+      if (ref_state != TAP_UPDATE_IR) fail("Update-IR not reached");
+      if (bsr_mode !== old_mode || bsr_highz !== old_highz || u_tap.ir_r !== old_ir) begin
+        fail($sformatf("code %h: instruction taken at the rising edge into Update-IR", codes[i]));
+      end
+      fall();
+      if (bsr_mode !== exp_mode || bsr_highz !== exp_highz) begin
+        fail($sformatf("code %h: mode %b highz %b after the falling edge in Update-IR",
+                       codes[i], bsr_mode, bsr_highz));
+      end
+      rise(1'b0);
+      if (bsr_mode !== exp_mode || bsr_highz !== exp_highz) fail("controls moved leaving Update-IR");
+      fall();
+    end
+
+    // Boundary update stage loads at the falling edge in Update-DR
+    pattern = N_BSR'(rnd(1 << N_BSR)) | N_BSR'(1);
+    scan_to_exit1(1'b0, N_BSR, 128'(pattern));
+    bsr_upd = ~pattern;
+    rise(1'b1);
+    if (bsr_update !== 1'b1) fail("o_bsr_update low in Update-DR");
+    if (bsr_upd === pattern) fail("boundary update before the falling edge");
+    fall();
+    if (bsr_upd !== pattern) fail("boundary update missing at the falling edge in Update-DR");
+    rise(1'b0);
+    if (bsr_update !== 1'b0) fail("o_bsr_update high after Update-DR");
+    fall();
+
+    // Test-Logic-Reset clears mode at its falling edge
+    if (bsr_mode !== 1'b1) fail("EXTEST mode missing before TLR");
+    rise(1'b1);
+    fall();
+    rise(1'b1);
+    fall();
+    rise(1'b1);
+    if (ref_state != TAP_TEST_LOGIC_RESET) fail("TLR not reached");
+    if (bsr_mode !== 1'b1) fail("mode cleared at the rising edge into TLR");
+    fall();
+    if (bsr_mode !== 1'b0 || u_tap.ir_r !== IR_IDCODE) fail("TLR did not reset the instruction");
+
+    // REGACC request leaves at the falling edge in Update-DR
+    grant_max = 0;
+    rsp_min   = 1;
+    rsp_max   = 2;
+    ir_load(IR_REGACC);
+    idle(8);
+    old_tgl = req_tgl;
+    scan_to_exit1(1'b0, REGACC_W, regacc_cmd(1'b1, 16'h0044, 32'h0E0E_1234));
+    rise(1'b1);
+    if (req_tgl !== old_tgl) fail("REGACC toggle moved at the rising edge into Update-DR");
+    fall();
+    if (req_tgl === old_tgl) fail("REGACC toggle did not move at the falling edge in Update-DR");
+    if (req_word !== regacc_cmd(1'b1, 16'h0044, 32'h0E0E_1234)) fail("REGACC request word wrong");
+    rise(1'b0);
+    fall();
+    idle(8);
+    regacc(1'b0, 16'h0000, '0, c);
+    expect_cap(c, 1'b1, 1'b0, 1'b0, 1'b0, 32'h0, "write started at the falling edge");
+    idle(8);
+    if (mem[8'h11] !== 32'h0E0E_1234) fail("REGACC write from the edge test lost");
+    rsp_min = 1;
+    rsp_max = 6;
+    tlr();
+  endtask
+
   task automatic t_regacc_traffic();
     cap_t        c;
     logic        w;
@@ -571,7 +691,7 @@ module tb_kd_tap;
       // The capture reports the previous command
       exp_err   = addr_err(prev_a);
       exp_rdata = (prev_w || exp_err) ? 32'h0 : ref_mem[prev_a[9:2]];
-      expect_cap(c, 1'b1, exp_err, 1'b0, exp_rdata, $sformatf("access %0d", i));
+      expect_cap(c, 1'b1, exp_err, 1'b0, 1'b0, exp_rdata, $sformatf("access %0d", i));
       prev_w = w;
       prev_a = a;
       if (w && !addr_err(a)) ref_mem[a[9:2]] = d;
@@ -592,10 +712,10 @@ module tb_kd_tap;
       regacc(1'b1, 16'h0040, 32'h5A5A_0000 + i, c);
       idle(8);
       regacc(1'b0, 16'h0040, '0, c);
-      expect_cap(c, 1'b1, 1'b0, 1'b0, 32'h0, "latency write");
+      expect_cap(c, 1'b1, 1'b0, 1'b0, 1'b0, 32'h0, "latency write");
       idle(8);
       regacc(1'b0, 16'h0000, '0, c);
-      expect_cap(c, 1'b1, 1'b0, 1'b0, 32'h5A5A_0000 + i, "latency read");
+      expect_cap(c, 1'b1, 1'b0, 1'b0, 1'b0, 32'h5A5A_0000 + i, "latency read");
       // The read of ID must finish before the next command's capture
       idle(8);
       // Random TCK phase against i_clk
@@ -616,17 +736,17 @@ module tb_kd_tap;
     regacc(1'b1, 16'h0080, 32'h1111_2222, c);
     // In flight at the next two captures: both commands are dropped
     regacc(1'b1, 16'h0084, 32'h3333_4444, c);
-    expect_cap(c, 1'b0, 1'b0, 1'b0, '0, "first capture while in flight");
+    expect_cap(c, 1'b0, 1'b0, 1'b0, 1'b1, '0, "first capture while in flight");
     regacc(1'b1, 16'h0084, 32'h3333_4444, c);
-    expect_cap(c, 1'b0, 1'b0, 1'b1, '0, "second capture while in flight");
+    expect_cap(c, 1'b0, 1'b0, 1'b1, 1'b1, '0, "second capture while in flight");
     wait_clk(2500);
     idle(2);
     regacc(1'b0, 16'h0080, '0, c);
-    expect_cap(c, 1'b1, 1'b0, 1'b1, 32'h0, "capture after the write");
+    expect_cap(c, 1'b1, 1'b0, 1'b1, 1'b0, 32'h0, "capture after the write");
     wait_clk(2500);
     idle(2);
     regacc(1'b0, 16'h0000, '0, c);
-    expect_cap(c, 1'b1, 1'b0, 1'b0, 32'h1111_2222, "read after overrun");
+    expect_cap(c, 1'b1, 1'b0, 1'b0, 1'b0, 32'h1111_2222, "read after overrun");
     wait_clk(2500);
     if (seen.size() != n_before + 3) fail($sformatf("overrun: %0d accesses, expected 3",
                                                     seen.size() - n_before));
@@ -639,10 +759,10 @@ module tb_kd_tap;
     n_before = seen.size();
     regacc(1'b1, 16'h0088, 32'h5555_6666, c);
     regacc(1'b1, 16'h008C, 32'h7777_8888, c);
-    expect_cap(c, 1'b0, 1'b0, 1'b0, '0, "capture before the answer");
+    expect_cap(c, 1'b0, 1'b0, 1'b0, 1'b1, '0, "capture before the answer");
     idle(2);
     regacc(1'b0, 16'h0000, '0, c);
-    expect_cap(c, 1'b1, 1'b0, 1'b1, 32'h0, "answer arrived before the dropping update");
+    expect_cap(c, 1'b1, 1'b0, 1'b1, 1'b0, 32'h0, "answer arrived before the dropping update");
     wait_clk(300);
     idle(2);
     if (seen.size() != n_before + 2) fail($sformatf("late answer: %0d accesses, expected 2",
@@ -681,7 +801,7 @@ module tb_kd_tap;
     // The host view is cleared
     ir_load(IR_REGACC);
     regacc(1'b0, 16'h0000, '0, c);
-    expect_cap(c, 1'b0, 1'b0, 1'b0, '0, "capture after TLR");
+    expect_cap(c, 1'b0, 1'b0, 1'b0, 1'b0, '0, "capture after TLR");
     idle(8);
     // TLR while an access is in flight: its answer is discarded
     n_before = seen.size();
@@ -689,71 +809,104 @@ module tb_kd_tap;
     rsp_max   = 3000;
     grant_max = 0;
     regacc(1'b0, 16'h00C0, '0, c);
-    expect_cap(c, 1'b1, 1'b0, 1'b0, mem[0], "read before mid-access TLR");
+    expect_cap(c, 1'b1, 1'b0, 1'b0, 1'b0, mem[0], "read before mid-access TLR");
     idle(2);
     tlr();
     ir_load(IR_REGACC);
     regacc(1'b1, 16'h00C4, 32'hBAD0_BAD0, c);
-    expect_cap(c, 1'b0, 1'b0, 1'b0, '0, "capture after mid-access TLR");
+    expect_cap(c, 1'b0, 1'b0, 1'b0, 1'b1, '0, "capture after mid-access TLR");
     regacc(1'b0, 16'h0000, '0, c);
-    expect_cap(c, 1'b0, 1'b0, 1'b1, '0, "update during dropped access");
+    expect_cap(c, 1'b0, 1'b0, 1'b1, 1'b1, '0, "update during dropped access");
     wait_clk(3500);
     idle(2);
     regacc(1'b0, 16'h0000, '0, c);
-    expect_cap(c, 1'b0, 1'b0, 1'b1, '0, "stale answer after TLR");
+    expect_cap(c, 1'b0, 1'b0, 1'b1, 1'b0, '0, "stale answer after TLR");
     wait_clk(3500);
     idle(2);
     rsp_min = 1;
     rsp_max = 4;
     regacc(1'b0, 16'h0000, '0, c);
-    expect_cap(c, 1'b1, 1'b0, 1'b0, mem[0], "first answer after TLR");
+    expect_cap(c, 1'b1, 1'b0, 1'b0, 1'b0, mem[0], "first answer after TLR");
     idle(8);
     if (seen.size() != n_before + 3) fail($sformatf("mid-access TLR: %0d accesses, expected 3",
                                                     seen.size() - n_before));
     if (mem[8'h31] === 32'hBAD0_BAD0) fail("dropped write reached the target");
   endtask
 
-  // Counterexample of the REGACC model: after Test-Logic-Reset the host must
-  // read ID until done is 1 before it trusts a capture again
-  task automatic t_tlr_resync();
+  // Counterexample of the REGACC model: after Test-Logic-Reset with an access
+  // in flight, done 0 does not tell a dropped command from a taken one. The
+  // host repeats its command while busy reads 1 and needs no other reads.
+  task automatic busy_across_reset(input logic use_trst, input logic [15:0] a_addr,
+                                   input logic [15:0] b_addr);
     cap_t        c;
     int unsigned n_before;
     int unsigned tries;
-    int unsigned count_c;
-    test_name = "tlr_resync";
+    int unsigned count_a;
+    int unsigned count_b;
+    logic [31:0] a_data;
+    logic [31:0] b_data;
+    a_data    = 32'hA000_0000 | 32'(rnd(65536));
+    b_data    = 32'hB000_0000 | 32'(rnd(65536));
     grant_max = 0;
     rsp_min   = 1500;
     rsp_max   = 1500;
     ir_load(IR_REGACC);
+    idle(8);
     n_before = seen.size();
-    regacc(1'b1, 16'h00D0, 32'hA000_00AA, c);
-    tlr();
+    regacc(1'b1, a_addr, a_data, c);
+    if (c.busy !== 1'b0) fail("busy before A");
+
+    // Reset with A in flight
+    if (use_trst) begin
+      trst_n = 1'b0;
+      #(2 * tck_half_ps);
+      trst_n = 1'b1;
+      ref_state = TAP_TEST_LOGIC_RESET;
+      #(tck_half_ps);
+      clocks(1'b1, 2);
+    end else begin
+      tlr();
+    end
     ir_load(IR_REGACC);
-    regacc(1'b1, 16'h00D4, 32'hB000_00BB, c);
-    tries = 0;
-    do begin
-      wait_clk(300);
-      idle(8);
-      regacc(1'b0, 16'h0000, '0, c);
-      tries++;
-    end while (!c.done && tries < 50);
-    if (!c.done) fail("no done after resynchronizing reads");
+    regacc(1'b1, b_addr, b_data, c);
+    expect_cap(c, 1'b0, 1'b0, 1'b0, 1'b1, '0, "first capture after reset, A in flight");
     rsp_min = 1;
     rsp_max = 4;
+
+    // Repeat B while busy
+    tries = 1;
+    while (c.busy === 1'b1 && tries < 50) begin
+      wait_clk(300);
+      idle(8);
+      regacc(1'b1, b_addr, b_data, c);
+      tries++;
+    end
+    expect_cap(c, 1'b0, 1'b0, 1'b1, 1'b0, '0, "capture that takes B");
+    if (tries < 2) fail("B taken at the first capture after the reset");
     idle(8);
-    regacc(1'b1, 16'h00D8, 32'hC000_00CC, c);
-    expect_cap(c, 1'b1, 1'b0, 1'b0, mem[0], "capture before C");
+    regacc(1'b0, b_addr, '0, c);
+    expect_cap(c, 1'b1, 1'b0, 1'b0, 1'b0, 32'h0, "B done");
     idle(8);
     regacc(1'b0, 16'h0000, '0, c);
-    expect_cap(c, 1'b1, 1'b0, 1'b0, '0, "C done");
+    expect_cap(c, 1'b1, 1'b0, 1'b0, 1'b0, b_data, "read back B");
     idle(8);
-    count_c = 0;
+
+    count_a = 0;
+    count_b = 0;
     for (int unsigned i = n_before; i < seen.size(); i++) begin
-      if (seen[i].write && seen[i].addr == 16'h00D8) count_c++;
-      if (seen[i].write && seen[i].addr == 16'h00D4) fail("write B dropped at capture reached the bus");
+      if (seen[i].write && seen[i].addr == a_addr) count_a++;
+      if (seen[i].write && seen[i].addr == b_addr) count_b++;
     end
-    if (count_c != 1) fail($sformatf("write C ran %0d times, expected once", count_c));
-    if (mem[8'h34] !== 32'hA000_00AA) fail("write A did not complete once");
+    if (count_a != 1) fail($sformatf("write A ran %0d times, expected once", count_a));
+    if (count_b != 1) fail($sformatf("write B ran %0d times, expected once", count_b));
+    if (mem[a_addr[9:2]] !== a_data) fail("write A lost");
+  endtask
+
+  task automatic t_regacc_busy_tlr();
+    test_name = "regacc_busy_tlr";
+    busy_across_reset(1'b0, 16'h00D0, 16'h00D4);
+    test_name = "regacc_busy_trst";
+    busy_across_reset(1'b1, 16'h00D8, 16'h00DC);
   endtask
 
   task automatic set_lock(input logic v);
@@ -831,7 +984,8 @@ module tb_kd_tap;
   endtask
 
   task automatic t_func_reset();
-    cap_t c;
+    cap_t        c;
+    int unsigned n_before;
     test_name = "func_reset";
     grant_max = 0;
     rsp_min   = 300;
@@ -848,10 +1002,38 @@ module tb_kd_tap;
     rsp_max = 3;
     idle(4);
     regacc(1'b0, 16'h0000, '0, c);
-    expect_cap(c, 1'b0, 1'b0, 1'b0, '0, "capture after functional reset");
+    expect_cap(c, 1'b0, 1'b0, 1'b0, 1'b0, '0, "capture after functional reset");
     idle(8);
     regacc(1'b0, 16'h0000, '0, c);
-    expect_cap(c, 1'b1, 1'b0, 1'b0, mem[0], "access after functional reset");
+    expect_cap(c, 1'b1, 1'b0, 1'b0, 1'b0, mem[0], "access after functional reset");
+    idle(8);
+
+    // A capture in functional reset reads busy 1, and its update is dropped
+    // even when the reset ends before it
+    n_before = seen.size();
+    rst_n_pin = 1'b0;
+    wait_clk(5);
+    regacc(1'b1, 16'h0104, 32'h7777_1111, c);
+    expect_cap(c, 1'b0, 1'b0, 1'b0, 1'b1, '0, "capture in functional reset");
+    fork
+      regacc(1'b1, 16'h0104, 32'h7777_1111, c);
+      begin
+        wait (ref_state == TAP_SHIFT_DR);
+        rst_n_pin = 1'b1;
+      end
+    join
+    expect_cap(c, 1'b0, 1'b0, 1'b0, 1'b1, '0, "capture before the reset ends");
+    wait_clk(20);
+    idle(8);
+    regacc(1'b0, 16'h0000, '0, c);
+    expect_cap(c, 1'b0, 1'b0, 1'b1, 1'b0, '0, "update after the reset ends");
+    idle(8);
+    regacc(1'b0, 16'h0000, '0, c);
+    expect_cap(c, 1'b1, 1'b0, 1'b0, 1'b0, mem[0], "first answer after the reset");
+    idle(8);
+    if (seen.size() != n_before + 2) fail($sformatf("reset capture: %0d accesses, expected 2",
+                                                    seen.size() - n_before));
+    if (mem[8'h41] === 32'h7777_1111) fail("write captured in reset reached the target");
     // Functional reset leaves EXTEST in place
     ir_load(IR_EXTEST);
     rst_n_pin = 1'b0;
@@ -891,6 +1073,7 @@ module tb_kd_tap;
     t_ir_capture();
     t_bypass();
     t_decode(1'b0);
+    t_update_ir_edge();
     set_lock(1'b1);
     t_decode(1'b1);
     set_lock(1'b0);
@@ -898,7 +1081,7 @@ module tb_kd_tap;
     t_regacc_latency();
     t_overrun();
     t_tlr_no_replay();
-    t_tlr_resync();
+    t_regacc_busy_tlr();
     t_lock_tck_stopped();
     t_bist_status();
     t_func_reset();

@@ -108,11 +108,6 @@ measured on RTL that has not changed since.
 
 ## Known issues
 
-- The TAP loads a new instruction at the rising TCK edge that leaves
-  Update-IR, half a TCK later than the falling edge that 1149.1 specifies.
-- After Test-Logic-Reset, TRST or a functional reset, a REGACC host must
-  resynchronize with reads of ID until done is 1 (`doc/interface/control.rst`
-  4.4). The capture does not report whether an access is in flight.
 - A collar retires and moves a faulty spare at APPLY, after the analyser's
   choice. It can call a memory unrepairable where a joint choice would have
   fitted. A retirement marks the spare soft, so a later CLEAR_SOFT undoes a
