@@ -221,6 +221,7 @@ module kd_tap
   logic                 regacc_update;
   logic                 regacc_start;
   logic [REGACC_W-1:0]  regacc_sr_r;
+  logic [REGACC_W-1:0]  regacc_cap;
 
   kd_sync #(
     .WIDTH       (1),
@@ -237,6 +238,7 @@ module kd_tap
   assign in_flight      = req_tgl_r ^ ack_sync;
   assign ack_edge       = ack_sync ^ ack_seen_r;
   assign busy           = in_flight || pend_r || !xing_rst_n;
+  assign regacc_cap     = {rdata_r, REGACC_STATUS_W'(0), busy, overrun_r, error_r, done_r};
   assign regacc_sel     = (ir_eff == IR_REGACC);
   assign regacc_capture = regacc_sel && (state_r == TAP_CAPTURE_DR);
   assign regacc_update  = regacc_sel && (state_r == TAP_UPDATE_DR);
@@ -329,7 +331,7 @@ module kd_tap
         case (ir_eff)
           IR_IDCODE:      idcode_sr_r <= idcode_value(i_instance, MFR_ID);
           IR_BIST_STATUS: bist_sr_r <= bist_cap;
-          IR_REGACC:      regacc_sr_r <= {rdata_r, REGACC_STATUS_W'(0), busy, overrun_r, error_r, done_r};
+          IR_REGACC:      regacc_sr_r <= regacc_cap;
           default:        bypass_r <= 1'b0;
         endcase
       end else if (dr_shift) begin
