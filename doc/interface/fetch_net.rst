@@ -407,7 +407,8 @@ cycle leave the count at zero.
 ========
 
 ``i_rst_n`` resets every queue, counter, status and summary, the group
-registers and the response FIFO. During reset ``o_desc_ready``,
+registers and the response FIFO. The reset is synchronous. From the first
+rising edge with ``i_rst_n`` low until it is released ``o_desc_ready``,
 ``o_inl_req_ready``, ``o_inl_ready``, ``o_rready``, ``o_ring_ready``,
 ``o_arvalid`` and ``o_net_valid`` are low. They stay low in the first cycle
 after reset (the readies are flop outputs released by the first rising

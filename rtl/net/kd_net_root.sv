@@ -255,6 +255,8 @@ module kd_net_root
     !(take_fetch_req && take_inl_req));
   a_inl_after_fetch : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take_inl_req |-> i_fetch_idle);
+  a_fetch_no_mask_mode : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_fetch_req |-> (i_fetch_req.spec.dest_mode != DEST_MASK));
   a_no_push_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     seq_push |-> ((obuf_ready | ~seq_sel_r) == '1));
   a_data_only_in_packet : assert property (@(posedge i_clk) disable iff (!i_rst_n)

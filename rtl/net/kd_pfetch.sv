@@ -58,6 +58,7 @@ module kd_pfetch
   logic         run;
   logic         idle;
   logic         rd_error;
+  logic         fmt_error;
   logic         lock_abort;
   logic         clear_error;
 
@@ -86,6 +87,9 @@ module kd_pfetch
   assign o_desc_ready = live_r && run && !i_lock && dq_ready;
   assign desc_push    = i_desc_valid && o_desc_ready;
 
+  // A descriptor has no mask field, so DEST_MASK stops the pattern
+  assign fmt_error    = desc_push && (i_desc.spec.dest_mode == DEST_MASK);
+
   kd_fifo #(
     .WIDTH ($bits(fetch_desc_t)),
     .DEPTH (DESC_QUEUE_DEPTH)
@@ -93,7 +97,7 @@ module kd_pfetch
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
     .i_flush (!run),
-    .i_valid (desc_push),
+    .i_valid (desc_push && !fmt_error),
     .o_ready (dq_ready),
     .i_data  (i_desc),
     .o_valid (dq_valid),
@@ -388,6 +392,7 @@ module kd_pfetch
   // Error, lock and idle
   // ===========================================================================
   logic                     read_error_r;
+  logic                     format_error_r;
   logic                     lock_abort_r;
   logic [AXI_ADDR_W-1:0]    err_addr_r;
   logic [1:0]               err_resp_r;
@@ -404,7 +409,7 @@ module kd_pfetch
     end else begin
       unique case (state_r)
         FETCH_RUN: begin
-          if (rd_error || lock_abort) begin
+          if (rd_error || fmt_error || lock_abort) begin
             state_r <= FETCH_DRAIN;
           end
         end
@@ -425,19 +430,25 @@ module kd_pfetch
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_error_r <= 1'b0;
-      lock_abort_r <= 1'b0;
-      err_addr_r   <= '0;
-      err_resp_r   <= AXI_RESP_OKAY;
-      irq_r        <= 1'b0;
+      read_error_r   <= 1'b0;
+      format_error_r <= 1'b0;
+      lock_abort_r   <= 1'b0;
+      err_addr_r     <= '0;
+      err_resp_r     <= AXI_RESP_OKAY;
+      irq_r          <= 1'b0;
     end else begin
-      irq_r <= rd_error;
+      irq_r <= rd_error || fmt_error;
       if (clear_error) begin
-        read_error_r <= 1'b0;
-        lock_abort_r <= 1'b0;
-        err_addr_r   <= '0;
-        err_resp_r   <= AXI_RESP_OKAY;
+        read_error_r   <= 1'b0;
+        format_error_r <= 1'b0;
+        lock_abort_r   <= 1'b0;
+        err_addr_r     <= '0;
+        err_resp_r     <= AXI_RESP_OKAY;
       end else begin
+        if (fmt_error) begin
+          format_error_r <= 1'b1;
+          err_addr_r     <= {i_desc.addr[AXI_ADDR_W-1:WORD_SHIFT], WORD_SHIFT'(0)};
+        end
         if (rd_error) begin
           read_error_r <= 1'b1;
           err_addr_r   <= beat_addr;
@@ -451,7 +462,7 @@ module kd_pfetch
   end
 
   assign o_idle      = idle;
-  assign o_error     = read_error_r;
+  assign o_error     = read_error_r || format_error_r;
   assign o_irq_error = irq_r;
 
   // ===========================================================================
@@ -502,11 +513,12 @@ module kd_pfetch
 
   always_comb begin
     status = '0;
-    status[FST_READ_ERROR_BIT] = read_error_r;
-    status[FST_LOCK_ABORT_BIT] = lock_abort_r;
-    status[FST_DRAINING_BIT]   = (state_r == FETCH_DRAIN);
-    status[FST_IDLE_BIT]       = idle;
-    status[FST_RRESP_LSB +: 2] = err_resp_r;
+    status[FST_READ_ERROR_BIT]   = read_error_r;
+    status[FST_LOCK_ABORT_BIT]   = lock_abort_r;
+    status[FST_DRAINING_BIT]     = (state_r == FETCH_DRAIN);
+    status[FST_IDLE_BIT]         = idle;
+    status[FST_RRESP_LSB +: 2]   = err_resp_r;
+    status[FST_FORMAT_ERROR_BIT] = format_error_r;
     level = '0;
     level[FLVL_QUEUE_LSB +: DESC_CNT_W]          = dq_count;
     level[FLVL_OUTSTANDING_LSB +: OUTSTANDING_W] = bf_count;

@@ -50,11 +50,12 @@ package kd_net_pkg;
   localparam logic [REG_OFFSET_W-1:0] FETCH_COMPLETED   = 8'h18;
 
   // FETCH_STATUS fields
-  localparam int unsigned FST_READ_ERROR_BIT = 0;
-  localparam int unsigned FST_LOCK_ABORT_BIT = 1;
-  localparam int unsigned FST_DRAINING_BIT   = 2;
-  localparam int unsigned FST_IDLE_BIT       = 3;
-  localparam int unsigned FST_RRESP_LSB      = 4;
+  localparam int unsigned FST_READ_ERROR_BIT   = 0;
+  localparam int unsigned FST_LOCK_ABORT_BIT   = 1;
+  localparam int unsigned FST_DRAINING_BIT     = 2;
+  localparam int unsigned FST_IDLE_BIT         = 3;
+  localparam int unsigned FST_RRESP_LSB        = 4;
+  localparam int unsigned FST_FORMAT_ERROR_BIT = 6;
 
   // FETCH_CTRL fields
   localparam int unsigned FCTRL_CLEAR_ERROR_BIT  = 0;
@@ -85,8 +86,9 @@ package kd_net_pkg;
   // ===========================================================================
   // Response sink
   // ===========================================================================
-  localparam int unsigned RSP_FIFO_DEPTH  = 256;
-  localparam int unsigned RSP_FIFO_AW     = 8;
+  // A broadcast READ brings NUM_EPS * (RESP_WORDS + 1) = 288 words
+  localparam int unsigned RSP_FIFO_DEPTH  = 512;
+  localparam int unsigned RSP_FIFO_AW     = $clog2(RSP_FIFO_DEPTH);
   localparam int unsigned RSP_PTR_W       = RSP_FIFO_AW + 1;
   // TAG and STATUS must be present for the summaries
   localparam int unsigned RSP_MIN_WORDS   = 2;

@@ -226,10 +226,15 @@ module tb_kd_net_hub;
   int fetch_pending;
   int net_pending;
 
+  // Resets are synchronous, so the ports are checked from the second edge
+  // of a reset
+  logic in_reset_r = 1'b0;
+
   always @(posedge clk) begin
+    in_reset_r <= !rst_n;
     if (!rst_n) begin
-      if (desc_ready || inl_req_ready || inl_ready || ring_ready || rready || arvalid
-          || net_valid != '0) begin
+      if (in_reset_r && (desc_ready || inl_req_ready || inl_ready || ring_ready || rready
+                         || arvalid || net_valid != '0)) begin
         fail("a port is open during reset");
       end
     end else begin
@@ -574,7 +579,7 @@ module tb_kd_net_hub;
     int k;
     set_groups();
     reset_phase();
-    for (int i = 0; i < n; i++) push_desc(rand_desc(max_len, 1'b1));
+    for (int i = 0; i < n; i++) push_desc(rand_desc(max_len, 1'b0));
     wait_idle();
     check_streams(1'b0, k);
     check_counters();
@@ -621,7 +626,7 @@ module tb_kd_net_hub;
     for (int i = 0; i < 60; i++) begin
       s = rand_spec(1'b1);
       if ($urandom_range(1) == 0) begin
-        push_desc(rand_desc(64, 1'b1));
+        push_desc(rand_desc(64, 1'b0));
       end else begin
         logic [31:0] m;
         m = $urandom;
@@ -702,6 +707,165 @@ module tb_kd_net_hub;
     check_streams(1'b0, k);
     check_counters();
     clear_got();
+  endtask
+
+  // Pushes a descriptor that must produce no packet
+  task automatic push_desc_no_pkt(input fetch_desc_t d);
+    desc_count++;
+    desc_valid = 1'b1;
+    desc       = d;
+    handshake(desc_ready);
+    desc_valid = 1'b0;
+  endtask
+
+  task automatic halt_clear_recover();
+    int k;
+    reg_wr(1'b0, FETCH_CTRL, 32'h3);
+    reg_expect(1'b0, FETCH_STATUS, 32'h8);
+    if (fetch_error) fail("fetch error level stays after clear");
+    reg_expect(1'b0, FETCH_ERR_ADDR_LO, 32'h0);
+    reg_expect(1'b0, FETCH_ERR_ADDR_HI, 32'h0);
+    clear_got();
+    reset_phase();
+    for (int i = 0; i < 4; i++) push_desc(rand_desc(200, 1'b0));
+    wait_idle();
+    check_streams(1'b0, k);
+    check_counters();
+    clear_got();
+  endtask
+
+  // The router link holds the last word of packet A in the root's central
+  // stage, so the root is between packets when B's failing beat arrives
+  logic err_seen;
+  logic err_in_packet;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_pfetch.rd_error) begin
+      err_seen      <= 1'b1;
+      err_in_packet <= u_dut.u_pfetch.pkt_open || u_dut.u_root.state_r != ROOT_IDLE;
+    end
+  end
+
+  task automatic t_error_between();
+    int          k;
+    int          irq0;
+    int          waited;
+    logic [31:0] d;
+    fetch_desc_t a;
+    fetch_desc_t b;
+    reset_phase();
+    clear_got();
+    reg_wr(1'b0, FETCH_CTRL, 32'h2);
+    irq0 = irq_fetch_count;
+    err_seen = 1'b0;
+    ready_pct = '{0, 100, 100, 100};
+    a = rand_desc(8, 1'b0);
+    a.addr[3:0] = 4'h0;
+    a.length = 20'd6;
+    a.spec.dest_mode = DEST_UNICAST;
+    a.spec.dest_id = 5'd0;
+    b = a;
+    b.addr = a.addr + 40'h1000;
+    b.length = 20'd8;
+    push_desc(a);
+    waited = 0;
+    while (!(u_dut.u_root.state_r == ROOT_IDLE && u_dut.u_root.seq_valid_r
+             && !u_dut.u_pfetch.pkt_open) && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 2000) fail("packet A never parked in the root");
+    err_addr = desc_first_beat(b);
+    err_en   = 1'b1;
+    push_desc_no_pkt(b);
+    while (!fetch_error) @(negedge clk);
+    if (!err_seen) fail("read error not seen");
+    if (err_in_packet) fail("read error arrived inside a packet; the between-packets case was not reached");
+    do reg_rd(1'b0, FETCH_STATUS, d); while (d[FST_DRAINING_BIT]);
+    ready_pct = '{70, 50, 90, 30};
+    wait_idle();
+    err_en = 1'b0;
+    if (d != (32'h8 | 32'h1 | (32'h2 << FST_RRESP_LSB))) begin
+      fail($sformatf("status %h after a read error between packets", d));
+    end
+    reg_expect(1'b0, FETCH_ERR_ADDR_LO, err_addr[31:0]);
+    if (irq_fetch_count != irq0 + 1) fail($sformatf("%0d error events", irq_fetch_count - irq0));
+    // A arrives whole and nothing follows it: no abort flit
+    check_streams(1'b0, k);
+    reg_expect(1'b0, FETCH_ACCEPTED, 32'd2);
+    reg_expect(1'b0, FETCH_COMPLETED, 32'd1);
+    halt_clear_recover();
+  endtask
+
+  // DEST_MASK descriptor: format error alone, and behind a packet in progress
+  task automatic t_format();
+    int          k;
+    int          irq0;
+    int          waited;
+    bit          aborted;
+    logic [31:0] d;
+    fetch_desc_t x;
+    fetch_desc_t bad;
+    int          bursts0;
+    logic [AXI_ADDR_W-1:0] bad_addr;
+
+    // Alone on an idle hub
+    bursts0 = u_axi.bursts;
+    reset_phase();
+    clear_got();
+    reg_wr(1'b0, FETCH_CTRL, 32'h2);
+    irq0 = irq_fetch_count;
+    bad = rand_desc(300, 1'b0);
+    bad.spec.dest_mode = DEST_MASK;
+    bad_addr = {bad.addr[AXI_ADDR_W-1:2], 2'b00};
+    push_desc_no_pkt(bad);
+    @(negedge clk);
+    if (desc_ready) fail("descriptor ready after a format error");
+    while (!fetch_error) @(negedge clk);
+    wait_idle();
+    reg_expect(1'b0, FETCH_STATUS, 32'h8 | (32'h1 << FST_FORMAT_ERROR_BIT));
+    reg_expect(1'b0, FETCH_ERR_ADDR_LO, bad_addr[31:0]);
+    reg_expect(1'b0, FETCH_ERR_ADDR_HI, 32'(bad_addr[39:32]));
+    reg_expect(1'b0, FETCH_ACCEPTED, 32'd1);
+    reg_expect(1'b0, FETCH_COMPLETED, 32'd0);
+    reg_expect(1'b0, FETCH_LEVEL, 32'h0);
+    if (irq_fetch_count != irq0 + 1) fail($sformatf("%0d error events", irq_fetch_count - irq0));
+    if (got_size(0) + got_size(1) + got_size(2) + got_size(3) != 0) fail("format error sent flits");
+    if (u_axi.bursts != bursts0) fail("format error descriptor was read");
+    halt_clear_recover();
+
+    // Behind a packet in progress: that packet ends with an abort flit
+    reset_phase();
+    clear_got();
+    reg_wr(1'b0, FETCH_CTRL, 32'h2);
+    irq0 = irq_fetch_count;
+    x = rand_desc(100, 1'b0);
+    x.length = 20'd1500;
+    x.spec.dest_mode = DEST_BROADCAST;
+    push_desc(x);
+    waited = 0;
+    while (!u_dut.u_pfetch.pkt_open && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!u_dut.u_pfetch.pkt_open) fail("packet never opened");
+    bad = rand_desc(300, 1'b0);
+    bad.spec.dest_mode = DEST_MASK;
+    bad_addr = {bad.addr[AXI_ADDR_W-1:2], 2'b00};
+    push_desc_no_pkt(bad);
+    while (!fetch_error) @(negedge clk);
+    wait_idle();
+    reg_rd(1'b0, FETCH_STATUS, d);
+    if (d != (32'h8 | (32'h1 << FST_FORMAT_ERROR_BIT))) fail($sformatf("status %h after a format error", d));
+    reg_expect(1'b0, FETCH_ERR_ADDR_LO, bad_addr[31:0]);
+    if (irq_fetch_count != irq0 + 1) fail($sformatf("%0d error events", irq_fetch_count - irq0));
+    check_streams(1'b1, k);
+    if (k != 0) fail($sformatf("packet %0d was the first cut, expected 0", k));
+    aborted = 1'b0;
+    for (int i = 0; i < got_size(0); i++) if (got_at(0, i).abort) aborted = 1'b1;
+    if (!aborted) fail("open packet not ended with an abort flit");
+    reg_expect(1'b0, FETCH_COMPLETED, 32'd0);
+    halt_clear_recover();
   endtask
 
   // Lock mid-packet: abort flit, LOCK_ABORT, refusal, recovery
@@ -842,7 +1006,7 @@ module tb_kd_net_hub;
     // Phase A: fill without reads, whole-packet fit decisions are exact
     for (int round = 0; round < 3; round++) begin
       stored.delete();
-      free_words = 256;
+      free_words = RSP_FIFO_DEPTH;
       drops = 0;
       bads = 0;
       exp_answered = 0;
@@ -861,7 +1025,7 @@ module tb_kd_net_hub;
       reg_wr(1'b1, NET_DROP_COUNT, 32'h0);
       reg_wr(1'b1, NET_BAD_COUNT, 32'h0);
       ring_gap_pct = (round == 0) ? 0 : 40;
-      for (int i = 0; i < 45; i++) begin
+      for (int i = 0; i < 100; i++) begin
         int  kind;
         int  ep;
         int  len;
@@ -1007,6 +1171,49 @@ module tb_kd_net_hub;
                                                      got_pkts, d, good));
       $display("sink race: %0d good packets, %0d read, %0d dropped", good, got_pkts, d);
     end
+
+    // Phase C: a broadcast READ fits whole; a second one finds room for 24
+    begin
+      int          expect_level;
+      logic [31:0] first_words[$];
+      reg_wr(1'b1, NET_DROP_COUNT, 32'h0);
+      reg_wr(1'b1, NET_SUM_CLEAR, 32'hFFFF_FFFF);
+      reg_expect(1'b1, NET_RSP_LEVEL, 32'h0);
+      ovf0 = irq_ovf_count;
+      ring_gap_pct = 0;
+      stored.delete();
+      for (int round = 0; round < 2; round++) begin
+        for (int ep = 0; ep < NUM_EPS; ep++) begin
+          build_resp(0, ep, 32'(round), 1'b0, RESP_WORDS, w);
+          ring_send(w, 1'b0);
+          if (stored.size() + w.size() <= RSP_FIFO_DEPTH) begin
+            foreach (w[j]) stored.push_back(w[j]);
+          end
+        end
+        repeat (4) @(negedge clk);
+        if (round == 0) begin
+          reg_expect(1'b1, NET_RSP_LEVEL, 32'(NUM_EPS * (RESP_WORDS + 1)));
+          reg_expect(1'b1, NET_DROP_COUNT, 32'h0);
+          reg_expect(1'b1, NET_ANSWERED, 32'hFFFF_FFFF);
+          if (irq_ovf_count != ovf0) fail("overflow event for a broadcast READ that fits");
+        end
+      end
+      expect_level = stored.size();
+      reg_expect(1'b1, NET_RSP_LEVEL, 32'(expect_level));
+      reg_expect(1'b1, NET_DROP_COUNT, 32'(2 * NUM_EPS - expect_level / (RESP_WORDS + 1)));
+      if (irq_ovf_count - ovf0 != 2 * NUM_EPS - expect_level / (RESP_WORDS + 1)) begin
+        fail("overflow events do not match the drops of the second broadcast");
+      end
+      foreach (stored[j]) begin
+        reg_rd(1'b1, NET_RSP_DATA, d);
+        if (d != stored[j]) begin
+          fail($sformatf("broadcast word %0d is %h, expected %h", j, d, stored[j]));
+          break;
+        end
+      end
+      reg_expect(1'b1, NET_RSP_LEVEL, 32'h0);
+      $display("sink broadcast: %0d words kept of two broadcast READs", expect_level);
+    end
   endtask
 
   // Reset in mid-traffic, then accesses in the first cycle after it
@@ -1124,8 +1331,7 @@ module tb_kd_net_hub;
     err_en          = 1'b0;
     err_addr        = '0;
     ready_pct       = '{70, 50, 90, 30};
-    // A falling reset edge before the first clock edge applies the
-    // asynchronous reset to the random initial state
+    // Reset starts from the random initial state and is held for four edges
     rst_n           = 1'b1;
     lock            = 1'b0;
     reg_req         = '0;
@@ -1157,7 +1363,9 @@ module tb_kd_net_hub;
       end
       "error": begin
         for (int i = 0; i < 4; i++) t_error(1 + $urandom_range(5));
+        t_error_between();
       end
+      "format": t_format();
       "lock":  t_lock();
       "sink":  t_sink();
       "reset": t_reset();

@@ -119,13 +119,6 @@ measured on RTL that has not changed since.
   instead of watching the collars' done bits.
 - The analyser's repair record depends on the order of the failing reads.
   The verdict and the spare count do not.
-- A broadcast READ to all 32 endpoints brings 288 response words, more than
-  the 256-word response FIFO holds; the last answers are dropped whole and
-  counted. Software reads the answers in two halves.
-- A fetched packet with destination mode DEST_MASK is discarded by the root;
-  the mode is for inline sends only.
-- A read error that arrives while the root is between packets sends no abort
-  flit, so the endpoints do not record an abort.
 - On a processor abort or a fetch error, an inline SEND or NSYNC packet in
   progress is completed before the processor stops. Only lock withdraws it at
   once.
