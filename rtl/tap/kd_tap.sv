@@ -244,7 +244,7 @@ module kd_tap
   assign regacc_update  = regacc_sel && (state_r == TAP_UPDATE_DR);
   assign regacc_start   = regacc_update && !cap_busy_r;
 
-  // Asynchronous, so an i_clk reset clears the toggles while TCK is stopped
+  // Acknowledge edge detect
   always_ff @(posedge i_tck or negedge xing_rst_n) begin
     if (!xing_rst_n) begin
       ack_seen_r <= 1'b0;
@@ -253,7 +253,8 @@ module kd_tap
     end
   end
 
-  // Request leaves at the falling edge in Update-DR
+  // The request leaves at the falling edge in Update-DR. Reset is
+  // asynchronous, so an i_clk reset clears the toggle while TCK is stopped.
   always_ff @(negedge i_tck or negedge xing_rst_n) begin
     if (!xing_rst_n) begin
       req_tgl_r  <= 1'b0;
