@@ -119,6 +119,11 @@ measured on RTL that has not changed since.
   instead of watching the collars' done bits.
 - The analyser's repair record depends on the order of the failing reads.
   The verdict and the spare count do not.
+- The whole-quadrant control tests `regacc_rw`, `regacc_overrun`,
+  `regacc_tlr`, `prog_load` and `reset_tap` still check that REGACC capture
+  bits 16:3 are zero. Bit 3 now reports busy, so they fail on their first
+  capture of an access in flight. They are listed in `dv/known_issues.txt`
+  until the tests follow the busy bit.
 - On a processor abort or a fetch error, an inline SEND or NSYNC packet in
   progress is completed before the processor stops. Only lock withdraws it at
   once.
