@@ -423,12 +423,11 @@ issued would be taken as the new burst's data.
 6. Verification
 ===============
 
-The unit tests are run from the repository root by ``make -f
-dv/unit/hub/hub.mk test``. It builds one Verilator binary with assertions on
+The unit tests are run from the repository root by ``make test-hub``
+(``dv/unit/hub/hub.mk``). It builds one Verilator binary with assertions on
 and random initial values, and runs every test on seeds 1 and 2, printing
 PASS or FAIL per run. ``HUB_SEEDS`` and ``HUB_TESTS`` select other seeds and
-tests. ``make -f dv/unit/hub/hub.mk lint`` runs Verilator ``-Wall`` and slang
-on the RTL. The tests are listed in the following table.
+tests. ``make hub-lint`` runs Verilator ``-Wall`` and slang on the RTL. The tests are listed in the following table.
 
 =======  ====================================================================
 Test     Checks
