@@ -124,6 +124,10 @@ measured on RTL that has not changed since.
   bits 16:3 are zero. Bit 3 now reports busy, so they fail on their first
   capture of an access in flight. They are listed in `dv/known_issues.txt`
   until the tests follow the busy bit.
+- The whole-quadrant scan test `rsp_drop` still expects the 256-word
+  response FIFO (28 of 96 broadcast answers stored). With 512 words, 56 are
+  stored and 40 dropped. It is listed in `dv/known_issues.txt` until the test
+  follows the new depth.
 - On a processor abort or a fetch error, an inline SEND or NSYNC packet in
   progress is completed before the processor stops. Only lock withdraws it at
   once.
