@@ -226,15 +226,10 @@ module tb_kd_net_hub;
   int fetch_pending;
   int net_pending;
 
-  // Resets are synchronous, so the ports are checked from the second edge
-  // of a reset
-  logic in_reset_r = 1'b0;
-
   always @(posedge clk) begin
-    in_reset_r <= !rst_n;
     if (!rst_n) begin
-      if (in_reset_r && (desc_ready || inl_req_ready || inl_ready || ring_ready || rready
-                         || arvalid || net_valid != '0)) begin
+      if (desc_ready || inl_req_ready || inl_ready || ring_ready || rready || arvalid
+          || net_valid != '0) begin
         fail("a port is open during reset");
       end
     end else begin
