@@ -6,7 +6,10 @@
 "PASS <name>" or "FAIL <name>". A suite that exits nonzero without a FAIL
 line, prints no result at all or runs out of time counts as one failure.
 Suites joined by "+" share a simulator and run
-one after another. Names listed in dv/known_issues.txt are reported as known failures and are
+one after another. An argument VAR=value is passed to make for every suite
+after it up to "--then". The suites after "--then" start once all before it
+have ended.
+Names listed in dv/known_issues.txt are reported as known failures and are
 not counted as failures; every one of them is listed in the README."""
 import concurrent.futures
 import os
@@ -33,19 +36,28 @@ def known_issues():
 
 def main(argv):
     timeout = 3600
-    suites = argv[1:]
+    stages, make_args = [[]], []
+    for arg in argv[1:]:
+        if arg == "--then":
+            stages.append([])
+            make_args = []
+        elif "=" in arg:
+            make_args = make_args + [arg]
+        else:
+            stages[-1].append((arg, make_args))
     known = known_issues()
     passed, failed, known_failed = [], [], []
     log_dir = ROOT / "build" / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
-    def run_group(group):
+    def run_group(entry):
         # Suites joined by "+" share a simulator, so they run one after another
-        return [run(suite) for suite in group.split("+")]
+        group, args = entry
+        return [run(suite, args) for suite in group.split("+")]
 
-    def run(suite):
+    def run(suite, args):
         start = time.time()
         try:
-            proc = subprocess.run(["make", "--no-print-directory", "-C", str(ROOT), suite],
+            proc = subprocess.run(["make", "--no-print-directory", "-C", str(ROOT), suite] + args,
                                   stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                   text=True, timeout=timeout)
             out, code = proc.stdout, proc.returncode
@@ -57,28 +69,33 @@ def main(argv):
 
     # Suites build their own simulators, so a few run side by side
     workers = int(os.environ.get("SUITE_JOBS", max(1, (os.cpu_count() or 2) // 4)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for suite, out, code, seconds in (r for group in pool.map(run_group, suites) for r in group):
-            results = [RESULT.match(line) for line in out.splitlines()]
-            results = [m for m in results if m]
-            for m in results:
-                name = f"{suite}/{m.group(2)}"
-                if m.group(1) == "PASS":
-                    passed.append(name)
-                elif m.group(2) in known or name in known:
-                    known_failed.append(name)
-                else:
-                    failed.append(name)
-            has_fail = any(m.group(1) == "FAIL" for m in results)
-            if code is None:
-                failed.append(f"{suite}/timeout")
-            elif code != 0 and not has_fail:
-                failed.append(f"{suite}/exit-{code}")
-            elif not results:
-                failed.append(f"{suite}/no-result")
-            print(f"{suite}: {sum(1 for m in results if m.group(1) == 'PASS')} passed, "
-                  f"{sum(1 for m in results if m.group(1) == 'FAIL')} failed, "
-                  f"{seconds:.0f} s", flush=True)
+
+    def results_of(stage):
+        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+            for group in pool.map(run_group, stage):
+                yield from group
+
+    for suite, out, code, seconds in (r for stage in stages for r in results_of(stage)):
+        results = [RESULT.match(line) for line in out.splitlines()]
+        results = [m for m in results if m]
+        for m in results:
+            name = f"{suite}/{m.group(2)}"
+            if m.group(1) == "PASS":
+                passed.append(name)
+            elif m.group(2) in known or name in known:
+                known_failed.append(name)
+            else:
+                failed.append(name)
+        has_fail = any(m.group(1) == "FAIL" for m in results)
+        if code is None:
+            failed.append(f"{suite}/timeout")
+        elif code != 0 and not has_fail:
+            failed.append(f"{suite}/exit-{code}")
+        elif not results:
+            failed.append(f"{suite}/no-result")
+        print(f"{suite}: {sum(1 for m in results if m.group(1) == 'PASS')} passed, "
+              f"{sum(1 for m in results if m.group(1) == 'FAIL')} failed, "
+              f"{seconds:.0f} s", flush=True)
     for name in failed:
         print(f"FAILED {name}")
     for name in known_failed:
