@@ -20,16 +20,19 @@ LINT_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD
 SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
                 -Wno-MULTIDRIVEN -O2 --x-assign unique --x-initial unique
 
-# Suites run by `make test`, each printing one PASS or FAIL line per case
+# Suites run by `make test` and `make coverage`, one PASS or FAIL line per case
 TEST_SUITES ?= ctl-test test-proc test-fuse test-ra test-mbist test-far test-hub ict-ci \
                test-top-ctl test-lock openocd test-scan+perf-net test-mem+perf-march test-ict-top
 
-.PHONY: all lint elab test ci mutants mutants-ci synth clean
+.PHONY: all lint elab test coverage cov-report ci mutants mutants-ci synth clean
 all: lint elab test
 
-# CI: every check as one suite, ending with the pass/fail summary
+# CI: every check as one suite, ending with the pass/fail summary. The suites
+# run once, built with coverage, and their results count as the test run.
 ci:
-	@$(PYTHON) dv/run_suites.py lint elab $(TEST_SUITES) mutants-ci
+	@mkdir -p $(COV_BUILD)/dat
+	@$(PYTHON) dv/run_suites.py lint elab COVERAGE=1 BUILD=$(COV_BUILD) $(TEST_SUITES) \
+	  --then cov-report mutants-ci
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped top, Verible style lint
@@ -76,6 +79,37 @@ elab:
 # -----------------------------------------------------------------------------
 test:
 	@$(PYTHON) dv/run_suites.py $(TEST_SUITES)
+
+# -----------------------------------------------------------------------------
+# Coverage: the suites built with line, branch and cover-point coverage
+# -----------------------------------------------------------------------------
+COVERAGE   ?= 0
+COV_BUILD  ?= build/cov
+COV_VFLAGS := --coverage-line --coverage-user
+
+# Bind files by the RTL a bench compiles
+COV_TOP_BINDS    := kd_cov_top.sv kd_cov_tap.sv kd_cov_net.sv kd_cov_rsp.sv kd_cov_march.sv \
+                    kd_cov_ict.sv
+COV_COLLAR_BINDS := kd_cov_collar.sv kd_cov_collar_repair.sv kd_cov_ra.sv
+
+# Bench flags, bind files and the data file of one run, all empty unless
+# COVERAGE=1. LIGHT=1 compiles the C++ unoptimized, which mutant runs use
+# because their short tests cost less than the optimizer.
+LIGHT       ?= 0
+KD_BUILD_FLAGS = $(if $(filter 1,$(LIGHT)),-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+KD_VFLAGS      = $(if $(filter 1,$(COVERAGE)),$(COV_VFLAGS)) $(KD_BUILD_FLAGS)
+kd_cov_src   = $(if $(filter 1,$(COVERAGE)),$(addprefix dv/cov/,$(1)))
+kd_cov_run   = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(BUILD)/dat/$(1).dat)
+ifeq ($(COVERAGE),1)
+$(shell mkdir -p $(BUILD)/dat)
+endif
+
+coverage:
+	@mkdir -p $(COV_BUILD)/dat
+	@$(PYTHON) dv/run_suites.py COVERAGE=1 BUILD=$(COV_BUILD) $(TEST_SUITES) --then cov-report
+
+cov-report:
+	@$(PYTHON) dv/cov/cov_report.py --build $(COV_BUILD) $(subst +, ,$(TEST_SUITES))
 
 include $(sort $(wildcard dv/unit/*/*.mk))
 include $(sort $(wildcard dv/tests/*/*.mk))

@@ -14,10 +14,11 @@ VICTOP_DIR   := $(BUILD)/victop
 ICT_TOP_BIN  := $(VICTOP_DIR)/obj/Vkd_tb_ict_top
 ICT_TOP_RTL  := $(shell cat rtl/kd_top.f)
 ICT_TOP_DV   := dv/tb_ict/kd_a2_ref_pkg.sv dv/models/kd_efuse_model.sv dv/tb/kd_apb_bfm.sv \
-                dv/tb_ict/kd_d2d_pkg_model.sv dv/tb_ict/kd_tb_ict_top.sv
+                dv/tb_ict/kd_d2d_pkg_model.sv dv/tb_ict/kd_tb_ict_top.sv \
+                $(call kd_cov_src,$(COV_TOP_BINDS))
 ICT_TOP_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
                  -Wno-style -Wno-MULTIDRIVEN --x-assign unique --x-initial unique \
-                 -Irtl/top -Idv/tb_ict
+                 -Irtl/top -Idv/tb_ict $(KD_VFLAGS)
 
 $(ICT_TOP_BIN): $(ICT_TOP_RTL) $(ICT_TOP_DV) dv/tb_ict/kd_ict_top_tests.svh
 	@mkdir -p $(VICTOP_DIR)
@@ -29,7 +30,7 @@ $(ICT_TOP_BIN): $(ICT_TOP_RTL) $(ICT_TOP_DV) dv/tb_ict/kd_ict_top_tests.svh
 test-ict-top: $(ICT_TOP_BIN)
 	@for t in $(ICT_TOP_TESTS); do for s in $(ICT_TOP_SEEDS); do \
 	  $(ICT_TOP_BIN) +test=$$t +seed=$$s +verilator+seed+$$s +verilator+rand+reset+2 \
-	    > $(VICTOP_DIR)/$$t.$$s.log 2>&1; \
+	    $(call kd_cov_run,ict-top-$$t-$$s) > $(VICTOP_DIR)/$$t.$$s.log 2>&1; \
 	  grep -E '^(PASS|FAIL)' $(VICTOP_DIR)/$$t.$$s.log | tail -1 | grep . \
 	    || echo "FAIL ict_top_$$t seed=$$s no-result"; \
 	done; done

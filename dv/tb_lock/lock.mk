@@ -17,12 +17,13 @@ LOCK_RTL    := $(shell cat rtl/kd_top.f rtl/kd_net_router.f rtl/kd_scan_ep.f rtl
 LOCK_DV     := dv/ref/kd_ref_pkg.sv dv/ref/kd_fuse_ref_pkg.sv dv/tb/kd_asm_pkg.sv \
                dv/models/kd_efuse_model.sv dv/tb/kd_apb_bfm.sv dv/tb/kd_jtag_bfm.sv \
                dv/tb/kd_bsr_model.sv dv/tb_lock/kd_lock_sram.sv dv/tb_lock/kd_lock_core.sv \
-               dv/tb_lock/kd_lock_checker.sv dv/tb_lock/kd_tb_lock.sv
+               dv/tb_lock/kd_lock_checker.sv dv/tb_lock/kd_tb_lock.sv \
+               $(call kd_cov_src,$(COV_TOP_BINDS) $(COV_COLLAR_BINDS) kd_cov_ep.sv)
 # Library directories find a module a file list does not name yet
 LOCK_YDIRS  := $(addprefix -y ,$(sort $(dir $(wildcard rtl/*/*.sv))))
 LOCK_FLAGS  := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
                -Wno-style -Wno-MULTIDRIVEN --x-assign unique --x-initial unique \
-               -Irtl/top -Idv/tb_lock $(LOCK_YDIRS)
+               -Irtl/top -Idv/tb_lock $(LOCK_YDIRS) $(KD_VFLAGS)
 
 $(LOCK_BIN): $(LOCK_RTL) $(LOCK_DV) dv/tb_lock/kd_lock_tests.svh
 	@mkdir -p $(VLOCK_DIR)
@@ -34,7 +35,7 @@ $(LOCK_BIN): $(LOCK_RTL) $(LOCK_DV) dv/tb_lock/kd_lock_tests.svh
 test-lock: $(LOCK_BIN)
 	@for t in $(LOCK_TESTS); do for s in $(LOCK_SEEDS); do \
 	  $(LOCK_BIN) +test=$$t +seed=$$s +verilator+seed+$$s +verilator+rand+reset+2 \
-	    > $(VLOCK_DIR)/$$t.$$s.log 2>&1; \
+	    $(call kd_cov_run,lock-$$t-$$s) > $(VLOCK_DIR)/$$t.$$s.log 2>&1; \
 	  grep -E '^(PASS|FAIL)' $(VLOCK_DIR)/$$t.$$s.log | tail -1 | grep . \
 	    || echo "FAIL $$t seed=$$s no-result"; \
 	done; done

@@ -16,12 +16,13 @@ MEM_RTL   := $(shell cat rtl/kd_top.f) \
              $(filter-out $(shell cat rtl/kd_top.f),$(shell cat rtl/kd_mem_collar.f))
 MEM_DV    := dv/ref/kd_ref_pkg.sv dv/ref/kd_fuse_ref_pkg.sv dv/tb_mem/kd_mem_ref_pkg.sv \
              dv/tb/kd_apb_bfm.sv dv/tb/kd_jtag_bfm.sv dv/models/kd_efuse_model.sv \
-             dv/tb_mem/kd_mem_sram.sv dv/tb_mem/kd_mem_slot.sv dv/tb_mem/kd_mem_tb.sv
+             dv/tb_mem/kd_mem_sram.sv dv/tb_mem/kd_mem_slot.sv dv/tb_mem/kd_mem_tb.sv \
+             $(call kd_cov_src,$(COV_TOP_BINDS) $(COV_COLLAR_BINDS))
 MEM_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
              -Wno-style -Wno-MULTIDRIVEN --x-assign unique --x-initial unique \
              --output-groups 12 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
              -Irtl/top -Idv/tb_mem $(addprefix -y ,$(filter-out rtl/pkg,$(patsubst %/,%,$(wildcard rtl/*/)))) \
-             --top-module kd_mem_tb
+             --top-module kd_mem_tb $(KD_VFLAGS)
 
 $(MEM_BIN): $(MEM_RTL) $(MEM_DV) dv/tb_mem/kd_mem_tests.svh
 	@mkdir -p $(MEM_DIR)
@@ -32,7 +33,7 @@ $(MEM_BIN): $(MEM_RTL) $(MEM_DV) dv/tb_mem/kd_mem_tests.svh
 test-mem: $(MEM_BIN)
 	@for t in $(MEM_TESTS); do for s in $(MEM_SEEDS); do \
 	  $(MEM_BIN) +test=$$t +seed=$$s +verilator+seed+$$s +verilator+rand+reset+2 \
-	    > $(MEM_DIR)/$$t.$$s.log 2>&1; \
+	    $(call kd_cov_run,mem-$$t-$$s) > $(MEM_DIR)/$$t.$$s.log 2>&1; \
 	  grep -E '^(PASS|FAIL)' $(MEM_DIR)/$$t.$$s.log | tail -1 | grep . \
 	    || echo "FAIL $$t seed=$$s no-result"; \
 	done; done
@@ -40,5 +41,6 @@ test-mem: $(MEM_BIN)
 perf-march: $(MEM_BIN)
 	@echo "$(MEM_BIN) +test=perf_march +seed=1 +verilator+seed+1 +verilator+rand+reset+2"
 	@$(MEM_BIN) +test=perf_march +seed=1 +verilator+seed+1 +verilator+rand+reset+2 \
+	  $(call kd_cov_run,perf-march) \
 	  > $(MEM_DIR)/perf_march.1.log 2>&1; \
 	grep -E '^(MARCHC_CYCLES|PASS|FAIL|CHECK)' $(MEM_DIR)/perf_march.1.log

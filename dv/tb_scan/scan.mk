@@ -6,8 +6,9 @@
 #   make -f dv/tb_scan/scan.mk scan-long
 #   make -f dv/tb_scan/scan.mk perf-net
 
+BUILD      ?= build
 VERILATOR  ?= verilator
-SCAN_DIR   ?= build/vscan
+SCAN_DIR   ?= $(BUILD)/vscan
 SCAN_SEEDS ?= 1
 SCAN_TESTS := matrix deliver axi_err rsp_drop inline_read tlr format
 
@@ -19,11 +20,11 @@ SCAN_DV    := dv/ref/kd_ref_pkg.sv dv/tb/kd_asm_pkg.sv dv/tb/kd_apb_bfm.sv \
               dv/tb/kd_jtag_bfm.sv dv/models/kd_efuse_model.sv \
               dv/tb_scan/kd_scan_ref_pkg.sv dv/tb_scan/kd_axi_mem_bfm.sv \
               dv/tb_scan/kd_scan_core_model.sv dv/tb_scan/kd_link_throttle.sv \
-              dv/tb_scan/kd_scan_tb.sv
+              dv/tb_scan/kd_scan_tb.sv $(call kd_cov_src,$(COV_TOP_BINDS) kd_cov_ep.sv)
 SCAN_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
               -Wno-style -Wno-MULTIDRIVEN -O2 --x-assign unique --x-initial unique \
               -MAKEFLAGS "OPT_SLOW=-O0 OPT_GLOBAL=-O0 OPT_FAST=-O1" \
-              -Irtl/top -Idv/tb_scan --top-module kd_scan_tb \
+              -Irtl/top -Idv/tb_scan --top-module kd_scan_tb $(KD_VFLAGS) \
               $(addprefix -y ,$(sort $(dir $(wildcard rtl/*/*.sv))))
 
 $(SCAN_BIN): $(SCAN_RTL) $(SCAN_DV) dv/tb_scan/kd_scan_tests.svh
@@ -34,7 +35,7 @@ $(SCAN_BIN): $(SCAN_RTL) $(SCAN_DV) dv/tb_scan/kd_scan_tests.svh
 # One line per run: the PASS or FAIL line of the log, or FAIL when none
 define scan_run
 	$(SCAN_BIN) +test=$(1) +seed=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 \
-	  > $(SCAN_DIR)/$(1).$(2).log 2>&1; \
+	  $(call kd_cov_run,scan-$(1)-$(2)) > $(SCAN_DIR)/$(1).$(2).log 2>&1; \
 	grep -E '^(PASS|FAIL)' $(SCAN_DIR)/$(1).$(2).log | tail -1 | grep . \
 	  || echo "FAIL $(1) seed=$(2) no-result"
 endef

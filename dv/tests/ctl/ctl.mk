@@ -14,10 +14,10 @@ TOPCTL_BIN   := $(TOPCTL_DIR)/obj/Vkd_ctl_tb
 TOPCTL_RTL   := $(shell cat rtl/kd_top.f)
 TOPCTL_DV    := dv/ref/kd_ref_pkg.sv dv/tb/kd_asm_pkg.sv \
                 $(filter-out dv/tb/kd_asm_pkg.sv,$(sort $(wildcard dv/tb/*.sv))) \
-                dv/tests/ctl/kd_ctl_tb.sv
+                dv/tests/ctl/kd_ctl_tb.sv $(call kd_cov_src,$(COV_TOP_BINDS))
 TOPCTL_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
                 -Wno-style -Wno-MULTIDRIVEN --x-assign unique --x-initial unique \
-                -Irtl/top -Idv/tests/ctl --top-module kd_ctl_tb \
+                -Irtl/top -Idv/tests/ctl --top-module kd_ctl_tb $(KD_VFLAGS) \
                 $(addprefix -y ,$(sort $(dir $(TOPCTL_RTL))))
 
 $(TOPCTL_BIN): $(TOPCTL_RTL) $(TOPCTL_DV) dv/tests/ctl/kd_ctl_tests.svh
@@ -29,7 +29,7 @@ $(TOPCTL_BIN): $(TOPCTL_RTL) $(TOPCTL_DV) dv/tests/ctl/kd_ctl_tests.svh
 test-top-ctl: $(TOPCTL_BIN)
 	@for t in $(TOPCTL_TESTS); do for s in $(TOPCTL_SEEDS); do \
 	  $(TOPCTL_BIN) +test=$$t +seed=$$s +verilator+seed+$$s +verilator+rand+reset+$(TOPCTL_INIT) \
-	    > $(TOPCTL_DIR)/$$t.$$s.log 2>&1; \
+	    $(call kd_cov_run,top-ctl-$$t-$$s) > $(TOPCTL_DIR)/$$t.$$s.log 2>&1; \
 	  grep -E '^(PASS|FAIL)' $(TOPCTL_DIR)/$$t.$$s.log | tail -1 | grep . \
 	    || echo "FAIL $$t seed=$$s no-result"; \
 	done; done

@@ -3,14 +3,16 @@
 # =============================================================================
 # make -f dv/unit/ctl/ctl.mk ctl-test [SEED=n]   (run from the repository root)
 
+BUILD      ?= build
 SEED       ?= 1
-CTL_BUILD  ?= build/ctl
+CTL_BUILD  ?= $(BUILD)/ctl
 VERILATOR  ?= verilator
 CTL_VFLAGS  = --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-              --top-module $(1) -Mdir $(CTL_BUILD)/$(1) -o $(1)
+              --top-module $(1) -Mdir $(CTL_BUILD)/$(1) -o $(1) $(KD_VFLAGS)
 CTL_RTL    := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ctl_pkg.sv rtl/common/kd_sync.sv \
               rtl/common/kd_rst_sync.sv rtl/tap/kd_tap.sv rtl/tap/kd_tap_bridge.sv \
-              rtl/regbus/kd_regbus.sv rtl/regbus/kd_apb_slave.sv rtl/regbus/kd_glb_regs.sv
+              rtl/regbus/kd_regbus.sv rtl/regbus/kd_apb_slave.sv rtl/regbus/kd_glb_regs.sv \
+              $(call kd_cov_src,kd_cov_tap.sv)
 
 .PHONY: ctl-test ctl-tap ctl-regbus ctl-lint
 
@@ -27,12 +29,12 @@ $(eval $(call CTL_BUILD_RULE,tb_kd_tap))
 $(eval $(call CTL_BUILD_RULE,tb_kd_regbus))
 
 ctl-tap: $(CTL_BUILD)/tb_kd_tap/tb_kd_tap
-	@$< +seed=$(SEED) > $(CTL_BUILD)/tb_kd_tap.log 2>&1; \
+	@$< +seed=$(SEED) $(call kd_cov_run,ctl-tap) > $(CTL_BUILD)/tb_kd_tap.log 2>&1; \
 	  grep -E "^(PASS|FAIL|ERROR)" $(CTL_BUILD)/tb_kd_tap.log | head -40; \
 	  grep -q "^PASS" $(CTL_BUILD)/tb_kd_tap.log || (echo "FAIL tb_kd_tap (see $(CTL_BUILD)/tb_kd_tap.log)"; false)
 
 ctl-regbus: $(CTL_BUILD)/tb_kd_regbus/tb_kd_regbus
-	@$< +seed=$(SEED) > $(CTL_BUILD)/tb_kd_regbus.log 2>&1; \
+	@$< +seed=$(SEED) $(call kd_cov_run,ctl-regbus) > $(CTL_BUILD)/tb_kd_regbus.log 2>&1; \
 	  grep -E "^(PASS|FAIL|ERROR)" $(CTL_BUILD)/tb_kd_regbus.log | head -40; \
 	  grep -q "^PASS" $(CTL_BUILD)/tb_kd_regbus.log || (echo "FAIL tb_kd_regbus (see $(CTL_BUILD)/tb_kd_regbus.log)"; false)
 

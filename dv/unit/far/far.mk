@@ -5,7 +5,7 @@
 FAR_BUILD   := $(BUILD)/far
 FAR_SEEDS   ?= 1 2
 FAR_VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-               -CFLAGS -O1 --x-assign unique --x-initial unique
+               -CFLAGS -O1 --x-assign unique --x-initial unique $(KD_VFLAGS)
 FAR_PKG     := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv
 FAR_COMMON  := rtl/common/kd_sync.sv rtl/common/kd_rst_sync.sv rtl/common/kd_fifo.sv \
                rtl/common/kd_skid.sv
@@ -24,14 +24,15 @@ test-far: test-router test-ep
 
 test-router: $(FAR_ROUTER_BIN)
 	@for s in $(FAR_SEEDS); do for id in 0 1 2 3; do \
-	  $(FAR_ROUTER_BIN) +seed=$$s +router_id=$$id +verilator+seed+$$s > $(FAR_BUILD)/router_$${s}_$$id.log 2>&1; \
+	  $(FAR_ROUTER_BIN) +seed=$$s +router_id=$$id +verilator+seed+$$s \
+	    $(call kd_cov_run,far-router-$$s-$$id) > $(FAR_BUILD)/router_$${s}_$$id.log 2>&1; \
 	  if grep -q "^PASS" $(FAR_BUILD)/router_$${s}_$$id.log; then echo "PASS router seed=$$s id=$$id"; \
 	  else grep -E "^(FAIL|ERROR)" $(FAR_BUILD)/router_$${s}_$$id.log | head -5; echo "FAIL router seed=$$s id=$$id"; fi; \
 	done; done
 
 test-ep: $(FAR_EP_BIN)
 	@for s in $(FAR_SEEDS); do \
-	  $(FAR_EP_BIN) +seed=$$s +verilator+seed+$$s > $(FAR_BUILD)/ep_$$s.log 2>&1; \
+	  $(FAR_EP_BIN) +seed=$$s +verilator+seed+$$s $(call kd_cov_run,far-ep-$$s) > $(FAR_BUILD)/ep_$$s.log 2>&1; \
 	  if grep -q "^PASS" $(FAR_BUILD)/ep_$$s.log; then echo "PASS endpoint seed=$$s"; \
 	  else grep -E "^(FAIL|ERROR)" $(FAR_BUILD)/ep_$$s.log | head -5; echo "FAIL endpoint seed=$$s"; fi; \
 	done
@@ -42,7 +43,7 @@ $(FAR_ROUTER_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_RT_RTL) $(FAR_TB_PKG) dv/unit/
 	  > $(FAR_BUILD)/build_router.log 2>&1 || { tail -30 $(FAR_BUILD)/build_router.log; exit 1; }
 
 $(FAR_EP_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_EP_RTL) $(FAR_TB_PKG) dv/unit/far/tb_far_core.sv \
-               dv/unit/far/tb_kd_scan_ep.sv
+               dv/unit/far/tb_kd_scan_ep.sv $(call kd_cov_src,kd_cov_ep.sv)
 	@mkdir -p $(FAR_BUILD)
 	$(VERILATOR) $(FAR_VFLAGS) --Mdir $(FAR_BUILD)/ep --top-module tb_kd_scan_ep $^ \
 	  > $(FAR_BUILD)/build_ep.log 2>&1 || { tail -30 $(FAR_BUILD)/build_ep.log; exit 1; }

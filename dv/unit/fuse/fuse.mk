@@ -10,11 +10,11 @@ FUSE_BIN := $(BUILD)/fuse/obj/Vtb_fuse
 $(FUSE_BIN): rtl/pkg/kd_pkg.sv rtl/pkg/kd_fuse_pkg.sv $(RTL_COMMON) $(wildcard rtl/fuse/*.sv) dv/ref/kd_fuse_ref_pkg.sv \
              dv/models/kd_efuse_model.sv dv/unit/fuse/tb_fuse.sv
 	@mkdir -p $(BUILD)/fuse
-	$(VERILATOR) $(SIM_FLAGS) --top-module tb_fuse -Mdir $(BUILD)/fuse/obj $^ > $(BUILD)/fuse/build.log 2>&1 \
+	$(VERILATOR) $(SIM_FLAGS) $(KD_VFLAGS) --top-module tb_fuse -Mdir $(BUILD)/fuse/obj $^ > $(BUILD)/fuse/build.log 2>&1 \
 	  || (tail -30 $(BUILD)/fuse/build.log; exit 1)
 
 .PHONY: test-fuse
 test-fuse: $(FUSE_BIN)
 	@for t in $(FUSE_TESTS); do for s in $(FUSE_SEEDS); do \
-	  $(FUSE_BIN) +test=$$t +seed=$$s | grep -E '^(PASS|FAIL|ERROR)' || echo "FAIL fuse_$$t seed=$$s no-result"; \
+	  $(FUSE_BIN) +test=$$t +seed=$$s $(call kd_cov_run,fuse-$$t-$$s) | grep -E '^(PASS|FAIL|ERROR)' || echo "FAIL fuse_$$t seed=$$s no-result"; \
 	done; done

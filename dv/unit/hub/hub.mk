@@ -11,7 +11,8 @@ HUB_RTL := $(addprefix $(HUB_ROOT)/rtl/, \
   net/kd_pfetch_unpack.sv net/kd_pfetch.sv net/kd_net_root.sv \
   net/kd_rsp_sink.sv net/kd_net_hub.sv)
 HUB_TB := $(addprefix $(HUB_ROOT)/dv/unit/hub/, \
-  tb_hub_pkg.sv tb_hub_axi_slave.sv tb_hub_router_sink.sv tb_kd_net_hub.sv)
+  tb_hub_pkg.sv tb_hub_axi_slave.sv tb_hub_router_sink.sv tb_kd_net_hub.sv) \
+  $(call kd_cov_src,kd_cov_net.sv kd_cov_rsp.sv)
 
 HUB_TESTS ?= regs fetch order mask error lock sink reset perf
 HUB_SEEDS ?= 1 2
@@ -27,7 +28,7 @@ hub-lint:
 $(HUB_BUILD)/obj/Vtb_kd_net_hub: $(HUB_RTL) $(HUB_TB)
 	mkdir -p $(HUB_BUILD)
 	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique \
+	  --x-assign unique --x-initial unique $(KD_VFLAGS) \
 	  --top-module tb_kd_net_hub --Mdir $(HUB_BUILD)/obj \
 	  -CFLAGS -O1 $(HUB_RTL) $(HUB_TB) > $(HUB_BUILD)/build.log 2>&1 \
 	  || (tail -40 $(HUB_BUILD)/build.log; exit 1)
@@ -39,7 +40,7 @@ test-hub: hub-build
 	for t in $(HUB_TESTS); do for s in $(HUB_SEEDS); do \
 	  log=$(HUB_BUILD)/$$t.$$s.log; \
 	  if $(HUB_BUILD)/obj/Vtb_kd_net_hub +TEST=$$t +SEED=$$s +verilator+seed+$$s +verilator+rand+reset+2 \
-	       > $$log 2>&1 && grep -q "^PASS $$t" $$log; then \
+	       $(call kd_cov_run,hub-$$t-$$s) > $$log 2>&1 && grep -q "^PASS $$t" $$log; then \
 	    echo "PASS hub-$$t.seed$$s"; grep -h "^perf:" $$log || true; \
 	  else \
 	    echo "FAIL hub-$$t.seed$$s (see $$log)"; fail=1; \

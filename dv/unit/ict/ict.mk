@@ -4,7 +4,8 @@
 
 # make -f dv/unit/ict/ict.mk ict-ci [ICT_SEED=n] (run from the repository root)
 
-ICT_BUILD   ?= build/ict
+BUILD       ?= build
+ICT_BUILD   ?= $(BUILD)/ict
 ICT_OBJ     := $(ICT_BUILD)/obj
 ICT_BIN     := $(ICT_OBJ)/Vkd_ict_tb
 ICT_SEED    ?= 1
@@ -17,14 +18,14 @@ ICT_RTL := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ict_pkg.sv \
            rtl/ict/kd_ict_codegen.sv rtl/ict/kd_ict_lanes.sv rtl/ict/kd_ict_table.sv \
            rtl/ict/kd_ict_seq.sv rtl/ict/kd_ict_regs.sv rtl/ict/kd_ict.sv
 ICT_TB  := dv/unit/ict/kd_ict_ref_pkg.sv dv/unit/ict/kd_ict_d2d_model.sv \
-           dv/unit/ict/kd_ict_reg_bfm.sv dv/unit/ict/kd_ict_tb.sv
+           dv/unit/ict/kd_ict_reg_bfm.sv dv/unit/ict/kd_ict_tb.sv $(call kd_cov_src,kd_cov_ict.sv)
 
 .PHONY: ict-build ict-ci ict-test perf-ict ict-lint
 
 $(ICT_BIN): $(ICT_RTL) $(ICT_TB) dv/unit/ict/kd_ict_tests.svh
 	mkdir -p $(ICT_OBJ)
 	verilator --binary --timing --assert -j 2 --timescale 1ns/1ps \
-	  -Wno-fatal -Wno-lint -Wno-style -Idv/unit/ict \
+	  -Wno-fatal -Wno-lint -Wno-style -Idv/unit/ict $(KD_VFLAGS) \
 	  --top-module kd_ict_tb --Mdir $(ICT_OBJ) -o Vkd_ict_tb \
 	  $(ICT_RTL) $(ICT_TB) > $(ICT_BUILD)/build.log 2>&1 \
 	  || (tail -40 $(ICT_BUILD)/build.log; exit 1)
@@ -33,7 +34,7 @@ ict-build: $(ICT_BIN)
 
 # Directed tests and a seeded subset of the random cases
 ict-ci: $(ICT_BIN)
-	@$(ICT_BIN) +TEST=ci +SEED=$(ICT_SEED) +CASES=$(ICT_CASES) > $(ICT_BUILD)/ci.log 2>&1; \
+	@$(ICT_BIN) +TEST=ci +SEED=$(ICT_SEED) +CASES=$(ICT_CASES) $(call kd_cov_run,ict-ci) > $(ICT_BUILD)/ci.log 2>&1; \
 	  grep -E "^(PASS|FAIL|ERROR)" $(ICT_BUILD)/ci.log | head -60; \
 	  if grep -qE "%Error|%Fatal" $(ICT_BUILD)/ci.log || ! grep -q "done, " $(ICT_BUILD)/ci.log; then \
 	    echo "FAIL ict-ci stopped: $$(grep -m1 -E '%Error|%Fatal' $(ICT_BUILD)/ci.log)"; fi; \
@@ -44,7 +45,8 @@ ict-test: ict-ci
 
 # The diagnosis target: 2,000 seeded cases on 512 lanes
 perf-ict: $(ICT_BIN)
-	@$(ICT_BIN) +TEST=perf +SEED=$(ICT_PERF_SEED) +CASES=$(ICT_PERF_CASES) > $(ICT_BUILD)/perf.log 2>&1; \
+	@$(ICT_BIN) +TEST=perf +SEED=$(ICT_PERF_SEED) +CASES=$(ICT_PERF_CASES) \
+	  $(call kd_cov_run,perf-ict) > $(ICT_BUILD)/perf.log 2>&1; \
 	  grep -E "^(PASS|FAIL|ERROR|perf-ict)" $(ICT_BUILD)/perf.log | head -80; \
 	  ! grep -qE "^(FAIL|ERROR)|%Error|%Fatal" $(ICT_BUILD)/perf.log \
 	  && grep -q "done, " $(ICT_BUILD)/perf.log

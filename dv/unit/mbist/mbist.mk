@@ -3,7 +3,8 @@
 # =============================================================================
 # make test-mbist [MBIST_TESTS="name:seed ..."]   (from the repository root)
 
-MBIST_BUILD ?= build/mbist
+BUILD       ?= build
+MBIST_BUILD ?= $(BUILD)/mbist
 MBIST_BIN   := $(MBIST_BUILD)/obj/Vkd_mbist_tb
 MBIST_RTL   := rtl/pkg/kd_pkg.sv rtl/pkg/kd_mbist_pkg.sv rtl/pkg/kd_ra_pkg.sv \
                $(sort $(wildcard rtl/common/*.sv)) $(sort $(wildcard rtl/mbist/kd_ra*.sv)) \
@@ -11,9 +12,10 @@ MBIST_RTL   := rtl/pkg/kd_pkg.sv rtl/pkg/kd_mbist_pkg.sv rtl/pkg/kd_ra_pkg.sv \
                rtl/mbist/kd_mem_collar.sv rtl/mbist/kd_mbist_ctrl_seq.sv \
                rtl/mbist/kd_mbist_ctrl.sv
 MBIST_TB    := dv/unit/mbist/kd_mbist_tb_pkg.sv dv/unit/mbist/kd_sram_model.sv \
-               dv/unit/mbist/kd_collar_slot.sv dv/unit/mbist/kd_mbist_tb.sv
+               dv/unit/mbist/kd_collar_slot.sv dv/unit/mbist/kd_mbist_tb.sv \
+               $(call kd_cov_src,kd_cov_march.sv $(COV_COLLAR_BINDS))
 MBIST_FLAGS := --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
-               --x-assign unique --x-initial unique
+               --x-assign unique --x-initial unique $(KD_VFLAGS)
 
 # Test name and seed pairs
 MBIST_TESTS ?= marchc:1 march_a:2 march_y:3 repair:4 repair_final:9 lock:5 regs:6 reset:7 \
@@ -34,7 +36,8 @@ $(MBIST_BIN): $(MBIST_RTL) $(MBIST_TB)
 test-mbist: $(MBIST_BIN)
 	@fail=0; for t in $(MBIST_TESTS); do \
 	  name=$${t%%:*}; seed=$${t##*:}; log=$(MBIST_BUILD)/$$name.$$seed.log; \
-	  $(MBIST_BIN) +TEST=$$name +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 > $$log 2>&1; rc=$$?; \
+	  $(MBIST_BIN) +TEST=$$name +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    $(call kd_cov_run,mbist-$$name-$$seed) > $$log 2>&1; rc=$$?; \
 	  grep -E "^(INFO|MARCHC_CYCLES|ERROR)" $$log | head -20; \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS $$name" $$log; then echo "PASS mbist_$$name.$$seed"; \
 	  else tail -5 $$log; echo "FAIL mbist_$$name.$$seed"; fail=1; fi; \

@@ -18,7 +18,7 @@ PROC_RTL    := rtl/pkg/kd_pkg.sv rtl/pkg/kd_proc_pkg.sv rtl/common/kd_fifo.sv \
 PROC_TB     := dv/unit/proc/kd_proc_asm_pkg.sv dv/unit/proc/kd_proc_tb_tapdev.sv \
                dv/unit/proc/kd_proc_tb_chain.sv dv/unit/proc/kd_proc_tb.sv
 PROC_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-               --x-assign unique --x-initial unique --top-module kd_proc_tb
+               --x-assign unique --x-initial unique --top-module kd_proc_tb $(KD_VFLAGS)
 
 .PHONY: test-proc proc-lint
 
@@ -32,7 +32,7 @@ test-proc: $(PROC_BIN)
 	@pass=0; fail=0; \
 	for t in $(PROC_TESTS); do \
 	  if $(PROC_BIN) +TEST=$$t +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
-	       > $(PROC_BUILD)/$$t.log 2>&1 && grep -q "^PASS $$t" $(PROC_BUILD)/$$t.log; then \
+	       $(call kd_cov_run,proc-$$t) > $(PROC_BUILD)/$$t.log 2>&1 && grep -q "^PASS $$t" $(PROC_BUILD)/$$t.log; then \
 	    grep "^PASS $$t" $(PROC_BUILD)/$$t.log; pass=$$((pass+1)); \
 	  else \
 	    echo "FAIL $$t (see $(PROC_BUILD)/$$t.log)"; fail=$$((fail+1)); \

@@ -3,7 +3,8 @@
 # =============================================================================
 # Included from the top-level Makefile; paths are relative to the repository.
 
-RA_BUILD    ?= build/ra
+BUILD       ?= build
+RA_BUILD    ?= $(BUILD)/ra
 RA_SEED     ?= 1
 RA_VFLAGS   ?= --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD
 RA_RTL      := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ra_pkg.sv rtl/mbist/kd_ra_bitlist.sv \
@@ -18,7 +19,7 @@ RA_TB_BINS  := $(foreach c,$(RA_CONFIGS),$(RA_BUILD)/tb_$(call ra_field,$(c),1)/
 define RA_TB_RULE
 $(RA_BUILD)/tb_$(call ra_field,$(1),1)/Vtb_kd_ra: $(RA_RTL) dv/unit/ra/tb_kd_ra.sv
 	@mkdir -p $(RA_BUILD)
-	verilator $(RA_VFLAGS) --top-module tb_kd_ra \
+	verilator $(RA_VFLAGS) $(KD_BUILD_FLAGS) --top-module tb_kd_ra \
 	  -GWIDTH=$(call ra_field,$(1),2) -GAW=$(call ra_field,$(1),3) \
 	  -GSPARE_ROWS=$(call ra_field,$(1),4) -GSPARE_COLS=$(call ra_field,$(1),5) \
 	  --Mdir $(RA_BUILD)/tb_$(call ra_field,$(1),1) -o Vtb_kd_ra \
@@ -26,16 +27,16 @@ $(RA_BUILD)/tb_$(call ra_field,$(1),1)/Vtb_kd_ra: $(RA_RTL) dv/unit/ra/tb_kd_ra.
 endef
 $(foreach c,$(RA_CONFIGS),$(eval $(call RA_TB_RULE,$(c))))
 
-$(RA_BUILD)/directed/Vtb_kd_ra_directed: $(RA_RTL) dv/unit/ra/tb_kd_ra_directed.sv
+$(RA_BUILD)/directed/Vtb_kd_ra_directed: $(RA_RTL) dv/unit/ra/tb_kd_ra_directed.sv $(call kd_cov_src,kd_cov_ra.sv)
 	@mkdir -p $(RA_BUILD)
-	verilator $(RA_VFLAGS) --top-module tb_kd_ra_directed \
+	verilator $(RA_VFLAGS) $(KD_VFLAGS) --top-module tb_kd_ra_directed \
 	  --Mdir $(RA_BUILD)/directed -o Vtb_kd_ra_directed \
-	  $(RA_RTL) dv/unit/ra/tb_kd_ra_directed.sv > $(RA_BUILD)/build_directed.log
+	  $(RA_RTL) dv/unit/ra/tb_kd_ra_directed.sv $(call kd_cov_src,kd_cov_ra.sv) > $(RA_BUILD)/build_directed.log
 
 .PHONY: ra-directed ra-check ra-check-ci ra-lint
 
 ra-directed: $(RA_BUILD)/directed/Vtb_kd_ra_directed
-	$(RA_BUILD)/directed/Vtb_kd_ra_directed +seed=$(RA_SEED)
+	$(RA_BUILD)/directed/Vtb_kd_ra_directed +seed=$(RA_SEED) $(call kd_cov_run,ra-directed)
 
 ra-check: $(RA_TB_BINS)
 	python3 dv/unit/ra/ra_check.py --maps 20000 --seed $(RA_SEED) --build $(RA_BUILD)
