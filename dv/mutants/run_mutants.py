@@ -3,8 +3,9 @@
 # run_mutants.py : applies each deliberate test bug to a copy and runs its test
 # =============================================================================
 """Every row of mutants.tsv is a deliberate test bug. Each is applied to a copy
-of the repository under build/mutants/<id>/ and the row's suite is run there
-with the row's make variables. A FAIL line from the tests (a check or the
+of the repository under build/mutants/<id>/ and the row's suite, the one
+bench that targets it, is run there with the row's make variables and an
+unoptimized C++ build. A FAIL line from the tests (a check or the
 cycle watchdog) kills the mutant. A build error is no kill: such a row is
 reported as not built. A wall-clock time-out is no kill either. A survivor is
 then checked for equivalence: the mutated module and the original are
@@ -111,7 +112,9 @@ def run_one(row):
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    args = ["make", "--no-print-directory", "-C", str(copy), row["suite"], "BUILD=build", "JOBS=1"]
+    # Unoptimized C++: the build, not the short targeted test, is the cost
+    args = ["make", "--no-print-directory", "-C", str(copy), row["suite"], "BUILD=build", "JOBS=1",
+            "LIGHT=1", "COVERAGE=0"]
     args += shlex.split(row["target_args"])
     try:
         proc = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
