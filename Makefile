@@ -27,12 +27,18 @@ TEST_SUITES ?= ctl-test test-proc test-fuse test-ra test-mbist test-far test-hub
 .PHONY: all lint elab test coverage cov-report ci mutants mutants-ci synth clean
 all: lint elab test
 
-# CI: every check as one suite, ending with the pass/fail summary. The suites
-# run once, built with coverage, and their results count as the test run.
+# CI: every check as one suite, ending with the pass/fail summary. With
+# CI_COVERAGE=1 the suites are built once with coverage and their results
+# count as the test run.
+CI_COVERAGE ?= 0
+
 ci:
-	@mkdir -p $(COV_BUILD)/dat
+ifeq ($(CI_COVERAGE),1)
 	@$(PYTHON) dv/run_suites.py lint elab COVERAGE=1 BUILD=$(COV_BUILD) $(TEST_SUITES) \
 	  --then cov-report mutants-ci
+else
+	@$(PYTHON) dv/run_suites.py lint elab $(TEST_SUITES) mutants-ci
+endif
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped top, Verible style lint
@@ -85,7 +91,7 @@ test:
 # -----------------------------------------------------------------------------
 COVERAGE   ?= 0
 COV_BUILD  ?= build/cov
-COV_VFLAGS := --coverage-line --coverage-user
+COV_VFLAGS := --coverage-line --coverage-user dv/cov/kd_cov.vlt
 
 # Bind files by the RTL a bench compiles
 COV_TOP_BINDS    := kd_cov_top.sv kd_cov_tap.sv kd_cov_net.sv kd_cov_rsp.sv kd_cov_march.sv \

@@ -75,9 +75,51 @@ The main make targets are listed in the following table.
 | `openocd` | OpenOCD over remote_bitbang to four chained quadrants |
 | `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, eight per unit |
 | `mutants-ci` | Two control and two data rows of every unit, 32 in all; run by `make ci` |
+| `coverage` | All suites of `test` built with coverage, then the coverage report |
 | `perf-net`, `perf-march`, `perf-ict`, `ra-check`, `scan-long` | Long statistical and performance runs, outside CI |
 | `synth` | ASAP7 synthesis and slow-corner timing, outside CI |
 | `model` | Murphi models of the REGACC crossing and the root ordering, outside CI |
+
+## Coverage
+
+`make coverage` builds every suite of `make test` once with Verilator line
+coverage, which also counts both arms of every branch, and `--coverage-user`
+for the cover points. It runs them, merges the data files with
+`verilator_coverage` into `build/cov/coverage.dat` and checks the result with
+`dv/cov/cov_report.py`. The suites print their usual PASS and FAIL lines, so
+`make ci CI_COVERAGE=1` uses this run as the test run and the tests are built
+only once. Coverage is switched off in testbench code by `dv/cov/kd_cov.vlt`.
+
+The report prints one PASS or FAIL line for the line and for the branch
+coverage of every `rtl/` subfolder and of the total, against a target of 90%,
+and one line per cover point with its hit count. A missing data file, unit or
+cover point, an unparsed line of the merged data and an exclusion that matches
+nothing are failures. Every exclusion is a line of `dv/cov/exclusions.txt`
+with its reason. The OpenOCD session carries no coverage data because its
+script starts the simulator with no data-file argument.
+
+The cover points are modules in `dv/cov/` bound into the RTL, so no bench
+carries coverage code. They are listed in the following table.
+
+| File | Bound into | Cover points |
+|---|---|---|
+| `kd_cov_tap.sv` | `kd_tap` | Every instruction and an undefined code, locked and unlocked, at Capture-DR |
+| `kd_cov_top.sv` | `kd_top` | Functional reset, power-on reset, TRST and Test-Logic-Reset, each alone during traffic |
+| `kd_cov_net.sv` | `kd_net_root` | Every packet type and destination mode, fetched and inline |
+| `kd_cov_rsp.sv` | `kd_rsp_sink` | A response packet |
+| `kd_cov_ep.sv` | `kd_scan_ep_parse` | Chain count E of 1, 2, 31, 32, 33, 63 and 64, chain length L of 1, 31, 32, 33, 1,000 and 65,535, at the start of a SHIFT |
+| `kd_cov_march.sv` | `kd_mbist_ctrl` | Address order by operation by background of every March operation |
+| `kd_cov_collar.sv` | `kd_mem_collar` | Read latency 1 to 3 and every depth, width and spare class |
+| `kd_cov_collar_repair.sv` | `kd_collar_repair` | A spare row and a spare column retired |
+| `kd_cov_ra.sv` | `kd_ra` | No fail, must-repair row, must-repair column, final allocation, unrepairable, table overflow, a spare not free at the start |
+| `kd_cov_ict.sv` | `kd_ict` | N of 2 and 512, S of 0 and 16, both dominances, a pass, a short under each dominance, an open, a short with an open, an unclassified net, G = 1, too many faults, unrepairable, abort |
+
+Only the control-path unit suite (`ctl-test`) has been run with coverage so
+far. It gave 96.0% of lines (72 of 75) and 100% of branches (96 of 96) over
+`rtl/tap`, `rtl/regbus` and `rtl/common`, and hit all 29 TAP cover points. The other suites
+were not run with coverage, so the total figures, the figures of the other
+units and the hit counts of the other cover points are not yet measured, and
+`make ci` still runs the suites without coverage by default.
 
 ## Measured results
 
@@ -143,7 +185,9 @@ measured on RTL that has not changed since.
   subset and are listed in `dv/known_issues.txt`, so CI reports them as known
   failures. Rows M023 and M054 are waived with reasons in
   `dv/mutants/waivers.tsv`.
-- Coverage and formal targets are not built. The interconnect engine's unit
+- Formal targets are not built. The coverage run was measured on the
+  control-path unit suite only, so the coverage targets are not yet shown to
+  be met. The interconnect engine's unit
   reference model was written by its designer; the whole-quadrant
   interconnect tests use an independent model.
 
