@@ -16,8 +16,8 @@ module kd_cov_net
 
   covergroup cg_net_req;
     cp_source: coverpoint fetched {
-      bins inline  = {1'b0};
-      bins fetched = {1'b1};
+      bins inline_send = {1'b0};
+      bins fetched     = {1'b1};
     }
     cp_dest: coverpoint i_req.spec.dest_mode {
       bins unicast   = {DEST_UNICAST};
