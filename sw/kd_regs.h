@@ -60,6 +60,7 @@
 #define KD_MB_LOG_OVF(c) (KD_MBIST_BASE(c) + 0x2Cu)
 #define KD_MB_RB_SEL(c) (KD_MBIST_BASE(c) + 0x30u)
 #define KD_MB_RB_DATA(c) (KD_MBIST_BASE(c) + 0x34u)
+#define KD_MB_LATE_MASK(c) (KD_MBIST_BASE(c) + 0x38u)
 #define KD_MB_UCODE0(c) (KD_MBIST_BASE(c) + 0x40u)
 #define KD_MB_UCODE15(c) (KD_MBIST_BASE(c) + 0x7Cu)
 #define KD_FETCH_STATUS (KD_FETCH_BASE + 0x00u)

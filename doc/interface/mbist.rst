@@ -66,8 +66,9 @@ Offset  Name       Access  Reset    Fields
                                     Reads answer error.
 0x04    STATUS     RO      0        Bit 0 running, bit 1 done, bit 2 fail,
                                     bit 3 aborted, bit 4 log not empty, bit 5
-                                    read-back busy, bits 11:8 current or last
-                                    pass (0 first), bits 21:16 log entries
+                                    read-back busy, bit 6 late (1.4), bits
+                                    11:8 current or last pass (0 first), bits
+                                    21:16 log entries
 0x08    MODE       RW      0        Bits 1:0 ``mbist_mode_e``; value 3 answers
                                     error (idle)
 0x0C    PASSES     RW      1        Bits 3:0 maximum passes of a repair run,
@@ -91,6 +92,9 @@ Offset  Name       Access  Reset    Fields
                                     read-back had no answer (idle, per
                                     master)
 0x34    RB_DATA    RO      0        Last read-back word (per master)
+0x38    LATE_MASK  RO      0        Collars that acknowledged the last
+                                    RUN_START and gave no report within
+                                    ``VERDICT_TIMEOUT`` (1.4)
 0x40    UCODE0     RW      0        Element 0 (idle), see 1.3; reset is one
                                     W0 upwards
 ...     ...        RW      0        Elements 1 to 14
@@ -137,32 +141,46 @@ consecutive WRITE or READ commands. ``W0`` and ``R0`` carry ``invert = 0``,
 
 A run starts with CTRL start. DEPTH, NELEM, MODE, PASSES, BG and the
 microcode are read while the run is active and cannot change. The start
-clears FAIL_MASK, the log, LOG_OVF, done, fail and aborted. A pass issues the
-following op-bus commands back to back:
+clears FAIL_MASK, LATE_MASK, the log, LOG_OVF, done, fail, aborted and late.
+A pass issues the following op-bus commands back to back:
 
-#. ``RUN_START`` with ``arg[1:0]`` = MODE.
+#. ``RUN_START`` with ``arg[1:0]`` = MODE and ``arg[2]``
+   (``RUN_ARG_RETEST_BIT``) set on every pass after the first of the run.
 #. The WRITE and READ commands of every element (1.3).
 #. ``RUN_END``.
 
-Then the controller waits ``WAIT_MARCH`` (11) cycles in mode ``MMODE_MARCH``
-and ``WAIT_ANALYSE`` (52) cycles in the other modes, so every fail bit has
-returned and every analyser has its verdict.
+Every collar that enters test at ``RUN_START`` acknowledges it on its fail
+line, and reports on the same line once its pass has ended (2.4). The
+controller records the acknowledging collars in the ``RUN_START`` slot of
+``i_mfail`` and then waits for a report from each of them. Collars that did
+not acknowledge are not waited for. With ``RUN_END`` on ``o_mop`` in cycle
+*t*, a report is taken when it is on ``i_mfail`` in a cycle from
+*t* + ``MOP_FAIL_DELAY`` to *t* + ``VERDICT_TIMEOUT`` (52). The wait ends in
+the cycle after the last awaited report is on ``i_mfail``. When an
+acknowledging collar has not reported by cycle *t* + 52, the pass is late.
+The run then ends at once with a fail, STATUS late set and LATE_MASK holding
+the collars that did not report. A late pass issues no ``APPLY``. ``VERDICT_TIMEOUT`` covers the fail return (8 cycles),
+the analyser bound given by the architecture (40 cycles) and 4 cycles of
+margin.
 
 ``MMODE_MARCH`` and ``MMODE_ANALYSE`` run one pass and ignore PASSES.
-``MMODE_REPAIR`` runs up
-to PASSES passes. After a pass with no fail the run ends with a pass. After a
-pass with a fail the controller issues ``APPLY`` and waits ``WAIT_APPLY`` (4)
-cycles. If fewer than PASSES passes have run it starts the next pass, else the
-run ends with a fail. The repair register then holds the last allocation,
-which no pass has checked.
+``MMODE_REPAIR`` runs up to PASSES passes. After a pass with no fail the run
+ends with a pass. After a failing pass that is not the last one allowed
+(fewer than PASSES passes have run) the controller issues ``APPLY``, waits
+``WAIT_APPLY`` (4) cycles and starts the next pass. A failing final pass
+issues no ``APPLY`` and the run ends with a fail. So the repair register
+holds only allocations that the following pass of the run has checked, and
+a memory whose final pass failed reports fail in RB_STATUS. A fault inside a
+chosen spare costs two passes (2.7), so PASSES should allow two passes for
+every spare expected to fail, plus two.
 
 When a run ends, fail is set to the run's result on one cycle and done rises
 on the next, so ``o_fail`` is final at least one cycle before ``o_done``.
 ``o_irq_done`` pulses for one cycle as done rises, and ``o_irq_fail`` pulses
 in the same cycle when fail is set. The run result is a fail when any READ of
 the run failed in ``MMODE_MARCH`` and ``MMODE_ANALYSE``, when the last pass
-failed in ``MMODE_REPAIR``, and when the run was aborted. ``o_done`` and
-``o_fail`` hold until the next start.
+failed in ``MMODE_REPAIR``, when a pass was late, and when the run was
+aborted. ``o_done`` and ``o_fail`` hold until the next start.
 
 1.5 Fail return and log
 -----------------------
@@ -179,8 +197,9 @@ LOG_OVF increments. The log is one queue shared by every register master.
 
 CTRL abort, or ``i_lock`` while a run is active, ends the run at once. The
 controller issues ``ABORT`` on the next op-bus cycle, sets fail and aborted,
-and raises done one cycle later with both event pulses. Fails still returning
-from earlier READs are ignored. While ``i_lock`` is high CTRL start answers
+and raises done one cycle later with both event pulses. Fails and reports
+still returning from earlier commands are ignored, and an aborted pass issues
+no ``APPLY``. While ``i_lock`` is high CTRL start answers
 error. The injection port and read-back stay available while locked, because
 boot repair runs while locked. The controller issues one ``ABORT`` after
 every reset, so collars left in test by a controller reset return to
@@ -264,8 +283,26 @@ A WRITE or READ on ``i_mop`` in cycle *t* drives the SRAM port in cycle
 *t* + 2. The read data, valid ``RD_LAT`` cycles later, is delayed so that
 every latency compares at the same point. ``o_fail`` is high in cycle
 *t* + ``MOP_FAIL_DELAY`` when any bit of the word read differs from the
-pattern, and low in every other cycle. A READBACK on ``i_mop`` in cycle *t*
-drives its four bytes in cycles *t* + 3 to *t* + 6.
+pattern. A READBACK on ``i_mop`` in cycle *t* drives its four bytes in cycles
+*t* + 3 to *t* + 6.
+
+``o_fail`` also carries two events of a run, each high for one cycle. They
+are given in the following table, for the command on ``i_mop`` in cycle *t*.
+
+==================  ==========================================  ==============
+Event               Condition                                   Cycle
+==================  ==========================================  ==============
+Start acknowledge   ``RUN_START`` that puts the collar in test  *t* + 8
+Report              ``RUN_END`` with the collar in test,        *t* + 8
+                    ``MMODE_MARCH``
+Report              ``RUN_END`` with the collar in test, other  *t* + 37
+                    modes
+==================  ==========================================  ==============
+
+The report in the analysing modes comes in the cycle after the analyser
+verdict is ready (``MOP_FAIL_DELAY`` + ``RA_LATENCY`` + 1). ``o_fail`` is low
+in every other cycle. A collar that is not in test when ``RUN_END`` arrives,
+because it was reset or locked during the run, gives no report.
 
 2.5 Commands
 ------------
@@ -275,18 +312,25 @@ A command applies to this collar when ``bcast`` is 1 or ``collar`` equals
 
 * ``RUN_START`` clears the fail state, the first fail, the blame bits, the
   unrepairable flag and the analyser, samples the free spares as the
-  analyser's spares and stores ``arg[1:0]`` as the mode.
+  analyser's spares and stores ``arg[1:0]`` as the mode. A retired spare is
+  never free. With ``arg[2]`` clear it starts a new run, and no spare is
+  marked as chosen in this run any more (2.7).
 * ``RUN_END`` leaves test. After the last READ before it has been compared,
-  the analyser gets its finish pulse (modes other than ``MMODE_MARCH``).
+  the analyser gets its finish pulse (modes other than ``MMODE_MARCH``). At
+  the same point the pass checks the repair: when no READ since
+  ``RUN_START`` failed in this collar, every used spare of origin soft
+  becomes dirty (checked). A pass in any mode counts, whatever its
+  algorithm and DEPTH.
 * ``ABORT`` leaves test and discards every compare in flight. The analyser
   gets no finish.
 * ``APPLY`` merges repair (2.7).
 * ``SET_SPARE`` writes spare ``index`` (``set_spare_arg_t``) with state,
-  origin and target ``addr``. The dirty bit becomes 1 for origin soft and 0
-  for origin fuse. An index beyond ``SPARE_ROWS`` or ``SPARE_COLS`` is
-  ignored.
-* ``CLEAR_SOFT`` sets every spare of origin soft to free, origin fuse,
-  target 0 and dirty 0.
+  origin and target ``addr``. The dirty bit becomes 1 for state retired with
+  origin soft and 0 otherwise, so a used spare set with origin soft is
+  unchecked. An index beyond ``SPARE_ROWS`` or ``SPARE_COLS`` is ignored.
+* ``CLEAR_SOFT`` sets every used spare of origin soft to free, origin fuse,
+  target 0 and dirty 0. Retired spares keep their state, origin and target,
+  so CLEAR_SOFT never returns a faulty spare to use.
 * ``READBACK`` returns word ``arg[3:0]`` (2.8). An index not in
   ``rb_index_e`` returns zero. A second READBACK before the first has ended
   restarts the answer.
@@ -304,7 +348,22 @@ Each spare has a state (``spare_state_e``), an origin (``spare_origin_e``), a
 target row or column and a dirty bit. A spare drives its enable only when
 used. A spare row replaces the whole word of its row. A spare column replaces
 its bit in every row not replaced by a spare row. Spares beyond the
-parameters stay free and disabled.
+parameters stay free and disabled. The combinations are given in the
+following table.
+
+=======  ======  =====  ======================================================
+State    Origin  Dirty  Meaning
+=======  ======  =====  ======================================================
+Free     Fuse    0      Free
+Used     Fuse    0      Fused repair, or soft repair already programmed
+Used     Soft    0      Soft repair that no pass has checked (unchecked)
+Used     Soft    1      Soft repair checked by a pass, not yet programmed
+Retired  Soft    1      Retired, not yet programmed
+Retired  Fuse    0      Retired and programmed
+=======  ======  =====  ======================================================
+
+The fuse program command programs the spares that read back dirty and not
+free, so it never programs an unchecked allocation.
 
 In every mode other than ``MMODE_MARCH``, each failing READ is examined:
 
@@ -319,18 +378,35 @@ Blame bits stay set until the next ``RUN_START``.
 2.7 APPLY
 ---------
 
-``APPLY`` changes the repair register in one cycle, in this order:
+``APPLY`` changes the repair register in one cycle. When a used spare is
+blamed, it acts as follows:
 
-#. When the analyser is done and not unrepairable, each spare it chose
-   becomes used, origin soft, dirty, with its row or bit. When it is done and
-   unrepairable, the unrepairable flag is set and nothing is merged.
-#. Each blamed used spare becomes retired, origin soft, dirty. Its target
-   moves to the lowest free spare of the same kind left after step 1 (used,
-   origin soft, dirty), lower blamed indices first. When no free spare is
-   left the unrepairable flag is set.
+#. Each blamed used spare becomes retired, origin soft, dirty.
+#. Every other spare chosen in this run becomes free (origin fuse, target 0,
+   dirty 0).
+#. The analyser result is not merged and the unrepairable flag is unchanged.
 
-A retired spare never matches. Spares set by ``SET_SPARE`` with origin fuse
-start as used and clean.
+The next pass tests the memory again with the spares that remain. The rows
+and columns that the retired spares replaced fail like any others in that
+pass, and its analyser chooses among every good free spare at once, so the
+new allocation is chosen jointly. The spares kept in use (fused repair, soft
+repair of earlier runs) stay where they are. A memory is unrepairable only
+when no allocation of the good free spares covers every failing cell that the
+kept spares leave uncovered.
+
+When no used spare is blamed, ``APPLY`` merges the analyser result. When the
+analyser is done and not unrepairable, each spare it chose becomes used,
+origin soft, not dirty (unchecked), with its row or bit, and is marked as
+chosen in this run. When it is done and unrepairable, the unrepairable flag
+is set and nothing is merged. When it is not done, nothing changes.
+
+A spare is chosen in this run from its merge until the next ``RUN_START``
+with ``arg[2]`` clear, a ``CLEAR_SOFT`` or a reset. A CTRL apply after an
+``MMODE_ANALYSE`` run or a failed repair run merges an allocation that no
+pass has checked. It stays unchecked (RB_STATUS bit 5) until a later pass of
+the memory ends with no fail, and the fuse program command does not program
+it until then. A retired spare never matches. Spares set by ``SET_SPARE``
+with origin fuse start as used and clean.
 
 2.8 Read-back words
 -------------------
@@ -342,7 +418,8 @@ Word              Contents
 ================  ============================================================
 RB_STATUS         Bit 0 fail since RUN_START, bit 1 analyser done, bit 2
                   unrepairable (flag, or analyser done and unrepairable), bit
-                  3 in test, bit 4 any blame, bits 10:8 free spare rows, bits
+                  3 in test, bit 4 any blame, bit 5 unchecked (a used spare
+                  of origin soft is not dirty), bits 10:8 free spare rows, bits
                   14:12 used spare rows, bits 18:16 retired spare rows, bits
                   21:20 free spare columns, bits 25:24 used, bits 29:28
                   retired
@@ -363,7 +440,13 @@ A reset of the collar alone returns it to functional, frees every spare and
 clears every flag. Its repair is lost until the fuse controller broadcasts it
 again at the next boot. A collar reset during a run leaves the collar out of
 test until the next ``RUN_START``, so it reports no fail for the rest of the
-run.
+run and gives no report at ``RUN_END``, which makes the pass late (1.4).
+
+A retirement ends only at a collar reset or when ``SET_SPARE`` writes that
+spare. Only the fuse controller sends ``SET_SPARE``: at boot, from the fuse
+records, and at the end of a program command, with the state it has just
+programmed. So after a power-on reset a spare stays retired exactly when the
+fuses retire it.
 
 3. Verification and measured results
 ====================================

@@ -223,6 +223,19 @@ The record itself depends on the order of the reads, because a cell counted
 in a row before a column reaches its limit can move a decision from a column
 to a row. The verdict and the number of spares do not.
 
+2.5 Retired spares
+------------------
+
+A retired spare is never free, so it is absent from *R* and *C*. When a spare
+chosen in a run fails in the retest, the collar retires it, releases the
+other spares chosen in the run and tests the memory again (see the APPLY
+rules of the March controller and collar specification). The rows and columns
+that the retired spare replaced fail like any others in that pass, so their
+cells are in *F*, and the search of 2.3 chooses among every good free spare
+at once. The verdict is unrepairable only when no allocation of the good free
+spares covers every cell of *F*. Cells under spares that stay in use (fused
+repair and soft repair of earlier runs) never reach the analyser.
+
 3. Implementation
 =================
 

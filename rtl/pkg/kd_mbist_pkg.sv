@@ -23,6 +23,7 @@ package kd_mbist_pkg;
   localparam logic [REG_OFFSET_W-1:0] MB_LOG_OVF   = 8'h2C;
   localparam logic [REG_OFFSET_W-1:0] MB_RB_SEL    = 8'h30;
   localparam logic [REG_OFFSET_W-1:0] MB_RB_DATA   = 8'h34;
+  localparam logic [REG_OFFSET_W-1:0] MB_LATE_MASK = 8'h38;
   localparam logic [REG_OFFSET_W-1:0] MB_UCODE0    = 8'h40;
   localparam logic [REG_OFFSET_W-1:0] MB_UCODE15   = 8'h7C;
 
@@ -40,6 +41,7 @@ package kd_mbist_pkg;
   localparam int unsigned ST_ABORTED_BIT  = 3;
   localparam int unsigned ST_LOG_VALID_BIT = 4;
   localparam int unsigned ST_RB_BUSY_BIT  = 5;
+  localparam int unsigned ST_LATE_BIT     = 6;
   localparam int unsigned ST_PASS_LSB     = 8;
   localparam int unsigned ST_LOG_COUNT_LSB = 16;
 
@@ -96,12 +98,16 @@ package kd_mbist_pkg;
   // ===========================================================================
   // Verdict bound of the analyser after its finish pulse
   localparam int unsigned RA_VERDICT_CYCLES = 40;
-  // Controller wait after RUN_END: fail return, finish pipeline, verdict
-  localparam int unsigned WAIT_MARCH   = MOP_FAIL_DELAY + 3;
-  localparam int unsigned WAIT_ANALYSE = MOP_FAIL_DELAY + RA_VERDICT_CYCLES + 4;
+  // Last cycle after RUN_END on the op bus in which a collar report counts
+  localparam int unsigned VERDICT_TIMEOUT = MOP_FAIL_DELAY + RA_VERDICT_CYCLES + 4;
+  localparam int unsigned WAIT_MARCH      = MOP_FAIL_DELAY + 3;
+  localparam int unsigned WAIT_ANALYSE    = VERDICT_TIMEOUT;
   // Gap after APPLY before the next RUN_START
   localparam int unsigned WAIT_APPLY   = 4;
-  localparam int unsigned WAIT_W       = $clog2(WAIT_ANALYSE + 1);
+  localparam int unsigned WAIT_W       = $clog2(VERDICT_TIMEOUT + 1);
+
+  // RUN_START argument: bits 1:0 mode, bit 2 set on every pass after the first
+  localparam int unsigned RUN_ARG_RETEST_BIT = 2;
   // Read-back: the last byte reaches the controller input register by then
   localparam int unsigned RB_TIMEOUT   = MOP_RB_DELAY_MAX + RB_BYTES + 4;
   localparam int unsigned RB_TIMER_W   = $clog2(RB_TIMEOUT + 1);
@@ -118,6 +124,7 @@ package kd_mbist_pkg;
   localparam int unsigned CST_UNREP_BIT      = 2;
   localparam int unsigned CST_TEST_BIT       = 3;
   localparam int unsigned CST_BLAME_BIT      = 4;
+  localparam int unsigned CST_UNCHECKED_BIT  = 5;
   localparam int unsigned CST_ROWS_FREE_LSB  = 8;
   localparam int unsigned CST_ROWS_USED_LSB  = 12;
   localparam int unsigned CST_ROWS_RET_LSB   = 16;
