@@ -8,7 +8,8 @@ Kinabalu-DFT Design Review
 The plan was reviewed before any RTL by reviewers who read only the
 requirements and the plan. They worked concrete cases through it and reported
 only faults they could show. A second review of the plan found six further
-cases (R-1 to R-6). Each finding below has its failing case, its severity,
+cases (R-1 to R-6). A review of the memory BIST and repair RTL found four
+more (R-7 to R-10). Each finding below has its failing case, its severity,
 the fix now in the specification and the test that covers it.
 
 2. Findings
@@ -130,3 +131,23 @@ The findings are listed in the following table.
      - Masters sharing a window corrupted each other's accesses.
      - One address register per master in every window.
      - ``make test-lock`` (r6_window)
+   * - R-7
+     - Serious
+     - The analyser covered a row with one failing bit by a spare row, and the retest found a fault in that spare. No spare row was left, so the collar's move called the memory unrepairable although a free spare column covered the bit.
+     - APPLY retires a blamed spare and frees the other spares chosen in the run. The next pass tests and analyses again with the good spares left, so the allocation is chosen jointly.
+     - ``make test-mbist`` (spare_joint, unrep_joint, repair), ``make test-ra`` (retired maps), ``make test-mem`` (mem_spare_joint, mem_unrepairable_joint)
+   * - R-8
+     - Serious
+     - A fused spare row failed in the field and was retired. CLEAR_SOFT returned it to use.
+     - CLEAR_SOFT frees only used spares of origin soft. A retirement ends only at a collar reset or when SET_SPARE writes the spare from the fuse records.
+     - ``make test-mbist`` (clear_soft_retire, repair), ``make test-mem`` (mem_clear_soft_retire)
+   * - R-9
+     - Serious
+     - A failing final pass of repair-and-retest applied its allocation, which no pass had checked, and the fuse program command could burn it.
+     - The final pass applies nothing. Soft repair reads back dirty only after a later pass with no fail, and the program command burns only dirty spares.
+     - ``make test-mbist`` (final_pass), ``make test-mem`` (mem_final_pass)
+   * - R-10
+     - Serious
+     - The controller waited a fixed 52 cycles for the analysers, so a verdict still missing then was read as final and a stuck collar raised no error.
+     - Collars acknowledge RUN_START and report the end of each pass on their fail line. The controller waits for every report up to 52 cycles after RUN_END, and a late pass ends the run with STATUS late and the fail event.
+     - ``make test-mbist`` (verdict_late, reset), ``make test-mem`` (mem_verdict_timeout), ``make perf-march``

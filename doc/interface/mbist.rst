@@ -476,24 +476,43 @@ request against the op that caused it and the data generation table, and
 another checks that no test access reaches an SRAM while locked. The cases
 are given in the following table.
 
-=========  ===================================================================
-Case       Checks
-=========  ===================================================================
-marchc     March C- in ``MMODE_ANALYSE`` over 4,096 words, log overflow,
-           analyser verdicts, cycle count
-march_a    March A in ``MMODE_MARCH``, checkerboard, fused spares with faults
-           inside, injected SET_SPARE and READBACK, geometry words
-march_y    March Y over 16,384 words, row stripe
-repair     ``MMODE_REPAIR`` with a fault inside the chosen spare row and the
-           chosen spare column, retire and move, CLEAR_SOFT
-lock       Lock in mid-March, functional access while locked, start refused
-regs       Register errors, busy rules, abort, read-back timeout, per-master
-           read-back, log overflow and clear
-reset      Controller reset alone and collar reset alone in mid-run, an access
-           in the first cycle after reset
-random     Random faults, fused spares, algorithm, background and depth
-=========  ===================================================================
+==================  ===========================================================
+Case                Checks
+==================  ===========================================================
+marchc              March C- in ``MMODE_ANALYSE`` over 4,096 words, log
+                    overflow, analyser verdicts, cycle count
+march_a             March A in ``MMODE_MARCH``, checkerboard, fused spares with
+                    faults inside, injected SET_SPARE and READBACK, geometry
+                    words
+march_y             March Y over 16,384 words, row stripe
+repair              ``MMODE_REPAIR`` with a clean retest that checks the soft
+                    repair, then a fault inside the chosen spare row and the
+                    chosen spare column, retirement, joint analysis of the
+                    exposed cells, and CLEAR_SOFT keeping the retirements
+final_pass          A failing single pass and a failing final pass apply
+                    nothing, and a CTRL apply stays unchecked until a clean
+                    March
+spare_joint         The chosen spare row of a lone failing cell fails with no
+                    spare row left, and the spare column covers the cell
+unrep_joint         The same with a second cell in another row and column,
+                    which no allocation covers
+clear_soft_retire   A fused spare row fails and is retired, CLEAR_SOFT keeps it
+                    out of use, and SET_SPARE ends the retirement
+verdict_late        Acknowledge and report cycles of every collar, and collar
+                    2's report forced to the last cycle of the bound, one cycle
+                    later, never, and in a repair run
+lock                Lock in mid-March, functional access while locked, start
+                    refused
+regs                Register errors, busy rules, abort, read-back timeout,
+                    per-master read-back, log overflow and clear
+reset               Controller reset alone and collar reset alone in mid-run (a
+                    late pass), an access in the first cycle after reset
+random              Random faults, fused spares, algorithm, background and
+                    depth
+==================  ===========================================================
 
 March C- on 4,096 words, with the 4,096×72 collar on the bus, measured
-41,019 cycles from the start write to done, including the analyser wait
+41,005 cycles from the start write to done, including the collar reports
 (case marchc, printed as ``MARCHC_CYCLES``). The target is 41,060 cycles.
+The delayed report of case verdict_late is made by a testbench force on the
+collar's return line.

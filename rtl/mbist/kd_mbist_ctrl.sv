@@ -79,10 +79,22 @@ module kd_mbist_ctrl (
   logic                                 done_r;
   logic                                 fail_r;
   logic                                 aborted_r;
+  logic                                 late_r;
   logic                                 irq_done_r;
   logic                                 irq_fail_r;
   logic [COLLARS_PER_MBIST-1:0]         fail_mask_r;
   logic                                 running;
+  logic                                 last_pass;
+
+  // Collar start acknowledge and pass report
+  logic [COLLARS_PER_MBIST-1:0]         acked_r;
+  logic [COLLARS_PER_MBIST-1:0]         reported_r;
+  logic                                 end_seen_r;
+  logic                                 end_seen;
+  logic [COLLARS_PER_MBIST-1:0]         awaiting;
+  logic                                 all_reported;
+  logic                                 verdict_late;
+  logic [COLLARS_PER_MBIST-1:0]         late_mask_r;
   logic                                 start_req;
   logic                                 abort_req;
 
@@ -202,6 +214,7 @@ module kd_mbist_ctrl (
           rdata[ST_ABORTED_BIT]   = aborted_r;
           rdata[ST_LOG_VALID_BIT] = log_valid;
           rdata[ST_RB_BUSY_BIT]   = rb_busy;
+          rdata[ST_LATE_BIT]      = late_r;
           rdata[ST_PASS_LSB+:PASS_W]        = pass_r;
           rdata[ST_LOG_COUNT_LSB+:LOG_CNT_W] = log_count;
         end
@@ -211,6 +224,7 @@ module kd_mbist_ctrl (
         MB_BG:        rdata = DATA_W'(bg_r);
         MB_NELEM:     rdata = DATA_W'(nelem_r);
         MB_FAIL_MASK: rdata = DATA_W'(fail_mask_r);
+        MB_LATE_MASK: rdata = DATA_W'(late_mask_r);
         MB_LOG_TAG: begin
           rdata[LOG_ADDR_LSB+:MEM_ADDR_W] = log_head.addr;
           rdata[LOG_OP_LSB+:OP_IDX_W]     = log_head.op;
@@ -369,9 +383,11 @@ module kd_mbist_ctrl (
         seq_abort = 1'b1;
       end
       S_START: begin
-        mop_nxt     = bcast_mop(MCMD_RUN_START);
-        mop_nxt.arg = 16'(mode_r);
-        seq_begin   = 1'b1;
+        mop_nxt                         = bcast_mop(MCMD_RUN_START);
+        mop_nxt.arg                     = 16'(mode_r);
+        mop_nxt.arg[RUN_ARG_RETEST_BIT] = (pass_r != '0);
+        tag_nxt.run_start               = 1'b1;
+        seq_begin                       = 1'b1;
       end
       S_MARCH: begin
         mop_nxt        = bcast_mop(seq_read ? MCMD_READ : MCMD_WRITE);
@@ -384,7 +400,10 @@ module kd_mbist_ctrl (
         tag_nxt.op     = seq_op;
         tag_nxt.addr   = seq_addr;
       end
-      S_END:   mop_nxt = bcast_mop(MCMD_RUN_END);
+      S_END: begin
+        mop_nxt         = bcast_mop(MCMD_RUN_END);
+        tag_nxt.run_end = 1'b1;
+      end
       S_APPLY: mop_nxt = bcast_mop(MCMD_APPLY);
       S_IDLE: begin
         if (cmd_pend_r) begin
@@ -413,7 +432,9 @@ module kd_mbist_ctrl (
       // Fails of an aborted run are not logged
       if (state_r == S_ABORT) begin
         for (int k = 0; k < TAGQ_DEPTH; k++) begin
-          tagq_r[k].read <= 1'b0;
+          tagq_r[k].read      <= 1'b0;
+          tagq_r[k].run_start <= 1'b0;
+          tagq_r[k].run_end   <= 1'b0;
         end
       end
     end
@@ -452,6 +473,8 @@ module kd_mbist_ctrl (
       done_r      <= 1'b0;
       fail_r      <= 1'b0;
       aborted_r   <= 1'b0;
+      late_r      <= 1'b0;
+      late_mask_r <= '0;
       irq_done_r  <= 1'b0;
       irq_fail_r  <= 1'b0;
     end else begin
@@ -470,6 +493,8 @@ module kd_mbist_ctrl (
             done_r      <= 1'b0;
             fail_r      <= 1'b0;
             aborted_r   <= 1'b0;
+            late_r      <= 1'b0;
+            late_mask_r <= '0;
           end
         end
         S_START: begin
@@ -483,15 +508,19 @@ module kd_mbist_ctrl (
         end
         S_END: begin
           state_r <= S_WAIT;
-          wait_r  <= (mode_r == MMODE_MARCH) ? WAIT_W'(WAIT_MARCH) : WAIT_W'(WAIT_ANALYSE);
+          wait_r  <= '0;
         end
+
+        // Every acknowledging collar reports, or the pass is late
         S_WAIT: begin
-          if (wait_r != '0) begin
-            wait_r <= wait_r - WAIT_W'(1);
-          end else if ((mode_r == MMODE_REPAIR) && pass_fail_r) begin
-            state_r <= S_APPLY;
-          end else begin
-            state_r <= S_RESULT;
+          wait_r <= wait_r + WAIT_W'(1);
+          if (all_reported) begin
+            state_r <= ((mode_r == MMODE_REPAIR) && pass_fail_r && !last_pass) ? S_APPLY
+                                                                                : S_RESULT;
+          end else if (verdict_late) begin
+            state_r     <= S_RESULT;
+            late_r      <= 1'b1;
+            late_mask_r <= awaiting;
           end
         end
         S_APPLY: begin
@@ -501,11 +530,9 @@ module kd_mbist_ctrl (
         S_GAP: begin
           if (wait_r != '0) begin
             wait_r <= wait_r - WAIT_W'(1);
-          end else if ((pass_r + PASS_W'(1)) < passes_r) begin
+          end else begin
             pass_r  <= pass_r + PASS_W'(1);
             state_r <= S_START;
-          end else begin
-            state_r <= S_RESULT;
           end
         end
         S_ABORT: begin
@@ -515,7 +542,7 @@ module kd_mbist_ctrl (
         end
         S_RESULT: begin
           state_r <= S_DONE;
-          fail_r  <= pass_fail_r;
+          fail_r  <= pass_fail_r || late_r;
         end
         S_DONE: begin
           state_r    <= S_IDLE;
@@ -530,6 +557,37 @@ module kd_mbist_ctrl (
       if ((abort_req || i_lock) && running && (state_r != S_ABORT) &&
           (state_r != S_RESULT) && (state_r != S_DONE)) begin
         state_r <= S_ABORT;
+      end
+    end
+  end
+
+  assign last_pass = ((pass_r + PASS_W'(1)) >= passes_r);
+
+  // ===========================================================================
+  // Start acknowledge and pass report
+  // ===========================================================================
+  // Reports count from the RUN_END slot of the fail return on
+  assign end_seen     = end_seen_r || fail_tag.run_end;
+  assign awaiting     = acked_r & ~reported_r & ~(end_seen ? mfail_r : '0);
+  assign all_reported = end_seen && (awaiting == '0);
+  assign verdict_late = (wait_r == WAIT_W'(VERDICT_TIMEOUT + 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acked_r    <= '0;
+      reported_r <= '0;
+      end_seen_r <= 1'b0;
+    end else if (state_r == S_START) begin
+      acked_r    <= '0;
+      reported_r <= '0;
+      end_seen_r <= 1'b0;
+    end else begin
+      if (fail_tag.run_start) begin
+        acked_r <= mfail_r;
+      end
+      if ((state_r == S_WAIT) && end_seen) begin
+        end_seen_r <= 1'b1;
+        reported_r <= reported_r | mfail_r;
       end
     end
   end
@@ -693,8 +751,16 @@ module kd_mbist_ctrl (
   a_log_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     log_count <= LOG_CNT_W'(MLOG_DEPTH));
   a_fail_has_tag : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((state_r inside {S_MARCH, S_END, S_WAIT}) && !aborted_r && (mfail_r != '0))
-      |-> fail_tag.read);
+    ((state_r inside {S_MARCH, S_END}) && (mfail_r != '0))
+      |-> (fail_tag.read || fail_tag.run_start));
+  a_verdict_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_WAIT) |-> (wait_r <= WAIT_W'(VERDICT_TIMEOUT + 1)));
+  a_verdict_ends : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((state_r == S_WAIT) && verdict_late) |=> (state_r != S_WAIT));
+  a_late_only_awaiting : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (late_mask_r & ~acked_r) == '0);
+  a_no_apply_last : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_APPLY) |-> !last_pass && !late_r);
 `endif
 
 endmodule

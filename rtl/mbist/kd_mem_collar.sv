@@ -54,6 +54,7 @@ module kd_mem_collar #(
 
   typedef struct packed {
     logic          read;
+    logic          start;
     logic          finish;
     logic [AW-1:0] addr;
     background_e   bg;
@@ -192,7 +193,8 @@ module kd_mem_collar #(
       tag_r <= '0;
     end else begin
       tag_r[0].read   <= cmd_read && !flush;
-      tag_r[0].finish <= cmd_end && analyse && !flush;
+      tag_r[0].start  <= cmd_start && !flush;
+      tag_r[0].finish <= cmd_end && test_r && !flush;
       tag_r[0].addr   <= mop_r.addr[AW-1:0];
       tag_r[0].bg     <= mop_r.bg;
       tag_r[0].invert <= mop_r.invert;
@@ -200,6 +202,7 @@ module kd_mem_collar #(
         tag_r[k] <= tag_r[k-1];
         if (flush) begin
           tag_r[k].read   <= 1'b0;
+          tag_r[k].start  <= 1'b0;
           tag_r[k].finish <= 1'b0;
         end
       end
@@ -220,6 +223,7 @@ module kd_mem_collar #(
   ctag_t            al_tag;
   logic [WIDTH-1:0] al_data;
   logic             cmp_read_r;
+  logic             cmp_start_r;
   logic             cmp_finish_r;
   logic [AW-1:0]    cmp_addr_r;
   logic [WIDTH-1:0] cmp_diff_r;
@@ -231,12 +235,14 @@ module kd_mem_collar #(
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       cmp_read_r    <= 1'b0;
+      cmp_start_r   <= 1'b0;
       cmp_finish_r  <= 1'b0;
       cmp_addr_r    <= '0;
       cmp_diff_r    <= '0;
       cmp_row_hit_r <= '0;
     end else begin
       cmp_read_r   <= al_tag.read && !flush;
+      cmp_start_r  <= al_tag.start && !flush;
       cmp_finish_r <= al_tag.finish && !flush;
       cmp_addr_r   <= al_tag.addr;
       cmp_diff_r   <= al_data ^ pattern(al_tag.bg, al_tag.addr[0], al_tag.invert);
@@ -262,12 +268,20 @@ module kd_mem_collar #(
   logic [WIDTH-1:0] ra_bits_r;
   logic             ra_finish_r;
   logic             ra_clear_r;
+  logic             report_armed_r;
+  logic             ra_done;
+  logic             march_report;
+  logic             ra_report;
+  logic             pass_ok;
   logic             sticky_fail_r;
   logic             first_valid_r;
   logic [AW-1:0]    first_addr_r;
   logic [WIDTH-1:0] first_bits_r;
 
   assign any_fail    = cmp_read_r && (|cmp_diff_r);
+  assign march_report = cmp_finish_r && !analyse;
+  assign ra_report    = report_armed_r && ra_done;
+  assign pass_ok      = cmp_finish_r && !sticky_fail_r;
   assign any_row_hit = |cmp_row_hit_r;
   assign ra_diff     = cmp_diff_r & ~col_mask;
 
@@ -290,17 +304,26 @@ module kd_mem_collar #(
       ra_bits_r     <= '0;
       ra_finish_r   <= 1'b0;
       ra_clear_r    <= 1'b0;
+      report_armed_r <= 1'b0;
       sticky_fail_r <= 1'b0;
       first_valid_r <= 1'b0;
       first_addr_r  <= '0;
       first_bits_r  <= '0;
     end else begin
-      fail_r      <= any_fail;
+      fail_r      <= any_fail || cmp_start_r || march_report || ra_report;
       ra_valid_r  <= any_fail && analyse && !any_row_hit && (|ra_diff);
       ra_row_r    <= cmp_addr_r;
       ra_bits_r   <= ra_diff;
       ra_finish_r <= cmp_finish_r;
       ra_clear_r  <= cmd_start;
+
+      // One report per pass, withdrawn by an abort or a new pass
+      if (cmd_start || flush || ra_report) begin
+        report_armed_r <= 1'b0;
+      end else if (cmp_finish_r && analyse) begin
+        report_armed_r <= 1'b1;
+      end
+
       if (cmd_start) begin
         sticky_fail_r <= 1'b0;
         first_valid_r <= 1'b0;
@@ -332,13 +355,13 @@ module kd_mem_collar #(
   spare_t [NC-1:0]                  cols;
   logic                             unrep;
   logic                             blame_any;
+  logic                             unchecked;
   logic [SPARE_CNT_W-1:0]           rows_free_cnt;
   logic [SPARE_CNT_W-1:0]           rows_used_cnt;
   logic [SPARE_CNT_W-1:0]           rows_ret_cnt;
   logic [SPARE_COL_CNT_W-1:0]       cols_free_cnt;
   logic [SPARE_COL_CNT_W-1:0]       cols_used_cnt;
   logic [SPARE_COL_CNT_W-1:0]       cols_ret_cnt;
-  logic                             ra_done;
   logic                             ra_unrep;
   logic [NR-1:0]                    ra_row_use;
   logic [NR-1:0][AW-1:0]            ra_row_addr;
@@ -364,6 +387,8 @@ module kd_mem_collar #(
     .i_apply         (cmd_apply),
     .i_clear_soft    (cmd_clear_soft),
     .i_run_start     (cmd_start),
+    .i_run_new       (cmd_start && !mop_r.arg[RUN_ARG_RETEST_BIT]),
+    .i_pass_ok       (pass_ok),
     .i_blame_row     (blame_row),
     .i_blame_col     (blame_col),
     .i_ra_done       (ra_done),
@@ -384,6 +409,7 @@ module kd_mem_collar #(
     .o_cols          (cols),
     .o_unrep         (unrep),
     .o_blame_any     (blame_any),
+    .o_unchecked     (unchecked),
     .o_rows_free_cnt (rows_free_cnt),
     .o_rows_used_cnt (rows_used_cnt),
     .o_rows_ret_cnt  (rows_ret_cnt),
@@ -509,6 +535,7 @@ module kd_mem_collar #(
         rb_word[CST_UNREP_BIT]   = unrep || (ra_done && ra_unrep);
         rb_word[CST_TEST_BIT]    = test_r;
         rb_word[CST_BLAME_BIT]   = blame_any;
+        rb_word[CST_UNCHECKED_BIT] = unchecked;
         rb_word[CST_ROWS_FREE_LSB+:SPARE_CNT_W] = rows_free_cnt;
         rb_word[CST_ROWS_USED_LSB+:SPARE_CNT_W] = rows_used_cnt;
         rb_word[CST_ROWS_RET_LSB+:SPARE_CNT_W]  = rows_ret_cnt;
@@ -566,7 +593,11 @@ module kd_mem_collar #(
   a_no_test_write_locked : assert property (@(posedge i_clk) disable iff (!rst_n)
     i_lock |-> (o_sram_we == i_func_we) && (o_sram_en == i_func_en));
   a_fail_only_after_read : assert property (@(posedge i_clk) disable iff (!rst_n)
-    o_fail |-> $past(cmp_read_r));
+    o_fail |-> $past(cmp_read_r || cmp_start_r || march_report || ra_report));
+  a_report_once : assert property (@(posedge i_clk) disable iff (!rst_n)
+    ra_report |=> !ra_report);
+  a_events_apart : assert property (@(posedge i_clk) disable iff (!rst_n)
+    $onehot0({cmp_read_r, cmp_start_r, cmp_finish_r, ra_report}));
   a_ra_fail_nonzero : assert property (@(posedge i_clk) disable iff (!rst_n)
     ra_valid_r |-> (ra_bits_r != '0));
 `endif

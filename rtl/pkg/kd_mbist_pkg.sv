@@ -65,6 +65,8 @@ package kd_mbist_pkg;
   // Tag carried beside each issued operation to the fail return
   typedef struct packed {
     logic                  read;
+    logic                  run_start;
+    logic                  run_end;
     logic [PASS_W-1:0]     pass;
     logic [ELEM_IDX_W-1:0] elem;
     logic [OP_IDX_W-1:0]   op;
@@ -100,8 +102,6 @@ package kd_mbist_pkg;
   localparam int unsigned RA_VERDICT_CYCLES = 40;
   // Last cycle after RUN_END on the op bus in which a collar report counts
   localparam int unsigned VERDICT_TIMEOUT = MOP_FAIL_DELAY + RA_VERDICT_CYCLES + 4;
-  localparam int unsigned WAIT_MARCH      = MOP_FAIL_DELAY + 3;
-  localparam int unsigned WAIT_ANALYSE    = VERDICT_TIMEOUT;
   // Gap after APPLY before the next RUN_START
   localparam int unsigned WAIT_APPLY   = 4;
   localparam int unsigned WAIT_W       = $clog2(VERDICT_TIMEOUT + 1);

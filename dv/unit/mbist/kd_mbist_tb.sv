@@ -33,8 +33,13 @@ module kd_mbist_tb;
   string       test_name;
   int          seed;
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  // The clock starts after the first reset edge, so the asynchronous reset
+  // synchronizers are reset whatever their random initial value
+  initial begin
+    clk = 1'b0;
+    #4;
+    forever #1 clk = ~clk;
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -697,17 +702,65 @@ module kd_mbist_tb;
     end
   endtask
 
+  task automatic read_spare(int k, bit is_col, int index, output rb_spare_t sp);
+    logic [31:0] w;
+    readback(k, rb_index_e'(int'(is_col ? RB_SPARE_COL0 : RB_SPARE_ROW0) + index), w);
+    sp = rb_spare_t'(w);
+  endtask
+
+  task automatic expect_spare(string what, int k, bit is_col, int index, spare_state_e st,
+                              spare_origin_e org, bit dirty, int target = -1);
+    rb_spare_t sp;
+    read_spare(k, is_col, index, sp);
+    expect_eq({what, " state"}, sp.state, st);
+    expect_eq({what, " origin"}, sp.origin, org);
+    expect_eq({what, " dirty"}, sp.dirty, dirty);
+    if (target >= 0) expect_eq({what, " target"}, sp.target, target);
+  endtask
+
+  // Every log entry must match one of the allowed (pass, address, mask)
+  // triples, and each allowed triple must appear
+  task automatic expect_log_set(int pass_of [$], int addr_of [$], int mask_of [$]);
+    logic [31:0] tag;
+    logic [31:0] mask;
+    bit seen [$];
+    foreach (pass_of[i]) seen.push_back(1'b0);
+    rd(MB_LOG_TAG, tag);
+    while (tag[LOG_VALID_BIT]) begin
+      bit hit;
+      rd(MB_LOG_MASK, mask);
+      hit = 1'b0;
+      foreach (pass_of[i]) begin
+        if (tag[LOG_PASS_LSB+:PASS_W] == pass_of[i] && tag[LOG_ADDR_LSB+:MEM_ADDR_W] == addr_of[i] &&
+            mask == mask_of[i]) begin
+          hit     = 1'b1;
+          seen[i] = 1'b1;
+        end
+      end
+      if (!hit) fail_check($sformatf("unexpected log entry 0x%0h mask 0x%0h", tag, mask));
+      wr(MB_LOG_POP, 1);
+      rd(MB_LOG_TAG, tag);
+    end
+    foreach (seen[i]) begin
+      if (!seen[i]) begin
+        fail_check($sformatf("no log entry for pass %0d address %0d mask 0x%0h", pass_of[i],
+                             addr_of[i], mask_of[i]));
+      end
+    end
+  endtask
+
   task automatic test_repair();
     elem_t el[$];
     longint cycles;
     logic [31:0] w;
-    logic [31:0] tag;
-    logic [31:0] mask;
     rb_spare_t sp;
     int chosen;
     int moved;
     int chosen_col;
     int moved_col;
+    int pass_of [$];
+    int addr_of [$];
+    int mask_of [$];
     fault_mem s;
 
     // Row 100 of collar 1 has more failing bits than spare columns
@@ -717,16 +770,20 @@ module kd_mbist_tb;
     alg_march_c(el);
     load_alg(el);
 
-    // One pass: analysis, APPLY, no retest
-    run(MMODE_REPAIR, 4096, BG_SOLID, 1, cycles);
-    check_done(1'b1, "repair one pass");
+    // Analysis, APPLY, then a clean retest checks the soft repair
+    run(MMODE_REPAIR, 4096, BG_SOLID, 2, cycles);
+    check_done(1'b0, "repair and retest");
+    rd(MB_STATUS, w);
+    expect_eq("passes of the first run", w[ST_PASS_LSB+:PASS_W], 1);
     find_row_spare(1, 100, chosen, sp);
     if (chosen < 0) begin
       fail_check("no spare row repairs row 100");
       return;
     end
     expect_eq("chosen spare origin", sp.origin, ORIGIN_SOFT);
-    expect_eq("chosen spare dirty", sp.dirty, 1);
+    expect_eq("chosen spare checked", sp.dirty, 1);
+    readback(1, RB_STATUS, w);
+    expect_eq("collar 1 nothing unchecked", w[CST_UNCHECKED_BIT], 0);
     $display("INFO %s: analyser chose spare row %0d for row 100", test_name, chosen);
     find_col_spare(2, 77, chosen_col, sp);
     if (chosen_col < 0) begin
@@ -741,87 +798,302 @@ module kd_mbist_tb;
     s = sram(2);
     s.add(cell_fault(F_SA1, mk_cell(CELL_SCOL, chosen_col, 600)));
 
-    // Retest: the spare is blamed, retired and its row moved; the next pass is clean
+    // Blame and retire, analyse again with the good spares, then a clean pass
     wr(MB_CTRL, 32'(1) << CTRL_CLEAR_LOG_BIT);
-    run(MMODE_REPAIR, 4096, BG_SOLID, 3, cycles);
-    check_done(1'b0, "repair and retest");
-    readback(1, rb_index_e'(int'(RB_SPARE_ROW0) + chosen), w);
-    sp = rb_spare_t'(w);
-    expect_eq("blamed spare retired", sp.state, SPARE_RETIRED);
-    expect_eq("blamed spare dirty", sp.dirty, 1);
+    run(MMODE_REPAIR, 4096, BG_SOLID, 4, cycles);
+    check_done(1'b0, "retire and joint retest");
+    rd(MB_STATUS, w);
+    expect_eq("passes of the second run", w[ST_PASS_LSB+:PASS_W], 2);
+    expect_spare("blamed spare row", 1, 1'b0, chosen, SPARE_RETIRED, ORIGIN_SOFT, 1'b1, 100);
     find_row_spare(1, 100, moved, sp);
-    if (moved < 0 || moved == chosen) fail_check("row 100 did not move to a fresh spare");
-    else expect_eq("moved spare origin", sp.origin, ORIGIN_SOFT);
+    if (moved < 0 || moved == chosen) fail_check("row 100 has no fresh spare row");
+    else begin
+      expect_eq("fresh spare origin", sp.origin, ORIGIN_SOFT);
+      expect_eq("fresh spare checked", sp.dirty, 1);
+    end
     readback(1, RB_STATUS, w);
     expect_eq("collar 1 retired rows", w[CST_ROWS_RET_LSB+:3], 1);
     expect_eq("collar 1 clean", w[CST_FAIL_BIT], 0);
     expect_eq("collar 1 repairable", w[CST_UNREP_BIT], 0);
-    readback(2, rb_index_e'(int'(RB_SPARE_COL0) + chosen_col), w);
-    sp = rb_spare_t'(w);
-    expect_eq("blamed column retired", sp.state, SPARE_RETIRED);
+    expect_eq("collar 1 nothing unchecked", w[CST_UNCHECKED_BIT], 0);
+    expect_spare("blamed spare column", 2, 1'b1, chosen_col, SPARE_RETIRED, ORIGIN_SOFT, 1'b1, 77);
     find_col_spare(2, 77, moved_col, sp);
-    if (moved_col < 0 || moved_col == chosen_col) fail_check("bit 77 did not move to a fresh column");
+    if (moved_col < 0 || moved_col == chosen_col) fail_check("bit 77 has no fresh spare column");
     readback(2, RB_STATUS, w);
     expect_eq("collar 2 retired columns", w[CST_COLS_RET_LSB+:2], 1);
     expect_eq("collar 2 clean", w[CST_FAIL_BIT], 0);
-    rd(MB_STATUS, w);
-    expect_eq("passes run", w[ST_PASS_LSB+:PASS_W], 1);
 
-    // Every logged fail is in the first pass: row 100 of collar 1 or row 600 of collar 2
-    rd(MB_LOG_TAG, tag);
-    if (!tag[LOG_VALID_BIT]) fail_check("retest logged no fail of the spares");
-    while (tag[LOG_VALID_BIT]) begin
-      rd(MB_LOG_MASK, mask);
-      if (!((tag[LOG_ADDR_LSB+:MEM_ADDR_W] == 100 && mask == 32'h2) ||
-            (tag[LOG_ADDR_LSB+:MEM_ADDR_W] == 600 && mask == 32'h4))) begin
-        fail_check($sformatf("unexpected retest log entry 0x%0h mask 0x%0h", tag, mask));
-      end
-      expect_eq("retest log pass", tag[LOG_PASS_LSB+:PASS_W], 0);
-      wr(MB_LOG_POP, 1);
-      rd(MB_LOG_TAG, tag);
+    // Pass 0 sees the spares fail, pass 1 the rows and bit they had replaced
+    pass_of = {0, 0, 1};
+    addr_of = {100, 600, 100};
+    mask_of = {32'h2, 32'h4, 32'h2};
+    for (int r = 0; r < 6; r++) begin
+      pass_of.push_back(1);
+      addr_of.push_back(333 + 17 * r);
+      mask_of.push_back(32'h4);
     end
+    expect_log_set(pass_of, addr_of, mask_of);
 
-    // CLEAR_SOFT frees every soft spare
+    // CLEAR_SOFT frees soft repair and keeps the retirements
     wr(MB_CTRL, 32'(1) << CTRL_CLEAR_SOFT_BIT);
     tick(4);
     readback(1, RB_STATUS, w);
-    expect_eq("free rows after clear", w[CST_ROWS_FREE_LSB+:3], 4);
+    expect_eq("free rows after clear", w[CST_ROWS_FREE_LSB+:3], 3);
+    expect_eq("retired rows after clear", w[CST_ROWS_RET_LSB+:3], 1);
+    readback(2, RB_STATUS, w);
+    expect_eq("free columns after clear", w[CST_COLS_FREE_LSB+:2], 1);
+    expect_eq("retired columns after clear", w[CST_COLS_RET_LSB+:2], 1);
   endtask
 
-  // A move on the final pass: the blamed spare row is retired and its row
-  // moved, and a successful move never marks the memory unrepairable
-  task automatic test_repair_final();
+  // A failing final pass applies nothing and leaves its memory failed; a
+  // register apply stays unchecked until a clean pass
+  task automatic test_final_pass();
     elem_t el[$];
     longint cycles;
     logic [31:0] w;
-    rb_spare_t sp;
-    int chosen;
-    int moved;
-    fault_mem s;
 
     for (int b = 1; b <= 3; b++) add_fault(1, cell_fault(F_SA0, mk_cell(CELL_MAIN, 100, b)));
     alg_march_c(el);
     load_alg(el);
-    run(MMODE_REPAIR, 4096, BG_SOLID, 1, cycles);
-    check_done(1'b1, "first repair pass");
-    find_row_spare(1, 100, chosen, sp);
-    if (chosen < 0) begin
-      fail_check("no spare row repairs row 100");
-      return;
-    end
-    s = sram(1);
-    s.add(cell_fault(F_SA1, mk_cell(CELL_SROW, chosen, 10)));
 
-    // One pass only: the blamed spare is moved at the APPLY after it
-    run(MMODE_REPAIR, 4096, BG_SOLID, 1, cycles);
-    check_done(1'b1, "final pass with a blamed spare");
-    readback(1, rb_index_e'(int'(RB_SPARE_ROW0) + chosen), w);
-    sp = rb_spare_t'(w);
-    expect_eq("blamed spare retired", sp.state, SPARE_RETIRED);
-    find_row_spare(1, 100, moved, sp);
-    if (moved < 0 || moved == chosen) fail_check("row 100 did not move to a fresh spare");
+    // One pass: it fails and is the final one
+    run(MMODE_REPAIR, 1024, BG_SOLID, 1, cycles);
+    check_done(1'b1, "single failing pass");
     readback(1, RB_STATUS, w);
-    expect_eq("moved memory repairable", w[CST_UNREP_BIT], 0);
+    expect_eq("collar 1 fail", w[CST_FAIL_BIT], 1);
+    expect_eq("collar 1 analyser done", w[CST_RA_DONE_BIT], 1);
+    expect_eq("collar 1 free rows", w[CST_ROWS_FREE_LSB+:3], 4);
+    expect_eq("collar 1 used rows", w[CST_ROWS_USED_LSB+:3], 0);
+    expect_eq("collar 1 nothing unchecked", w[CST_UNCHECKED_BIT], 0);
+
+    // A register apply merges the verdict unchecked; a clean March checks it
+    wr(MB_CTRL, 32'(1) << CTRL_APPLY_BIT);
+    tick(4);
+    expect_spare("applied spare", 1, 1'b0, 0, SPARE_USED, ORIGIN_SOFT, 1'b0, 100);
+    readback(1, RB_STATUS, w);
+    expect_eq("collar 1 unchecked after apply", w[CST_UNCHECKED_BIT], 1);
+    run(MMODE_MARCH, 1024, BG_SOLID, 1, cycles);
+    check_done(1'b0, "checking March");
+    expect_spare("checked spare", 1, 1'b0, 0, SPARE_USED, ORIGIN_SOFT, 1'b1, 100);
+    readback(1, RB_STATUS, w);
+    expect_eq("collar 1 checked", w[CST_UNCHECKED_BIT], 0);
+
+    // Two passes with a faulty spare: the final pass blames it and applies nothing
+    wr(MB_CTRL, 32'(1) << CTRL_CLEAR_SOFT_BIT);
+    add_fault(1, cell_fault(F_SA1, mk_cell(CELL_SROW, 0, 20)));
+    wr(MB_CTRL, 32'(1) << CTRL_CLEAR_LOG_BIT);
+    run(MMODE_REPAIR, 1024, BG_SOLID, 2, cycles);
+    check_done(1'b1, "failing final pass");
+    rd(MB_STATUS, w);
+    expect_eq("passes run", w[ST_PASS_LSB+:PASS_W], 1);
+    expect_spare("spare of the final pass", 1, 1'b0, 0, SPARE_USED, ORIGIN_SOFT, 1'b0, 100);
+    readback(1, RB_STATUS, w);
+    expect_eq("collar 1 final fail", w[CST_FAIL_BIT], 1);
+    expect_eq("collar 1 blamed", w[CST_BLAME_BIT], 1);
+    expect_eq("collar 1 unchecked", w[CST_UNCHECKED_BIT], 1);
+    expect_eq("collar 1 nothing retired", w[CST_ROWS_RET_LSB+:3], 0);
+  endtask
+
+  // Spare row chosen for a single cell fails with no spare row left: the
+  // joint analysis covers the cell with the spare column
+  task automatic test_spare_joint();
+    elem_t el[$];
+    longint cycles;
+    logic [31:0] w;
+
+    set_spare(0, 1'b0, 0, SPARE_USED, ORIGIN_FUSE, 30);
+    add_fault(0, cell_fault(F_SA1, mk_cell(CELL_MAIN, 10, 3)));
+    add_fault(0, cell_fault(F_SA1, mk_cell(CELL_SROW, 1, 5)));
+    alg_march_c(el);
+    load_alg(el);
+    run(MMODE_REPAIR, 64, BG_SOLID, 4, cycles);
+    check_done(1'b0, "joint repair");
+    rd(MB_STATUS, w);
+    expect_eq("passes run", w[ST_PASS_LSB+:PASS_W], 3);
+    expect_spare("fused spare row", 0, 1'b0, 0, SPARE_USED, ORIGIN_FUSE, 1'b0, 30);
+    expect_spare("faulty spare row", 0, 1'b0, 1, SPARE_RETIRED, ORIGIN_SOFT, 1'b1, 10);
+    expect_spare("spare column", 0, 1'b1, 0, SPARE_USED, ORIGIN_SOFT, 1'b1, 3);
+    readback(0, RB_STATUS, w);
+    expect_eq("collar 0 repairable", w[CST_UNREP_BIT], 0);
+    expect_eq("collar 0 clean", w[CST_FAIL_BIT], 0);
+    expect_eq("collar 0 nothing unchecked", w[CST_UNCHECKED_BIT], 0);
+    expect_log_set('{0, 1, 2}, '{10, 10, 10}, '{1, 1, 1});
+  endtask
+
+  // The same with a second cell in another row and column: no allocation of
+  // the one good spare column covers both
+  task automatic test_unrep_joint();
+    elem_t el[$];
+    longint cycles;
+    logic [31:0] w;
+
+    set_spare(0, 1'b0, 0, SPARE_USED, ORIGIN_FUSE, 30);
+    add_fault(0, cell_fault(F_SA1, mk_cell(CELL_MAIN, 10, 3)));
+    add_fault(0, cell_fault(F_SA1, mk_cell(CELL_MAIN, 12, 6)));
+    add_fault(0, cell_fault(F_SA1, mk_cell(CELL_SROW, 1, 5)));
+    alg_march_c(el);
+    load_alg(el);
+    run(MMODE_REPAIR, 64, BG_SOLID, 4, cycles);
+    check_done(1'b1, "joint unrepairable");
+    rd(MB_STATUS, w);
+    expect_eq("passes run", w[ST_PASS_LSB+:PASS_W], 3);
+    expect_spare("faulty spare row", 0, 1'b0, 1, SPARE_RETIRED, ORIGIN_SOFT, 1'b1);
+    expect_spare("released spare column", 0, 1'b1, 0, SPARE_FREE, ORIGIN_FUSE, 1'b0);
+    readback(0, RB_STATUS, w);
+    expect_eq("collar 0 unrepairable", w[CST_UNREP_BIT], 1);
+    expect_eq("collar 0 fail", w[CST_FAIL_BIT], 1);
+  endtask
+
+  // A fused spare that fails is retired; CLEAR_SOFT leaves it retired
+  task automatic test_clear_soft_retire();
+    elem_t el[$];
+    longint cycles;
+    logic [31:0] w;
+
+    set_spare(1, 1'b0, 2, SPARE_USED, ORIGIN_FUSE, 40);
+    add_fault(1, cell_fault(F_SA1, mk_cell(CELL_SROW, 2, 5)));
+    alg_march_c(el);
+    load_alg(el);
+    run(MMODE_REPAIR, 1024, BG_SOLID, 3, cycles);
+    check_done(1'b0, "fused spare retired");
+    expect_spare("retired fused spare", 1, 1'b0, 2, SPARE_RETIRED, ORIGIN_SOFT, 1'b1, 40);
+
+    wr(MB_CTRL, 32'(1) << CTRL_CLEAR_SOFT_BIT);
+    tick(4);
+    expect_spare("after CLEAR_SOFT", 1, 1'b0, 2, SPARE_RETIRED, ORIGIN_SOFT, 1'b1, 40);
+    expect_eq("spare row 2 disabled", g_slot[1].u_slot.u_collar.o_srow_en[2], 0);
+    readback(1, RB_STATUS, w);
+    expect_eq("retired rows", w[CST_ROWS_RET_LSB+:3], 1);
+    expect_eq("free rows", w[CST_ROWS_FREE_LSB+:3], 3);
+
+    // The faulty spare stays out of the memory
+    run(MMODE_MARCH, 1024, BG_SOLID, 1, cycles);
+    check_done(1'b0, "March after CLEAR_SOFT");
+
+    // Only SET_SPARE, as at boot, ends the retirement
+    set_spare(1, 1'b0, 2, SPARE_USED, ORIGIN_FUSE, 40);
+    expect_spare("rewritten by SET_SPARE", 1, 1'b0, 2, SPARE_USED, ORIGIN_FUSE, 1'b0, 40);
+  endtask
+
+  // Collar events on the fail line, and a report delayed by a force on the
+  // return line of collar 2
+  int unsigned ev_first [NCOL];
+  logic        late_line;
+
+  task automatic wait_mop(mcmd_e cmd);
+    int t;
+    t = 0;
+    @(negedge clk);
+    while (mop.cmd != cmd) begin
+      @(negedge clk);
+      t++;
+      if (t > 200000) $fatal(1, "op-bus command never issued");
+    end
+  endtask
+
+  // First cycle after the command in which each collar's line is high
+  task automatic watch_events(int span);
+    for (int k = 0; k < NCOL; k++) ev_first[k] = 0;
+    for (int d = 1; d <= span; d++) begin
+      @(negedge clk);
+      for (int k = 0; k < NCOL; k++) begin
+        if (mfail[k] && ev_first[k] == 0) ev_first[k] = d;
+      end
+    end
+  endtask
+
+  // Start an analysing run; collar 2's report is held low after RUN_END and
+  // raised for one cycle at RUN_END + at (0: never)
+  task automatic late_run(mbist_mode_e mode, int passes, int at, output longint end_to_done);
+    longint t_end;
+    wr(MB_MODE, 32'(mode));
+    wr(MB_DEPTH, 64);
+    wr(MB_BG, 32'(BG_SOLID));
+    wr(MB_PASSES, 32'(passes));
+    wr(MB_CTRL, 32'(1) << CTRL_START_BIT);
+    wait_mop(MCMD_RUN_END);
+    t_end       = cycle;
+    end_to_done = -1;
+    late_line   = 1'b0;
+    force mfail[2] = late_line;
+    for (int d = 1; d <= 70; d++) begin
+      @(negedge clk);
+      late_line = (d == at);
+      if (done && end_to_done < 0) end_to_done = cycle - t_end;
+    end
+    release mfail[2];
+    while (!done) @(posedge clk);
+    if (end_to_done < 0) end_to_done = cycle - t_end;
+  endtask
+
+  task automatic test_verdict_late();
+    elem_t el[$];
+    longint cycles;
+    logic [31:0] w;
+    int done_before;
+    int fail_before;
+
+    alg_march_c(el);
+    load_alg(el);
+
+    // Acknowledge and report cycles of every collar
+    wr(MB_MODE, 32'(MMODE_ANALYSE));
+    wr(MB_DEPTH, 64);
+    wr(MB_CTRL, 32'(1) << CTRL_START_BIT);
+    wait_mop(MCMD_RUN_START);
+    watch_events(12);
+    for (int k = 0; k < NCOL; k++) expect_eq($sformatf("collar %0d acknowledge", k), ev_first[k], 8);
+    wait_mop(MCMD_RUN_END);
+    watch_events(60);
+    for (int k = 0; k < NCOL; k++) expect_eq($sformatf("collar %0d report", k), ev_first[k], 37);
+    while (!done) @(posedge clk);
+    check_done(1'b0, "analyse run");
+    wr(MB_MODE, 32'(MMODE_MARCH));
+    wr(MB_CTRL, 32'(1) << CTRL_START_BIT);
+    wait_mop(MCMD_RUN_END);
+    watch_events(20);
+    for (int k = 0; k < NCOL; k++) expect_eq($sformatf("collar %0d March report", k), ev_first[k], 8);
+    while (!done) @(posedge clk);
+    check_done(1'b0, "March run");
+
+    // Report delayed to the last cycle of the bound: accepted
+    late_run(MMODE_ANALYSE, 1, VERDICT_TIMEOUT, cycles);
+    check_done(1'b0, "report at the bound");
+    rd(MB_STATUS, w);
+    expect_eq("late at the bound", w[ST_LATE_BIT], 0);
+
+    // One cycle later, and never: the run ends late with a fail
+    for (int at = VERDICT_TIMEOUT + 1; at <= VERDICT_TIMEOUT + 2; at++) begin
+      done_before = irq_done_count;
+      fail_before = irq_fail_count;
+      late_run(MMODE_ANALYSE, 1, (at == VERDICT_TIMEOUT + 1) ? at : 0, cycles);
+      check_done(1'b1, "late report");
+      rd(MB_STATUS, w);
+      expect_eq("late status", w[ST_LATE_BIT], 1);
+      rd(MB_LATE_MASK, w);
+      expect_eq("late mask", w, 32'h4);
+      expect_eq("late done event", irq_done_count, done_before + 1);
+      expect_eq("late fail event", irq_fail_count, fail_before + 1);
+      if (cycles > VERDICT_TIMEOUT + 8) fail_check($sformatf("late run ended %0d cycles after RUN_END",
+                                                             cycles));
+    end
+
+    // A late repair pass applies nothing
+    add_fault(1, cell_fault(F_SA0, mk_cell(CELL_MAIN, 5, 1)));
+    late_run(MMODE_REPAIR, 3, 0, cycles);
+    check_done(1'b1, "late repair pass");
+    rd(MB_STATUS, w);
+    expect_eq("late repair status", w[ST_LATE_BIT], 1);
+    expect_eq("late repair pass count", w[ST_PASS_LSB+:PASS_W], 0);
+    readback(1, RB_STATUS, w);
+    expect_eq("no spare applied", w[CST_ROWS_USED_LSB+:3] + w[CST_COLS_USED_LSB+:2], 0);
+
+    // The next run without a force is on time again
+    run(MMODE_ANALYSE, 64, BG_SOLID, 1, cycles);
+    rd(MB_STATUS, w);
+    expect_eq("late cleared by start", w[ST_LATE_BIT], 0);
+    rd(MB_LATE_MASK, w);
+    expect_eq("late mask cleared by start", w, 0);
   endtask
 
   task automatic test_lock();
@@ -889,8 +1161,11 @@ module kd_mbist_tb;
     wr_err(MB_NELEM, 17);
     wr_err(MB_STATUS, 1);
     wr_err(MB_FAIL_MASK, 1);
-    wr_err(8'h38, 0);
-    rd_err(8'h38);
+    wr_err(MB_LATE_MASK, 0);
+    rd(MB_LATE_MASK, w);
+    expect_eq("reset LATE_MASK", w, 0);
+    wr_err(8'h3C, 0);
+    rd_err(8'h3C);
     rd_err(MB_CTRL);
     rd_err(MB_LOG_POP);
     wr_err(MB_CTRL, 32'h5);
@@ -987,7 +1262,11 @@ module kd_mbist_tb;
     @(negedge clk);
     rst_col_n = 1'b1;
     while (!done) @(posedge clk);
-    check_done(1'b0, "collar reset");
+    check_done(1'b1, "collar reset");
+    rd(MB_STATUS, w);
+    expect_eq("collar reset makes the pass late", w[ST_LATE_BIT], 1);
+    rd(MB_LATE_MASK, w);
+    expect_eq("every reset collar late", w, 32'h1F);
     readback(2, RB_SPARE_ROW0, w);
     sp = rb_spare_t'(w);
     expect_eq("spare freed by collar reset", sp.state, SPARE_FREE);
@@ -1012,7 +1291,7 @@ module kd_mbist_tb;
     errors         = 0;
     irq_done_count = 0;
     irq_fail_count = 0;
-    rst_n          = 1'b0;
+    rst_n          = 1'b1;
     rst_ctrl_n     = 1'b1;
     rst_col_n      = 1'b1;
     lock           = 1'b0;
@@ -1024,6 +1303,8 @@ module kd_mbist_tb;
     func_we        = '0;
     func_addr      = '0;
     func_wdata     = '0;
+    #2;
+    rst_n          = 1'b0;
     tick(5);
     @(negedge clk);
     rst_n = 1'b1;
@@ -1036,7 +1317,11 @@ module kd_mbist_tb;
       "march_y": test_march_y();
       "random":  test_random();
       "repair":  test_repair();
-      "repair_final": test_repair_final();
+      "final_pass": test_final_pass();
+      "spare_joint": test_spare_joint();
+      "unrep_joint": test_unrep_joint();
+      "clear_soft_retire": test_clear_soft_retire();
+      "verdict_late": test_verdict_late();
       "lock":    test_lock();
       "regs":    test_regs();
       "reset":   test_reset();

@@ -16,7 +16,8 @@ MBIST_FLAGS := --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-sty
                --x-assign unique --x-initial unique
 
 # Test name and seed pairs
-MBIST_TESTS ?= marchc:1 march_a:2 march_y:3 repair:4 repair_final:9 lock:5 regs:6 reset:7 \
+MBIST_TESTS ?= marchc:1 march_a:2 march_y:3 repair:4 final_pass:9 spare_joint:10 \
+               unrep_joint:11 clear_soft_retire:12 verdict_late:13 lock:5 regs:6 reset:7 \
                random:101 random:102 random:103 random:104 random:105 random:106 \
                random:107 random:108
 

@@ -113,15 +113,6 @@ measured on RTL that has not changed since.
 - After Test-Logic-Reset, TRST or a functional reset, a REGACC host must
   resynchronize with reads of ID until done is 1 (`doc/interface/control.rst`
   4.4). The capture does not report whether an access is in flight.
-- A collar retires and moves a faulty spare at APPLY, after the analyser's
-  choice. It can call a memory unrepairable where a joint choice would have
-  fitted. A retirement marks the spare soft, so a later CLEAR_SOFT undoes a
-  retirement of a fused spare.
-- In repair-and-retest mode, a failing final pass still applies its
-  allocation, so the repair register holds an allocation that no pass has
-  checked. The controller's fail status is set.
-- The March controller waits a fixed 52 cycles for the analyser verdicts
-  instead of watching the collars' done bits.
 - The analyser's repair record depends on the order of the failing reads.
   The verdict and the spare count do not.
 - A broadcast READ to all 32 endpoints brings 288 response words, more than
