@@ -339,6 +339,12 @@ reads of four and five bits over taken columns, reads after ``i_finish``, a
 clear in mid-run and during the final allocation, reset during the final
 allocation, and a read in the first cycle after reset.
 
+The bit list of stages S1 and S2 has its own testbench (``make
+ra-bitlist``, 39 bits). Under random reads, flushes and resets in mid-traffic
+it checks every count and listed bit against the read two cycles earlier, and
+that the output is valid exactly when a read entered two cycles before with
+no flush or reset since, including the first two cycles after every reset.
+
 The map cross-check streams seeded maps into ``kd_ra`` and compares every
 result with an exhaustive solver written from this section in NumPy. The
 solver enumerates every set of at most *C* columns among the failing columns
@@ -353,23 +359,35 @@ The maps are split over four builds (WIDTH × AW, SPARE_ROWS, SPARE_COLS):
 72 × 12, 4, 2 (half), 144 × 14, 4, 2, 8 × 6, 4, 2 and 39 × 9, 3, 1. Map kinds
 cycle through sparse fails, must-repair rows, must-repair columns, exactly the
 free spares, a full 16-entry table, overflow, zero free spares, one wide row,
-dense blocks, empty maps and hazard maps. Hazard maps interleave one- and
-two-cell reads of a few rows back to back, so a read often meets a row or
-column that the read before it has just given a spare. In 40% of the maps the
-free masks exclude some spares. The stream reads every failing row in one to
-five ascending or descending passes, a cell fails on at least one pass, 15% of
-the reads repeat at once and 70% follow the previous read with no gap. The
-testbench adds a clear in mid-run (2%), a read after ``i_finish`` (5%) and a
-finish in the cycle of the last read (10%).
+dense blocks, empty maps, hazard maps and retired maps. Hazard maps interleave
+one- and two-cell reads of a few rows back to back, so a read often meets a
+row or column that the read before it has just given a spare. In 40% of the
+other maps the free masks exclude some spares. The stream reads every failing
+row in one to five ascending or descending passes, a cell fails on at least
+one pass, 15% of the reads repeat at once and 70% follow the previous read
+with no gap. The testbench adds a clear in mid-run (2%), a read after
+``i_finish`` (5%) and a finish in the cycle of the last read (10%).
 
-The results with seed 1 are given in the following table.
+Retired maps model the retest of 2.5. One spare row is retired, sometimes two
+and now and then all, and in half of the maps spare columns too. A quarter of
+the other spares are held by kept repair. The map holds the cells of the rows
+and bits that the retired spares had replaced, mostly one each, and in 40% of
+the maps cells drawn like another kind against the spares left. The solver is
+given the same retired spares, a record that uses a retired spare is a
+disagreement, and the check fails when no retired map ran.
 
-===================  ======  ============  =============  =============
-Target               Maps    Unrepairable  Disagreements  Latency
-===================  ======  ============  =============  =============
-ra-check-ci          1,000   480           0              28 on every map
-ra-check             20,000  9,773         0              28 on every map
-===================  ======  ============  =============  =============
+The results with seed 1 are given in the following table. ``make test-ra``
+runs ra-directed, ra-bitlist and ra-check-ci.
 
-``make ra-check RA_SEED=2`` and ``RA_SEED=3`` gave 9,809 and 9,762
-unrepairable maps out of 20,000, with no disagreement.
+===========  ======  ============  =============  ===============  ========
+Target       Maps    Unrepairable  Disagreements  Retired maps     Latency
+                                                  (unrepairable)
+===========  ======  ============  =============  ===============  ========
+ra-check-ci  1,000   464           0              74 (40)          28
+ra-check     20,000  9,952         0              1,660 (940)      28
+===========  ======  ============  =============  ===============  ========
+
+The latency is the largest over the maps, in cycles, and every map took 28.
+``make ra-check RA_SEED=2`` and ``RA_SEED=3`` gave 10,078 and 10,053
+unrepairable maps out of 20,000, of which 1,005 of 1,715 and 1,058 of 1,739
+retired maps, with no disagreement.

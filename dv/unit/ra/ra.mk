@@ -32,10 +32,19 @@ $(RA_BUILD)/directed/Vtb_kd_ra_directed: $(RA_RTL) dv/unit/ra/tb_kd_ra_directed.
 	  --Mdir $(RA_BUILD)/directed -o Vtb_kd_ra_directed \
 	  $(RA_RTL) dv/unit/ra/tb_kd_ra_directed.sv > $(RA_BUILD)/build_directed.log
 
-.PHONY: ra-directed ra-check ra-check-ci ra-lint
+$(RA_BUILD)/bitlist/Vtb_kd_ra_bitlist: $(RA_RTL) dv/unit/ra/tb_kd_ra_bitlist.sv
+	@mkdir -p $(RA_BUILD)
+	verilator $(RA_VFLAGS) --top-module tb_kd_ra_bitlist -GWIDTH=39 \
+	  --Mdir $(RA_BUILD)/bitlist -o Vtb_kd_ra_bitlist \
+	  $(RA_RTL) dv/unit/ra/tb_kd_ra_bitlist.sv > $(RA_BUILD)/build_bitlist.log
+
+.PHONY: ra-directed ra-bitlist ra-check ra-check-ci ra-lint
 
 ra-directed: $(RA_BUILD)/directed/Vtb_kd_ra_directed
 	$(RA_BUILD)/directed/Vtb_kd_ra_directed +seed=$(RA_SEED)
+
+ra-bitlist: $(RA_BUILD)/bitlist/Vtb_kd_ra_bitlist
+	$(RA_BUILD)/bitlist/Vtb_kd_ra_bitlist +seed=$(RA_SEED)
 
 ra-check: $(RA_TB_BINS)
 	python3 dv/unit/ra/ra_check.py --maps 20000 --seed $(RA_SEED) --build $(RA_BUILD)
@@ -57,8 +66,10 @@ empty :=
 space := $(empty) $(empty)
 comma := ,
 .PHONY: test-ra
-test-ra: $(RA_BUILD)/directed/Vtb_kd_ra_directed $(RA_TB_BINS)
+test-ra: $(RA_BUILD)/directed/Vtb_kd_ra_directed $(RA_BUILD)/bitlist/Vtb_kd_ra_bitlist $(RA_TB_BINS)
 	@if $(MAKE) --no-print-directory ra-directed 2>&1 | tee $(RA_BUILD)/directed.log | grep -q '^TB PASS'; \
 	  then echo "PASS ra-directed seed=$(RA_SEED)"; else tail -20 $(RA_BUILD)/directed.log; echo "FAIL ra-directed seed=$(RA_SEED)"; fi
+	@if $(MAKE) --no-print-directory ra-bitlist 2>&1 | tee $(RA_BUILD)/bitlist.log | grep -q '^TB PASS'; \
+	  then echo "PASS ra-bitlist seed=$(RA_SEED)"; else tail -20 $(RA_BUILD)/bitlist.log; echo "FAIL ra-bitlist seed=$(RA_SEED)"; fi
 	@if $(MAKE) --no-print-directory ra-check-ci 2>&1 | tee $(RA_BUILD)/check.log | grep -q '^disagreements 0$$'; \
 	  then echo "PASS ra-check-ci seed=$(RA_SEED)"; else tail -20 $(RA_BUILD)/check.log; echo "FAIL ra-check-ci seed=$(RA_SEED)"; fi

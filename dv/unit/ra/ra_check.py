@@ -66,6 +66,7 @@ def main():
     small = 0
     worst = 0
     disagreements = []
+    retired_maps = 0
     by_kind = {}
     first_id = 0
     for index, (name, width, aw, spare_rows, spare_cols, share) in enumerate(configs):
@@ -96,7 +97,13 @@ def main():
             kind_stats[0] += 1
             rows_free = bin(m["row_free"]).count("1")
             cols_free = bin(m["col_free"]).count("1")
-            repairable, fewest = ra_solver.solve(m["cells"], rows_free, cols_free)
+            if m["kind"] == "retired":
+                retired_maps += 1
+                repairable, fewest = ra_solver.solve_retired(m["cells"], m["row_free"],
+                                                             m["col_free"], m["row_retired"],
+                                                             m["col_retired"])
+            else:
+                repairable, fewest = ra_solver.solve(m["cells"], rows_free, cols_free)
             rows_seen = {r for r, _ in m["cells"]}
             cols_seen = {c for _, c in m["cells"]}
             if len(rows_seen) <= 10 and len(cols_seen) <= 10:
@@ -121,7 +128,8 @@ def main():
                 continue
             if repairable:
                 problems, used = ra_solver.check_record(m["cells"], m["row_free"], m["col_free"],
-                                                        record, width, aw)
+                                                        record, width, aw, m["row_retired"],
+                                                        m["col_retired"])
                 if used != fewest:
                     problems.append(f"{used} spares, fewest is {fewest}")
                 for problem in problems:
@@ -131,6 +139,9 @@ def main():
     print(f"solver checked against brute force on {small} small maps")
     for kind in sorted(by_kind):
         print(f"  {kind:12s} maps {by_kind[kind][0]:6d} unrepairable {by_kind[kind][1]:6d}")
+    # The retest maps are the point of the joint re-analysis; none is no check
+    if retired_maps == 0:
+        disagreements.append("no map with retired spares ran")
     print(f"disagreements {len(disagreements)}")
     for line in disagreements:
         print(f"  {line}")

@@ -11,6 +11,11 @@ read several times, a cell can fail on some reads only, and some reads repeat
 back to back. Hazard maps interleave one- and two-cell reads of a few rows
 in random order with no gap, so a read often meets a row or column that the
 read before it has just given a spare.
+
+Retired maps model the retest after a chosen spare failed: some spares are
+retired and never free, and the map holds the cells of the rows and columns
+those spares had replaced besides cells drawn like another kind against the
+spares that are left.
 """
 
 import random
@@ -18,7 +23,11 @@ import random
 KINDS = [
     "sparse", "must_row", "must_col", "boundary", "full_table",
     "overflow", "zero_spares", "wide_row", "dense", "empty", "hazard",
+    "retired",
 ]
+
+# Kinds whose cells a retired map adds against the spares left
+RETIRED_BASES = ["sparse", "boundary", "must_row", "must_col", "hazard", "dense"]
 
 
 def free_mask(rng, total, kind):
@@ -117,6 +126,48 @@ def make_cells(rng, kind, width, depth, rows_free, cols_free):
     return cells
 
 
+def retired_mask(rng, total):
+    """One retired spare of this kind, sometimes two, now and then all."""
+    if total == 0:
+        return 0
+    draw = rng.random()
+    if draw < 0.15:
+        return (1 << total) - 1
+    count = 2 if (draw < 0.4 and total > 1) else 1
+    mask = 0
+    for p in rng.sample(range(total), count):
+        mask |= 1 << p
+    return mask
+
+
+def kept_mask(rng, total, retired):
+    """Spares still used by fused or earlier repair, so not free either."""
+    mask = 0
+    for p in range(total):
+        if not (retired >> p) & 1 and rng.random() < 0.25:
+            mask |= 1 << p
+    return mask
+
+
+def make_retired_cells(rng, width, depth, row_retired, col_retired, rows_free, cols_free):
+    """Cells a retest sees once the retired spares are out of use."""
+    cells = set()
+    # cells of the rows and bits the retired spares had replaced, mostly
+    # one each as when a spare covered a lone failing cell
+    for _ in range(popcount(row_retired)):
+        r = rng.randrange(depth)
+        for c in distinct(rng, 1 if rng.random() < 0.6 else rng.randint(2, 3), width):
+            cells.add((r, c))
+    for _ in range(popcount(col_retired)):
+        c = rng.randrange(width)
+        for r in distinct(rng, 1 if rng.random() < 0.6 else rng.randint(2, 3), depth):
+            cells.add((r, c))
+    if rng.random() < 0.4:
+        base = rng.choice(RETIRED_BASES)
+        cells |= make_cells(rng, base, width, depth, rows_free, cols_free)
+    return cells
+
+
 def make_reads_shuffled(rng, cells):
     """One or two cells per read, all rows interleaved, back to back."""
     reads = []
@@ -168,17 +219,31 @@ def generate(count, seed, width, aw, spare_rows, spare_cols, first_id=0):
     maps = []
     for n in range(count):
         kind = KINDS[n % len(KINDS)] if n < len(KINDS) else rng.choice(KINDS)
-        row_free = free_mask(rng, spare_rows, kind)
-        col_free = free_mask(rng, spare_cols, kind)
-        cells = set()
-        if kind != "empty":
-            cells = make_cells(rng, kind, width, depth,
-                               popcount(row_free), popcount(col_free))
+        row_retired = 0
+        col_retired = 0
+        if kind == "retired":
+            row_retired = retired_mask(rng, spare_rows)
+            col_retired = retired_mask(rng, spare_cols) if rng.random() < 0.5 else 0
+            row_free = ((1 << spare_rows) - 1) & ~row_retired
+            col_free = ((1 << spare_cols) - 1) & ~col_retired
+            row_free &= ~kept_mask(rng, spare_rows, row_retired)
+            col_free &= ~kept_mask(rng, spare_cols, col_retired)
+            cells = make_retired_cells(rng, width, depth, row_retired, col_retired,
+                                       popcount(row_free), popcount(col_free))
+        else:
+            row_free = free_mask(rng, spare_rows, kind)
+            col_free = free_mask(rng, spare_cols, kind)
+            cells = set()
+            if kind != "empty":
+                cells = make_cells(rng, kind, width, depth,
+                                   popcount(row_free), popcount(col_free))
         maps.append({
             "id": first_id + n,
             "kind": kind,
             "row_free": row_free,
             "col_free": col_free,
+            "row_retired": row_retired,
+            "col_retired": col_retired,
             "cells": cells,
             "reads": (make_reads_shuffled(rng, cells) if kind == "hazard"
                       else make_reads(rng, cells)),

@@ -52,6 +52,14 @@ def solve(cells, rows_free, cols_free):
     return best is not None, (best if best is not None else -1)
 
 
+def solve_retired(cells, row_free, col_free, row_retired, col_retired):
+    """Verdict when the retired spares can never be used, whatever the masks
+    say; the free masks also leave out spares kept by earlier repair."""
+    rows_left = bin(row_free & ~row_retired).count("1")
+    cols_left = bin(col_free & ~col_retired).count("1")
+    return solve(cells, rows_left, cols_left)
+
+
 def brute_force(cells, rows_free, cols_free):
     """Slow second opinion over row and column subsets, for small maps."""
     rows = sorted({r for r, _ in cells})
@@ -67,7 +75,7 @@ def brute_force(cells, rows_free, cols_free):
     return best is not None, (best if best is not None else -1)
 
 
-def check_record(cells, row_free, col_free, record, width, aw):
+def check_record(cells, row_free, col_free, record, width, aw, row_retired=0, col_retired=0):
     """Return a list of problems with a record; empty when it is valid."""
     problems = []
     row_use, row_addr, col_use, col_bit = record
@@ -75,6 +83,8 @@ def check_record(cells, row_free, col_free, record, width, aw):
     for p, used in enumerate(row_use):
         if not used:
             continue
+        if (row_retired >> p) & 1:
+            problems.append(f"spare row {p} is retired")
         if not (row_free >> p) & 1:
             problems.append(f"spare row {p} not free")
         if row_addr[p] >= (1 << aw):
@@ -84,6 +94,8 @@ def check_record(cells, row_free, col_free, record, width, aw):
     for q, used in enumerate(col_use):
         if not used:
             continue
+        if (col_retired >> q) & 1:
+            problems.append(f"spare column {q} is retired")
         if not (col_free >> q) & 1:
             problems.append(f"spare column {q} not free")
         if col_bit[q] >= width:

@@ -127,10 +127,9 @@ measured on RTL that has not changed since.
   once.
 - Timing figures are after synthesis only. Layout (`make pnr`) was not run,
   and hold was not checked.
-- Four rows of the mutant table survive and have no killing test yet:
+- Three rows of the mutant table survive and have no killing test yet:
   M021 (the response sink's malformed-packet flag, whose BAD_COUNT no test
-  checks), M047 (a reset value in the analyser's bit list), and M057 and M058
-  (reset values in the interconnect table). M057 and M058 are in the CI
+  checks), and M057 and M058 (reset values in the interconnect table). M057 and M058 are in the CI
   subset and are listed in `dv/known_issues.txt`, so CI reports them as known
   failures. Rows M023 and M054 are waived with reasons in
   `dv/mutants/waivers.tsv`.
