@@ -150,15 +150,6 @@ measured on RTL that has not changed since.
 
 ## Known issues
 
-- A collar retires and moves a faulty spare at APPLY, after the analyser's
-  choice. It can call a memory unrepairable where a joint choice would have
-  fitted. A retirement marks the spare soft, so a later CLEAR_SOFT undoes a
-  retirement of a fused spare.
-- In repair-and-retest mode, a failing final pass still applies its
-  allocation, so the repair register holds an allocation that no pass has
-  checked. The controller's fail status is set.
-- The March controller waits a fixed 52 cycles for the analyser verdicts
-  instead of watching the collars' done bits.
 - The analyser's repair record depends on the order of the failing reads.
   The verdict and the spare count do not.
 - The whole-quadrant control tests `regacc_rw`, `regacc_overrun`,
@@ -175,10 +166,9 @@ measured on RTL that has not changed since.
   once.
 - Timing figures are after synthesis only. Layout (`make pnr`) was not run,
   and hold was not checked.
-- Four rows of the mutant table survive and have no killing test yet:
+- Three rows of the mutant table survive and have no killing test yet:
   M021 (the response sink's malformed-packet flag, whose BAD_COUNT no test
-  checks), M047 (a reset value in the analyser's bit list), and M057 and M058
-  (reset values in the interconnect table). M057 and M058 are in the CI
+  checks), and M057 and M058 (reset values in the interconnect table). M057 and M058 are in the CI
   subset and are listed in `dv/known_issues.txt`, so CI reports them as known
   failures. Rows M023 and M054 are waived with reasons in
   `dv/mutants/waivers.tsv`.
