@@ -58,7 +58,6 @@ module kd_tb_quad #(
   logic [NUM_SYNC-1:0]         sync_in;
 
   logic                        arvalid;
-  logic                        arready;
   logic [AXI_ID_W-1:0]         arid;
   logic [AXI_ADDR_W-1:0]       araddr;
   logic [7:0]                  arlen;
@@ -66,24 +65,13 @@ module kd_tb_quad #(
   logic [1:0]                  arburst;
   logic [3:0]                  arcache;
   logic [2:0]                  arprot;
-  logic                        rvalid;
   logic                        rready;
-  logic [AXI_ID_W-1:0]         rid;
-  logic [AXI_DATA_W-1:0]       rdata;
-  logic [1:0]                  rresp;
-  logic                        rlast;
 
   logic [NUM_ROUTERS-1:0]      net_valid;
-  logic [NUM_ROUTERS-1:0]      net_ready;
   flit_t [NUM_ROUTERS-1:0]     net_flit;
-  logic                        ring_valid;
   logic                        ring_ready;
-  flit_t                       ring_flit;
 
   mop_t [NUM_MBIST-1:0]        mop;
-  logic [NUM_MBIST-1:0][COLLARS_PER_MBIST-1:0]           mfail;
-  logic [NUM_MBIST-1:0][COLLARS_PER_MBIST-1:0]           mrb_valid;
-  logic [NUM_MBIST-1:0][COLLARS_PER_MBIST-1:0][RB_W-1:0] mrb_data;
 
   logic [FUSE_AW-1:0]          fuse_addr;
   logic [FUSE_BIT_W-1:0]       fuse_bit;
@@ -93,7 +81,6 @@ module kd_tb_quad #(
 
   logic [D2D_LANES-1:0]        d2d_tx;
   logic                        d2d_test_en;
-  logic [D2D_LANES-1:0]        d2d_rx;
   logic [D2D_SPARE_LANES-1:0]  d2d_remap_valid;
   logic [D2D_SPARE_LANES-1:0][D2D_LANE_W-1:0] d2d_remap_lane;
 
@@ -102,7 +89,7 @@ module kd_tb_quad #(
   // ===========================================================================
   // Device under test
   // ===========================================================================
-  kd_top u_dut (
+  kd_quad_harness u_harness (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
     .i_por_n           (i_por_n),
@@ -144,7 +131,6 @@ module kd_tb_quad #(
     .o_sync            (sync_out),
     .i_sync            (sync_in),
     .o_arvalid         (arvalid),
-    .i_arready         (arready),
     .o_arid            (arid),
     .o_araddr          (araddr),
     .o_arlen           (arlen),
@@ -152,22 +138,11 @@ module kd_tb_quad #(
     .o_arburst         (arburst),
     .o_arcache         (arcache),
     .o_arprot          (arprot),
-    .i_rvalid          (rvalid),
     .o_rready          (rready),
-    .i_rid             (rid),
-    .i_rdata           (rdata),
-    .i_rresp           (rresp),
-    .i_rlast           (rlast),
     .o_net_valid       (net_valid),
-    .i_net_ready       (net_ready),
     .o_net_flit        (net_flit),
-    .i_ring_valid      (ring_valid),
     .o_ring_ready      (ring_ready),
-    .i_ring_flit       (ring_flit),
     .o_mop             (mop),
-    .i_mfail           (mfail),
-    .i_mrb_valid       (mrb_valid),
-    .i_mrb_data        (mrb_data),
     .o_fuse_addr       (fuse_addr),
     .o_fuse_bit        (fuse_bit),
     .o_fuse_read       (fuse_read),
@@ -175,7 +150,7 @@ module kd_tb_quad #(
     .i_fuse_rdata      (fuse_rdata),
     .o_d2d_tx          (d2d_tx),
     .o_d2d_test_en     (d2d_test_en),
-    .i_d2d_rx          (d2d_rx),
+    .i_d2d_rx          (d2d_tx),
     .o_d2d_remap_valid (d2d_remap_valid),
     .o_d2d_remap_lane  (d2d_remap_lane),
     .o_lock            (lock)
@@ -253,55 +228,14 @@ module kd_tb_quad #(
   );
 
   // ===========================================================================
-  // Pattern fetch memory
+  // Network sink
   // ===========================================================================
-`ifdef KD_TB_AXI
-  // The AXI4 memory model attaches here.
-`else
-  assign arready = 1'b0;
-  assign rvalid  = 1'b0;
-  assign rid     = '0;
-  assign rdata   = '0;
-  assign rresp   = AXI_RESP_OKAY;
-  assign rlast   = 1'b0;
-`endif
-
-  // ===========================================================================
-  // Network and response ring
-  // ===========================================================================
-`ifdef KD_TB_SCAN
-  // Routers, endpoints and core models attach here.
-`else
-  // Sink every flit and count it, so stray traffic is visible to the tests
+  // The root links stay ready and the ring stays empty. Every flit is counted,
+  // so stray traffic is visible to the tests.
   longint unsigned net_flits [NUM_ROUTERS];
   initial for (int r = 0; r < NUM_ROUTERS; r++) net_flits[r] = 0;
   always @(posedge i_clk) begin
-    for (int r = 0; r < NUM_ROUTERS; r++) if (net_valid[r] && net_ready[r]) net_flits[r]++;
+    for (int r = 0; r < NUM_ROUTERS; r++) if (net_valid[r]) net_flits[r]++;
   end
-  assign net_ready  = '1;
-  assign ring_valid = 1'b0;
-  assign ring_flit  = '0;
-`endif
-
-  // ===========================================================================
-  // March collars
-  // ===========================================================================
-`ifdef KD_TB_MBIST
-  // Collars and SRAM models attach here.
-`else
-  assign mfail     = '0;
-  assign mrb_valid = '0;
-  assign mrb_data  = '0;
-`endif
-
-  // ===========================================================================
-  // Die-to-die package
-  // ===========================================================================
-`ifdef KD_TB_D2D
-  // The package model attaches here.
-`else
-  // Fault-free package: every lane reads what it drives
-  assign d2d_rx = d2d_tx;
-`endif
 
 endmodule

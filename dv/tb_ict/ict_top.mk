@@ -14,7 +14,7 @@ VICTOP_DIR   := $(BUILD)/victop
 ICT_TOP_BIN  := $(VICTOP_DIR)/obj/Vkd_tb_ict_top
 ICT_TOP_RTL  := $(shell cat rtl/kd_top.f)
 ICT_TOP_DV   := dv/tb_ict/kd_a2_ref_pkg.sv dv/models/kd_efuse_model.sv dv/tb/kd_apb_bfm.sv \
-                dv/tb_ict/kd_d2d_pkg_model.sv dv/tb_ict/kd_tb_ict_top.sv
+                dv/tb/kd_quad_harness.sv dv/tb_ict/kd_d2d_pkg_model.sv dv/tb_ict/kd_tb_ict_top.sv
 ICT_TOP_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
                  -Wno-style -Wno-MULTIDRIVEN --x-assign unique --x-initial unique \
                  -Irtl/top -Idv/tb_ict

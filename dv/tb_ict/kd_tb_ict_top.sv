@@ -40,14 +40,6 @@ module kd_tb_ict_top;
   // Nets
   // ===========================================================================
   logic                        func_rst_n;
-  logic                        tdo;
-  logic                        tdo_en;
-  logic                        bsr_capture;
-  logic                        bsr_shift;
-  logic                        bsr_update;
-  logic                        bsr_mode;
-  logic                        bsr_highz;
-  logic                        bsr_tdi;
 
   logic                        psel;
   logic                        penable;
@@ -60,30 +52,6 @@ module kd_tb_ict_top;
   logic [DATA_W-1:0]           prdata;
   logic                        pslverr;
   logic                        irq;
-
-  logic                        xtck;
-  logic                        xtms;
-  logic                        xtdi;
-  logic                        xtrst_n;
-  logic [NUM_CHAIN_PORTS-1:0]  chain_si;
-  logic [NUM_CHAIN_PORTS-1:0]  chain_se;
-  logic [NUM_CHAIN_PORTS-1:0]  chain_ce;
-  logic [NUM_SYNC-1:0]         sync_out;
-
-  logic                        arvalid;
-  logic [AXI_ID_W-1:0]         arid;
-  logic [AXI_ADDR_W-1:0]       araddr;
-  logic [7:0]                  arlen;
-  logic [2:0]                  arsize;
-  logic [1:0]                  arburst;
-  logic [3:0]                  arcache;
-  logic [2:0]                  arprot;
-  logic                        rready;
-
-  logic [NUM_ROUTERS-1:0]      net_valid;
-  flit_t [NUM_ROUTERS-1:0]     net_flit;
-  logic                        ring_ready;
-  mop_t [NUM_MBIST-1:0]        mop;
 
   logic [FUSE_AW-1:0]          fuse_addr;
   logic [FUSE_BIT_W-1:0]       fuse_bit;
@@ -101,25 +69,13 @@ module kd_tb_ict_top;
   // ===========================================================================
   // Device under test
   // ===========================================================================
-  kd_top u_dut (
+  kd_quad_harness u_harness (
     .i_clk             (clk),
     .i_rst_n           (rst_n),
     .i_por_n           (por_n),
     .o_func_rst_n      (func_rst_n),
     .i_instance        (2'd0),
-    .i_tck             (1'b0),
     .i_trst_n          (por_n),
-    .i_tms             (1'b1),
-    .i_tdi             (1'b0),
-    .o_tdo             (tdo),
-    .o_tdo_en          (tdo_en),
-    .o_bsr_capture     (bsr_capture),
-    .o_bsr_shift       (bsr_shift),
-    .o_bsr_update      (bsr_update),
-    .o_bsr_mode        (bsr_mode),
-    .o_bsr_highz       (bsr_highz),
-    .o_bsr_tdi         (bsr_tdi),
-    .i_bsr_tdo         (1'b0),
     .i_psel            (psel),
     .i_penable         (penable),
     .i_pwrite          (pwrite),
@@ -131,42 +87,6 @@ module kd_tb_ict_top;
     .o_prdata          (prdata),
     .o_pslverr         (pslverr),
     .o_irq             (irq),
-    .o_xtck            (xtck),
-    .o_xtms            (xtms),
-    .o_xtdi            (xtdi),
-    .o_xtrst_n         (xtrst_n),
-    .i_xtdo            (1'b0),
-    .o_chain_si        (chain_si),
-    .o_chain_se        (chain_se),
-    .o_chain_ce        (chain_ce),
-    .i_chain_so        ('0),
-    .o_sync            (sync_out),
-    .i_sync            ('0),
-    .o_arvalid         (arvalid),
-    .i_arready         (1'b0),
-    .o_arid            (arid),
-    .o_araddr          (araddr),
-    .o_arlen           (arlen),
-    .o_arsize          (arsize),
-    .o_arburst         (arburst),
-    .o_arcache         (arcache),
-    .o_arprot          (arprot),
-    .i_rvalid          (1'b0),
-    .o_rready          (rready),
-    .i_rid             ('0),
-    .i_rdata           ('0),
-    .i_rresp           (AXI_RESP_OKAY),
-    .i_rlast           (1'b0),
-    .o_net_valid       (net_valid),
-    .i_net_ready       ('1),
-    .o_net_flit        (net_flit),
-    .i_ring_valid      (1'b0),
-    .o_ring_ready      (ring_ready),
-    .i_ring_flit       ('0),
-    .o_mop             (mop),
-    .i_mfail           ('0),
-    .i_mrb_valid       ('0),
-    .i_mrb_data        ('0),
     .o_fuse_addr       (fuse_addr),
     .o_fuse_bit        (fuse_bit),
     .o_fuse_read       (fuse_read),

@@ -15,8 +15,9 @@ MEM_BIN   := $(MEM_DIR)/obj/Vkd_mem_tb
 MEM_RTL   := $(shell cat rtl/kd_top.f) \
              $(filter-out $(shell cat rtl/kd_top.f),$(shell cat rtl/kd_mem_collar.f))
 MEM_DV    := dv/ref/kd_ref_pkg.sv dv/ref/kd_fuse_ref_pkg.sv dv/tb_mem/kd_mem_ref_pkg.sv \
-             dv/tb/kd_apb_bfm.sv dv/tb/kd_jtag_bfm.sv dv/models/kd_efuse_model.sv \
-             dv/tb_mem/kd_mem_sram.sv dv/tb_mem/kd_mem_slot.sv dv/tb_mem/kd_mem_tb.sv
+             dv/tb/kd_apb_bfm.sv dv/tb/kd_jtag_bfm.sv dv/tb/kd_quad_harness.sv \
+             dv/models/kd_efuse_model.sv dv/tb_mem/kd_mem_sram.sv dv/tb_mem/kd_mem_slot.sv \
+             dv/tb_mem/kd_mem_tb.sv
 MEM_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
              -Wno-style -Wno-MULTIDRIVEN --x-assign unique --x-initial unique \
              --output-groups 12 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \

@@ -92,12 +92,6 @@ module kd_scan_tb;
   logic                        tms;
   logic                        tdi;
   logic                        tdo;
-  logic                        tdo_en;
-  logic                        bsr_capture;
-  logic                        bsr_shift;
-  logic                        bsr_update;
-  logic                        bsr_mode;
-  logic                        bsr_highz;
   logic                        bsr_tdi;
   logic                        psel;
   logic                        penable;
@@ -110,14 +104,6 @@ module kd_scan_tb;
   logic [DATA_W-1:0]           prdata;
   logic                        pslverr;
   logic                        irq;
-  logic                        xtck;
-  logic                        xtms;
-  logic                        xtdi;
-  logic                        xtrst_n;
-  logic [NUM_CHAIN_PORTS-1:0]  chain_si;
-  logic [NUM_CHAIN_PORTS-1:0]  chain_se;
-  logic [NUM_CHAIN_PORTS-1:0]  chain_ce;
-  logic [NUM_SYNC-1:0]         sync_out;
   logic                        arvalid;
   logic                        arready;
   logic [AXI_ID_W-1:0]         arid;
@@ -139,16 +125,11 @@ module kd_scan_tb;
   logic                        hub_ring_valid;
   logic                        hub_ring_ready;
   flit_t                       hub_ring_flit;
-  mop_t [NUM_MBIST-1:0]        mop;
   logic [FUSE_AW-1:0]          fuse_addr;
   logic [FUSE_BIT_W-1:0]       fuse_bit;
   logic                        fuse_read;
   logic                        fuse_prog;
   logic [DATA_W-1:0]           fuse_rdata;
-  logic [D2D_LANES-1:0]        d2d_tx;
-  logic                        d2d_test_en;
-  logic [D2D_SPARE_LANES-1:0]  d2d_remap_valid;
-  logic [D2D_SPARE_LANES-1:0][D2D_LANE_W-1:0] d2d_remap_lane;
   logic                        lock;
 
   assign net_rst_n = net_rst_follow ? func_rst_n : net_rst_hold;
@@ -178,83 +159,57 @@ module kd_scan_tb;
   // ===========================================================================
   // Device under test: hub
   // ===========================================================================
-  kd_top u_dut (
-    .i_clk             (clk),
-    .i_rst_n           (rst_n),
-    .i_por_n           (por_n),
-    .o_func_rst_n      (func_rst_n),
-    .i_instance        (2'd1),
-    .i_tck             (tck),
-    .i_trst_n          (trst_n),
-    .i_tms             (tms),
-    .i_tdi             (tdi),
-    .o_tdo             (tdo),
-    .o_tdo_en          (tdo_en),
-    .o_bsr_capture     (bsr_capture),
-    .o_bsr_shift       (bsr_shift),
-    .o_bsr_update      (bsr_update),
-    .o_bsr_mode        (bsr_mode),
-    .o_bsr_highz       (bsr_highz),
-    .o_bsr_tdi         (bsr_tdi),
-    .i_bsr_tdo         (bsr_tdi),
-    .i_psel            (psel),
-    .i_penable         (penable),
-    .i_pwrite          (pwrite),
-    .i_paddr           (paddr),
-    .i_pwdata          (pwdata),
-    .i_pstrb           (pstrb),
-    .i_pprot           (pprot),
-    .o_pready          (pready),
-    .o_prdata          (prdata),
-    .o_pslverr         (pslverr),
-    .o_irq             (irq),
-    .o_xtck            (xtck),
-    .o_xtms            (xtms),
-    .o_xtdi            (xtdi),
-    .o_xtrst_n         (xtrst_n),
-    .i_xtdo            (1'b0),
-    .o_chain_si        (chain_si),
-    .o_chain_se        (chain_se),
-    .o_chain_ce        (chain_ce),
-    .i_chain_so        ('0),
-    .o_sync            (sync_out),
-    .i_sync            ('0),
-    .o_arvalid         (arvalid),
-    .i_arready         (arready),
-    .o_arid            (arid),
-    .o_araddr          (araddr),
-    .o_arlen           (arlen),
-    .o_arsize          (arsize),
-    .o_arburst         (arburst),
-    .o_arcache         (arcache),
-    .o_arprot          (arprot),
-    .i_rvalid          (rvalid),
-    .o_rready          (rready),
-    .i_rid             (rid),
-    .i_rdata           (rdata),
-    .i_rresp           (rresp),
-    .i_rlast           (rlast),
-    .o_net_valid       (net_valid),
-    .i_net_ready       (net_ready),
-    .o_net_flit        (net_flit),
-    .i_ring_valid      (hub_ring_valid),
-    .o_ring_ready      (hub_ring_ready),
-    .i_ring_flit       (hub_ring_flit),
-    .o_mop             (mop),
-    .i_mfail           ('0),
-    .i_mrb_valid       ('0),
-    .i_mrb_data        ('0),
-    .o_fuse_addr       (fuse_addr),
-    .o_fuse_bit        (fuse_bit),
-    .o_fuse_read       (fuse_read),
-    .o_fuse_prog       (fuse_prog),
-    .i_fuse_rdata      (fuse_rdata),
-    .o_d2d_tx          (d2d_tx),
-    .o_d2d_test_en     (d2d_test_en),
-    .i_d2d_rx          ('0),
-    .o_d2d_remap_valid (d2d_remap_valid),
-    .o_d2d_remap_lane  (d2d_remap_lane),
-    .o_lock            (lock)
+  kd_quad_harness u_harness (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_por_n      (por_n),
+    .o_func_rst_n (func_rst_n),
+    .i_instance   (2'd1),
+    .i_tck        (tck),
+    .i_trst_n     (trst_n),
+    .i_tms        (tms),
+    .i_tdi        (tdi),
+    .o_tdo        (tdo),
+    .o_bsr_tdi    (bsr_tdi),
+    .i_bsr_tdo    (bsr_tdi),
+    .i_psel       (psel),
+    .i_penable    (penable),
+    .i_pwrite     (pwrite),
+    .i_paddr      (paddr),
+    .i_pwdata     (pwdata),
+    .i_pstrb      (pstrb),
+    .i_pprot      (pprot),
+    .o_pready     (pready),
+    .o_prdata     (prdata),
+    .o_pslverr    (pslverr),
+    .o_irq        (irq),
+    .o_arvalid    (arvalid),
+    .i_arready    (arready),
+    .o_arid       (arid),
+    .o_araddr     (araddr),
+    .o_arlen      (arlen),
+    .o_arsize     (arsize),
+    .o_arburst    (arburst),
+    .o_arcache    (arcache),
+    .o_arprot     (arprot),
+    .i_rvalid     (rvalid),
+    .o_rready     (rready),
+    .i_rid        (rid),
+    .i_rdata      (rdata),
+    .i_rresp      (rresp),
+    .i_rlast      (rlast),
+    .o_net_valid  (net_valid),
+    .i_net_ready  (net_ready),
+    .o_net_flit   (net_flit),
+    .i_ring_valid (hub_ring_valid),
+    .o_ring_ready (hub_ring_ready),
+    .i_ring_flit  (hub_ring_flit),
+    .o_fuse_addr  (fuse_addr),
+    .o_fuse_bit   (fuse_bit),
+    .o_fuse_read  (fuse_read),
+    .o_fuse_prog  (fuse_prog),
+    .i_fuse_rdata (fuse_rdata),
+    .o_lock       (lock)
   );
 
   // ===========================================================================

@@ -3,7 +3,7 @@
 // =============================================================================
 
 `define KD_Q0   tb.g_quad[0].u_quad
-`define KD_DUT0 tb.g_quad[0].u_quad.u_dut
+`define KD_DUT0 tb.g_quad[0].u_quad.u_harness.u_dut
 
 module kd_ctl_tb;
 
