@@ -12,7 +12,8 @@ SCAN_SEEDS ?= 1
 SCAN_TESTS := matrix deliver axi_err rsp_drop inline_read tlr format
 
 SCAN_BIN   := $(SCAN_DIR)/obj/Vkd_scan_tb
-SCAN_RTL   := $(shell cat rtl/kd_top.f) rtl/pkg/kd_ep_pkg.sv rtl/net/kd_net_router.sv \
+SCAN_RTL   := $(shell cat rtl/kd_top.f) rtl/pkg/kd_ep_pkg.sv rtl/common/kd_link_rx.sv \
+              rtl/net/kd_net_router.sv \
               $(filter-out rtl/ep/kd_scan_ep.sv,$(sort $(wildcard rtl/ep/*.sv))) \
               rtl/ep/kd_scan_ep.sv
 SCAN_DV    := dv/ref/kd_ref_pkg.sv dv/tb/kd_asm_pkg.sv dv/tb/kd_apb_bfm.sv \

@@ -32,8 +32,6 @@ module kd_scan_ep
   input  logic [MAX_CHAINS-1:0]   i_scan_out
 );
 
-  localparam int unsigned IN_CNT_W = $clog2(EP_FIFO_DEPTH + 1);
-
   logic rst_n;
   logic locked_r;
 
@@ -56,53 +54,22 @@ module kd_scan_ep
   // ===========================================================================
   // Input FIFO
   // ===========================================================================
-  logic                in_push;
-  logic                in_pop;
-  logic                in_valid;
-  logic                in_fifo_ready;
-  flit_t               in_flit;
-  logic [IN_CNT_W-1:0] in_count;
-  logic [IN_CNT_W-1:0] in_free;
-  logic [IN_CNT_W:0]   in_free_nxt;
-  logic                ready_r;
+  logic  in_pop;
+  logic  in_valid;
+  flit_t in_flit;
 
-  assign in_push = i_valid && ready_r;
-  assign o_ready = ready_r;
-
-  kd_fifo #(
-    .WIDTH (FLIT_BITS),
+  kd_link_rx #(
     .DEPTH (EP_FIFO_DEPTH)
-  ) u_in_fifo (
+  ) u_in_rx (
     .i_clk   (i_clk),
     .i_rst_n (rst_n),
-    .i_flush (1'b0),
-    .i_valid (in_push),
-    .o_ready (in_fifo_ready),
-    .i_data  (i_flit),
+    .i_valid (i_valid),
+    .o_ready (o_ready),
+    .i_flit  (i_flit),
     .o_valid (in_valid),
     .i_ready (in_pop),
-    .o_data  (in_flit),
-    .o_count (in_count),
-    .o_free  (in_free)
+    .o_flit  (in_flit)
   );
-
-  always_comb begin
-    in_free_nxt = {1'b0, in_free};
-    if (in_push) begin
-      in_free_nxt = in_free_nxt - 1'b1;
-    end
-    if (in_pop) begin
-      in_free_nxt = in_free_nxt + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      ready_r <= 1'b0;
-    end else begin
-      ready_r <= (in_free_nxt >= (IN_CNT_W + 1)'(LINK_ROUND_TRIP));
-    end
-  end
 
   // ===========================================================================
   // Parser and configuration
@@ -310,19 +277,10 @@ module kd_scan_ep
     .o_snap_take  (snap_take)
   );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Input count is covered by the free count
-  logic unused_in;
-  assign unused_in = ^in_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_no_write_full : assert property (@(posedge i_clk) disable iff (!rst_n)
-    in_push |-> in_fifo_ready)
-    else $error("endpoint FIFO written while full");
   a_locked_quiet : assert property (@(posedge i_clk) disable iff (!rst_n)
     i_lock |-> !(o_scan_en || o_shift_en || o_cap_en || (o_scan_in != '0)));
   a_input_stable : assert property (@(posedge i_clk) disable iff (!rst_n)

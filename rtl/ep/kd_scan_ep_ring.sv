@@ -32,8 +32,6 @@ module kd_scan_ep_ring
     R_OWN  = 2'd2
   } rstate_e;
 
-  localparam int unsigned IN_CNT_W = $clog2(RING_IN_DEPTH + 1);
-
   rstate_e                state_r;
   rstate_e                state_nxt;
   logic                   prio_own_r;
@@ -42,15 +40,9 @@ module kd_scan_ep_ring
   logic [RESP_IDX_W-1:0]  idx_r;
   logic [RESP_IDX_W-1:0]  idx_nxt;
 
-  logic                   in_push;
   logic                   in_pop;
   logic                   in_valid;
-  logic                   in_fifo_ready;
   flit_t                  in_flit;
-  logic [IN_CNT_W-1:0]    in_count;
-  logic [IN_CNT_W-1:0]    in_free;
-  logic [IN_CNT_W:0]      in_free_nxt;
-  logic                   ready_r;
 
   logic                   out_valid;
   logic                   out_ready;
@@ -63,44 +55,20 @@ module kd_scan_ep_ring
   // ===========================================================================
   // Ring input buffer
   // ===========================================================================
-  assign in_push      = i_ring_valid && ready_r;
-  assign o_ring_ready = ready_r;
-  assign in_ends      = in_flit.last || in_flit.abort;
+  assign in_ends = in_flit.last || in_flit.abort;
 
-  kd_fifo #(
-    .WIDTH (FLIT_BITS),
+  kd_link_rx #(
     .DEPTH (RING_IN_DEPTH)
-  ) u_in_fifo (
+  ) u_in_rx (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
-    .i_flush (1'b0),
-    .i_valid (in_push),
-    .o_ready (in_fifo_ready),
-    .i_data  (i_ring_flit),
+    .i_valid (i_ring_valid),
+    .o_ready (o_ring_ready),
+    .i_flit  (i_ring_flit),
     .o_valid (in_valid),
     .i_ready (in_pop),
-    .o_data  (in_flit),
-    .o_count (in_count),
-    .o_free  (in_free)
+    .o_flit  (in_flit)
   );
-
-  always_comb begin
-    in_free_nxt = {1'b0, in_free};
-    if (in_push) begin
-      in_free_nxt = in_free_nxt - 1'b1;
-    end
-    if (in_pop) begin
-      in_free_nxt = in_free_nxt + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ready_r <= 1'b0;
-    end else begin
-      ready_r <= (in_free_nxt >= (IN_CNT_W + 1)'(LINK_ROUND_TRIP));
-    end
-  end
 
   // ===========================================================================
   // Arbitration at packet boundaries
@@ -202,18 +170,10 @@ module kd_scan_ep_ring
     .o_data  (o_ring_flit)
   );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Input count is covered by the free count
-  logic unused_in;
-  assign unused_in = ^in_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_no_write_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_push |-> in_fifo_ready);
   a_take_in_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_snap_take |-> (state_r == R_IDLE));
 `endif
