@@ -18,6 +18,8 @@ rtl/regbus/kd_apb_slave.sv
 rtl/regbus/kd_glb_regs.sv
 rtl/proc/kd_proc_top.sv
 rtl/proc/kd_proc_core.sv
+rtl/proc/kd_proc_datapath.sv
+rtl/proc/kd_proc_io.sv
 rtl/proc/kd_proc_stack.sv
 rtl/proc/kd_proc_regs.sv
 rtl/proc/kd_proc_shift.sv

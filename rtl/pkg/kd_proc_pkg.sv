@@ -114,4 +114,31 @@ package kd_proc_pkg;
     STREAM_PAYLOAD = 2'd2
   } stream_mode_e;
 
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+  // Shared by the sequencer and the transfer block, which owns the bus and
+  // network states
+  typedef enum logic [4:0] {
+    CS_IDLE,
+    CS_FETCH,
+    CS_DECODE,
+    CS_EXEC,
+    CS_WAIT,
+    CS_SYNCW,
+    CS_BUS_REQ,
+    CS_BUS_RSP,
+    CS_PREP_WORDS,
+    CS_PREP_CHECK,
+    CS_XFER,
+    CS_ENQ,
+    CS_SEND_REQ,
+    CS_SEND_DATA,
+    CS_NSYNC_TAG,
+    CS_NSYNC_REQ,
+    CS_NSYNC_DATA,
+    CS_NSYNC_WAIT,
+    CS_DRAIN
+  } core_state_e;
+
 endpackage

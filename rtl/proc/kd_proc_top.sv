@@ -106,6 +106,28 @@ module kd_proc_top
   logic [PROG_AW-1:0]             ram_addr;
   logic [DATA_W-1:0]              ram_rdata;
 
+  logic                           core_decode;
+  logic                           core_exec;
+  logic                           core_set_flag;
+  core_state_e                    core_state;
+  logic                           core_abort_pend;
+  logic                           core_send_start;
+  logic [DATA_W-1:0]              core_cnt;
+  opcode_e                        op;
+  logic [INSN_IMM_W-1:0]          imm16;
+  logic [INSN_IMM20_W-1:0]        imm20;
+  logic [DATA_W-1:0]              opa;
+  logic [DATA_W-1:0]              opb;
+  logic [DATA_W-1:0]              opc;
+  logic                           branch_take;
+  core_state_e                    io_state_nxt;
+  logic                           io_error;
+  logic                           io_set_flag;
+  logic                           io_cnt_dec;
+  logic                           io_flush;
+  logic                           io_load;
+  logic [DATA_W-1:0]              io_load_data;
+
   logic                           cap_ren;
   logic [CAPBUF_AW-1:0]           cap_raddr;
   logic [DATA_W-1:0]              cap_rdata;
@@ -210,64 +232,129 @@ module kd_proc_top
   // Sequencer
   // ---------------------------------------------------------------------------
   kd_proc_core u_core (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_lock         (i_lock),
+    .i_fetch_error  (i_fetch_error),
+    .i_start        (reg_start),
+    .i_start_pc     (reg_start_pc),
+    .i_abort        (reg_abort),
+    .o_status       (status),
+    .o_err_code     (err_code),
+    .o_halt_code    (halt_code),
+    .o_err_pc       (err_pc),
+    .o_pc           (pc),
+    .o_loop_depth   (loop_depth),
+    .o_call_depth   (call_depth),
+    .o_running      (running),
+    .o_irq_halt     (o_irq_halt),
+    .o_irq_error    (o_irq_error),
+    .o_ram_en       (core_ram_en),
+    .o_ram_addr     (core_ram_addr),
+    .o_decode       (core_decode),
+    .o_exec         (core_exec),
+    .i_op           (op),
+    .i_imm16        (imm16),
+    .i_imm20        (imm20),
+    .i_opa          (opa),
+    .i_opc          (opc),
+    .i_branch_take  (branch_take),
+    .o_set_flag     (core_set_flag),
+    .o_state        (core_state),
+    .o_abort_pend   (core_abort_pend),
+    .o_send_start   (core_send_start),
+    .o_cnt          (core_cnt),
+    .i_io_state_nxt (io_state_nxt),
+    .i_io_error     (io_error),
+    .i_io_cnt_dec   (io_cnt_dec),
+    .i_io_flush     (io_flush),
+    .o_st_start     (st_start),
+    .o_st_mode      (st_mode),
+    .o_st_addr      (st_addr),
+    .o_st_count     (st_count),
+    .o_st_flush     (st_flush),
+    .i_st_busy      (st_busy),
+    .o_sh_start     (sh_start),
+    .o_sh_mode      (sh_mode),
+    .o_sh_target    (sh_target),
+    .o_sh_nbits     (sh_nbits),
+    .o_sh_compare   (sh_compare),
+    .o_sh_capture   (sh_capture),
+    .o_sh_exit      (sh_exit),
+    .o_sh_abort     (sh_abort),
+    .i_sh_busy      (sh_busy),
+    .o_xcfg_wr      (core_xcfg_wr),
+    .o_xcfg_data    (core_xcfg_data),
+    .o_trst_start   (trst_start),
+    .o_trst_periods (trst_periods),
+    .o_sync         (o_sync),
+    .i_sync_s       (sync_in_s)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Instruction, registers and flags
+  // ---------------------------------------------------------------------------
+  kd_proc_datapath u_datapath (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_running     (running),
+    .i_decode      (core_decode),
+    .i_ram_rdata   (ram_rdata),
+    .i_exec        (core_exec),
+    .o_op          (op),
+    .o_imm16       (imm16),
+    .o_imm20       (imm20),
+    .o_opa         (opa),
+    .o_opb         (opb),
+    .o_opc         (opc),
+    .o_branch_take (branch_take),
+    .i_load        (io_load),
+    .i_load_data   (io_load_data),
+    .i_set_flag    (core_set_flag || io_set_flag),
+    .i_mismatch    (sh_mismatch),
+    .i_flags_wr    (reg_flags_wr),
+    .i_fsel_wr     (reg_fsel_wr),
+    .i_gpr_wr      (reg_gpr_wr),
+    .i_gpr_idx     (reg_gpr_idx),
+    .i_wdata       (reg_wdata),
+    .o_gpr         (gpr),
+    .o_flags       (flags),
+    .o_fsel        (fsel)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Register-bus and network transfers
+  // ---------------------------------------------------------------------------
+  kd_proc_io u_io (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_lock          (i_lock),
-    .i_fetch_error   (i_fetch_error),
-    .i_start         (reg_start),
-    .i_start_pc      (reg_start_pc),
-    .i_abort         (reg_abort),
-    .i_flags_wr      (reg_flags_wr),
-    .i_fsel_wr       (reg_fsel_wr),
-    .i_gpr_wr        (reg_gpr_wr),
-    .i_gpr_idx       (reg_gpr_idx),
-    .i_wdata         (reg_wdata),
-    .o_status        (status),
-    .o_err_code      (err_code),
-    .o_halt_code     (halt_code),
-    .o_err_pc        (err_pc),
-    .o_pc            (pc),
-    .o_flags         (flags),
-    .o_fsel          (fsel),
-    .o_loop_depth    (loop_depth),
-    .o_call_depth    (call_depth),
-    .o_gpr           (gpr),
-    .o_running       (running),
-    .o_irq_halt      (o_irq_halt),
-    .o_irq_error     (o_irq_error),
-    .o_ram_en        (core_ram_en),
-    .o_ram_addr      (core_ram_addr),
-    .i_ram_rdata     (ram_rdata),
-    .o_st_start      (st_start),
-    .o_st_mode       (st_mode),
-    .o_st_addr       (st_addr),
-    .o_st_count      (st_count),
-    .o_st_flush      (st_flush),
+    .i_state         (core_state),
+    .i_exec          (core_exec),
+    .i_send_start    (core_send_start),
+    .i_abort_pend    (core_abort_pend),
+    .i_cnt           (core_cnt),
+    .o_state_nxt     (io_state_nxt),
+    .o_error         (io_error),
+    .o_set_flag      (io_set_flag),
+    .o_cnt_dec       (io_cnt_dec),
+    .o_flush         (io_flush),
+    .i_op            (op),
+    .i_imm16         (imm16),
+    .i_opa           (opa),
+    .i_opb           (opb),
+    .i_opc           (opc),
+    .o_load          (io_load),
+    .o_load_data     (io_load_data),
     .i_st_busy       (st_busy),
     .i_chunk_valid   (chunk_valid),
     .i_chunk         (chunk),
     .o_chunk_ready   (chunk_ready_core),
-    .o_sh_start      (sh_start),
-    .o_sh_mode       (sh_mode),
-    .o_sh_target     (sh_target),
-    .o_sh_nbits      (sh_nbits),
-    .o_sh_compare    (sh_compare),
-    .o_sh_capture    (sh_capture),
-    .o_sh_exit       (sh_exit),
-    .o_sh_abort      (sh_abort),
-    .i_sh_busy       (sh_busy),
-    .i_mismatch      (sh_mismatch),
-    .o_xcfg_wr       (core_xcfg_wr),
-    .o_xcfg_data     (core_xcfg_data),
-    .o_trst_start    (trst_start),
-    .o_trst_periods  (trst_periods),
     .o_bus_valid     (o_bus_valid),
     .o_bus_req       (o_bus_req),
     .i_bus_grant     (i_bus_grant),
     .i_bus_rsp_valid (i_bus_rsp_valid),
     .i_bus_rsp       (i_bus_rsp),
-    .o_sync          (o_sync),
-    .i_sync_s        (sync_in_s),
     .o_desc_valid    (o_desc_valid),
     .i_desc_ready    (i_desc_ready),
     .o_desc          (o_desc),
