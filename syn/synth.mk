@@ -19,18 +19,6 @@ SYNTH_RUNS ?= kd_top:kd_top: \
               kd_mem_collar-4096x72:kd_mem_collar:DEPTH=4096,WIDTH=72,RD_LAT=2,SPARE_ROWS=4,SPARE_COLS=2 \
               kd_mem_collar-16384x144:kd_mem_collar:DEPTH=16384,WIDTH=144,RD_LAT=3,SPARE_ROWS=4,SPARE_COLS=2
 
-# Generated file lists until rtl/<top>.f exists
-SYNTH_PKGS := rtl/pkg/kd_pkg.sv $(filter-out rtl/pkg/kd_pkg.sv,$(sort $(wildcard rtl/pkg/*.sv)))
-SYNTH_SRC_kd_net_router := $(sort $(wildcard rtl/net/kd_net_router*.sv))
-SYNTH_SRC_kd_scan_ep    := $(sort $(wildcard rtl/ep/*.sv))
-SYNTH_SRC_kd_mem_collar := $(sort $(wildcard rtl/mbist/kd_mem_collar*.sv rtl/mbist/kd_collar_*.sv \
-                                             rtl/mbist/kd_ra*.sv))
-# File list per top: SYNTH_FLIST_<top> on the command line, else rtl/<top>.f,
-# else the generated list
-SYNTH_TOPS  := kd_top kd_net_router kd_scan_ep kd_mem_collar
-synth_flist  = $(firstword $(wildcard rtl/$(1).f) $(SYNTH_DIR)/$(1).f)
-$(foreach t,$(SYNTH_TOPS),$(eval SYNTH_FLIST_$(t) ?= $(call synth_flist,$(t))))
-
 # Slow-corner libraries as the ASAP7 platform lists them (RVT, SS)
 SYNTH_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_WC_LIBS = $(SYNTH_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -41,22 +29,11 @@ SYNTH_WC_LIBS = $(SYNTH_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                 $(SYNTH_LIB_DIR)/fakeram7_2048x39.lib \
                 $(SYNTH_LIB_DIR)/fakeregfile_128x64.lib
 
-.PHONY: synth synth-flists
-synth-flists:
-	@mkdir -p $(SYNTH_DIR)
-	@for top in kd_net_router kd_scan_ep kd_mem_collar; do \
-	  case $$top in \
-	    kd_net_router) src="$(SYNTH_SRC_kd_net_router)";; \
-	    kd_scan_ep)    src="$(SYNTH_SRC_kd_scan_ep)";; \
-	    kd_mem_collar) src="$(SYNTH_SRC_kd_mem_collar)";; \
-	  esac; \
-	  printf '%s\n' $(SYNTH_PKGS) $(RTL_COMMON) $$src > $(SYNTH_DIR)/$$top.f; \
-	done
-
-synth: synth-flists
+.PHONY: synth
+synth:
 	@for spec in $(SYNTH_RUNS); do \
 	  run=$${spec%%:*}; rest=$${spec#*:}; top=$${rest%%:*}; params=$$(echo $${rest#*:} | tr ',=' '  '); \
-	  flist=$$(printf '%s\n' $(foreach t,$(SYNTH_TOPS),$(t)=$(SYNTH_FLIST_$(t))) | sed -n "s|^$$top=||p"); \
+	  flist=rtl/$$top.f; \
 	  out=$(SYNTH_DIR)/$$run; rm -rf $$out; mkdir -p $$out; \
 	  start=$$(date +%s); \
 	  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp NUM_CORES=2 \
