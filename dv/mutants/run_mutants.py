@@ -9,8 +9,10 @@ cycle watchdog) kills the mutant. A build error is no kill: such a row is
 reported as not built. A wall-clock time-out is no kill either. A survivor is
 then checked for equivalence: the mutated module and the original are
 elaborated by Yosys (read_slang) and compared with equiv_make, equiv_simple
-and equiv_induct over four cycles; only a complete proof counts. Rows listed
-in waivers.tsv are reported as waived survivors with their reason."""
+and equiv_induct over four cycles. When that does not close, a miter of the
+two, both starting from the all-zero state, goes to ABC's dprove (latch
+correspondence with two-frame induction). Only a complete proof counts. Rows
+listed in waivers.tsv are reported as waived survivors with their reason."""
 import concurrent.futures
 import os
 import re
@@ -87,8 +89,57 @@ tee -o {copy}/equiv.status equiv_status -assert
     except (subprocess.TimeoutExpired, FileNotFoundError):
         return False
     status = copy / "equiv.status"
-    return proc.returncode == 0 and status.exists() and \
-        "Equivalence successfully proven" in status.read_text()
+    if proc.returncode == 0 and status.exists() and \
+            "Equivalence successfully proven" in status.read_text():
+        return True
+    return prove_sequential(top, gold, gate, copy)
+
+
+def prove_sequential(top, gold, gate, copy):
+    """ABC dprove on a miter of the original and the mutated module.
+
+    A register that differs only right after reset defeats equiv_induct,
+    which assumes every matched pair equal; latch correspondence over two
+    frames drops that pair and still proves the outputs equal."""
+    script = f"""read_slang {gold} --top {top}
+hierarchy -top {top}
+proc; flatten; opt_clean
+rename {top} gold
+design -stash gold
+read_slang {gate} --top {top}
+hierarchy -top {top}
+proc; flatten; opt_clean
+rename {top} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten gold gate miter
+hierarchy -top miter
+memory_map; opt -fast
+techmap; opt -fast
+dffunmap
+async2sync
+setundef -undriven -zero
+setundef -init -zero
+aigmap
+opt_clean
+write_aiger {copy}/miter.aig
+"""
+    (copy / "miter.ys").write_text(script)
+    env = dict(os.environ, TMPDIR="/tmp")
+    try:
+        proc = subprocess.run(["yosys", "-q", str(copy / "miter.ys")], stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True, timeout=900, env=env)
+        if proc.returncode != 0:
+            return False
+        proc = subprocess.run(["yosys-abc", "-c",
+                               f"read_aiger {copy}/miter.aig; strash; dprove -F 2"],
+                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                              timeout=1200)
+    except (subprocess.TimeoutExpired, FileNotFoundError):
+        return False
+    (copy / "dprove.log").write_text(proc.stdout)
+    return proc.returncode == 0 and "Networks are equivalent" in proc.stdout
 
 
 def run_one(row):

@@ -59,8 +59,9 @@ It runs lint (Verilator `-Wall`, slang, Verible), elaboration (Yosys
 `read_slang`, no latch, loop, undriven or multiply driven net), every test
 suite and 32 of the mutants, and ends with the line `N passed, N failed`. A
 mutant is killed by a failing test or the cycle watchdog; a survivor counts
-only if Yosys proves it equivalent (`equiv_induct`), and `dv/mutants/waivers.tsv`
-lists the one waived row with its reason.
+only if Yosys proves it equivalent (`equiv_induct`, or ABC `dprove` on a miter
+of the two designs when that does not close), and `dv/mutants/waivers.tsv`
+lists the waived rows with their reasons.
 `.ci/run` installs what is missing and runs it. The tools are Verilator 5,
 Yosys with `read_slang`, slang, Verible, Python 3 with NumPy, and OpenOCD.
 
@@ -136,13 +137,17 @@ measured on RTL that has not changed since.
   once.
 - Timing figures are after synthesis only. Layout (`make pnr`) was not run,
   and hold was not checked.
-- Four rows of the mutant table survive and have no killing test yet:
+- Three rows of the mutant table survive and have no killing test yet:
   M021 (the response sink's malformed-packet flag, whose BAD_COUNT no test
-  checks), M047 (a reset value in the analyser's bit list), and M057 and M058
-  (reset values in the interconnect table). M057 and M058 are in the CI
-  subset and are listed in `dv/known_issues.txt`, so CI reports them as known
-  failures. Rows M023 and M054 are waived with reasons in
-  `dv/mutants/waivers.tsv`.
+  checks), M047 (a reset value in the analyser's bit list), and M057 (the
+  reset value of `grouped_r` in the interconnect table). M057 is in the CI
+  subset and is listed in `dv/known_issues.txt`, so CI reports it as a known
+  failure. Every run start clears the table and `grouped_r` before the first
+  entry, so no port of the engine sees the reset value, but the proof runs on
+  the table alone, which accepts entries without a clear, and ABC finds a
+  difference there in nine cycles. M058 (the reset value of `c1_level_r`) is
+  proved equivalent by the sequential proof. Rows M023 and M054 are waived
+  with reasons in `dv/mutants/waivers.tsv`.
 - Coverage and formal targets are not built. The interconnect engine's unit
   reference model was written by its designer; the whole-quadrant
   interconnect tests use an independent model.
