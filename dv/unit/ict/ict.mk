@@ -2,12 +2,13 @@
 # ict.mk : build and run the interconnect test engine bench
 # =============================================================================
 
-# make -f dv/unit/ict/ict.mk ict-ci [ICT_SEED=n] (run from the repository root)
+# make -f dv/unit/ict/ict.mk ict-ci [ICT_SEED=n] [ICT_TEST=name] (run from the repository root)
 
 ICT_BUILD   ?= build/ict
 ICT_OBJ     := $(ICT_BUILD)/obj
 ICT_BIN     := $(ICT_OBJ)/Vkd_ict_tb
 ICT_SEED    ?= 1
+ICT_TEST    ?= ci
 ICT_CASES   ?= 100
 ICT_PERF_SEED  ?= 2026
 ICT_PERF_CASES ?= 2000
@@ -31,9 +32,9 @@ $(ICT_BIN): $(ICT_RTL) $(ICT_TB) dv/unit/ict/kd_ict_tests.svh
 
 ict-build: $(ICT_BIN)
 
-# Directed tests and a seeded subset of the random cases
+# Directed tests and a seeded subset of the random cases, or one test by name
 ict-ci: $(ICT_BIN)
-	@$(ICT_BIN) +TEST=ci +SEED=$(ICT_SEED) +CASES=$(ICT_CASES) > $(ICT_BUILD)/ci.log 2>&1; \
+	@$(ICT_BIN) +TEST=$(ICT_TEST) +SEED=$(ICT_SEED) +CASES=$(ICT_CASES) > $(ICT_BUILD)/ci.log 2>&1; \
 	  grep -E "^(PASS|FAIL|ERROR)" $(ICT_BUILD)/ci.log | head -60; \
 	  if grep -qE "%Error|%Fatal" $(ICT_BUILD)/ci.log || ! grep -q "done, " $(ICT_BUILD)/ci.log; then \
 	    echo "FAIL ict-ci stopped: $$(grep -m1 -E '%Error|%Fatal' $(ICT_BUILD)/ci.log)"; fi; \

@@ -414,6 +414,9 @@ module kd_ict_tb;
       "abort":    begin err_mark = errors; test_abort(seed);         report("ict-abort", err_mark); end
       "regs":     begin err_mark = errors; test_regs();              report("ict-regs", err_mark); end
       "reset":    begin err_mark = errors; test_reset(seed);         report("ict-reset", err_mark); end
+      "reset_first": begin
+        err_mark = errors; test_reset_first(seed); report("ict-reset-first", err_mark);
+      end
       "random":   begin err_mark = errors; test_random(seed, cases); report("ict-random", err_mark); end
       "perf":     begin err_mark = errors; test_perf(seed, cases);   report("ict-perf", err_mark); end
       "ci": begin

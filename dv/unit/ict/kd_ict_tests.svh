@@ -301,6 +301,76 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // First cycles after each reset: result window, counts, then a full run
+  // ---------------------------------------------------------------------------
+  // Resets while idle after a run, in mid-run and in the cycle after a start.
+  // The window and counts are read from the first cycle after release. The
+  // first run after the reset has two shorts and three opens under both
+  // dominances, so the group, member and level fields of every entry are
+  // compared with the model.
+  task automatic test_reset_first(int unsigned seed);
+    ict_faults         f = new();
+    ict_ref            r;
+    logic [DATA_W-1:0] d;
+    logic [DATA_W-1:0] aux;
+    bit                err_bit;
+    int                sh [$][$];
+    int                op [$];
+    seed_rng(seed + 131);
+    for (int k = 0; k < 3; k++) begin
+      bit wired_and  = k[0];
+      bit open_value = !k[0];
+      int n          = rnd_range(24, 200);
+
+      f.clear();
+      f.add_short('{3, 9, 17});
+      f.add_short('{5, 11});
+      f.add_open(7);
+      f.add_open(20);
+      f.add_open(D2D_FUNC_LANES + 1);
+      u_pkg.configure(f, wired_and, open_value);
+
+      // Reset point
+      unique case (k)
+        0: run_and_check(f, n, 4, wired_and, open_value, 3, "reset-first idle", r);
+        1: begin
+          configure(n, 4, wired_and, open_value, 3);
+          start_run();
+          repeat (rnd_range(20, 400)) @(posedge i_clk);
+        end
+        default: begin
+          configure(n, 4, wired_and, open_value, 3);
+          start_run();
+        end
+      endcase
+      #1;
+      i_rst_n = 1'b0;
+      repeat (2) @(posedge i_clk);
+      #1;
+      i_rst_n = 1'b1;
+
+      // First accesses after release
+      u_bfm.access(MASTER_APB, 1'b0, ICT_COUNTS, '0, d, err_bit);
+      check(!err_bit && (d == 0), $sformatf("reset-first %0d: counts 0x%0h", k, d));
+      u_bfm.write(ICT_RES_ADDR, 32'h0);
+      for (int e = 0; e < 4; e++) begin
+        u_bfm.read(ICT_RES_AUX, aux);
+        u_bfm.read(ICT_RES_DATA, d);
+        check((d == '0) && (aux == '0), $sformatf("reset-first %0d: entry %0d reads zero", k, e));
+      end
+      u_bfm.read(ICT_GROUPS, d);
+      check(d == 0, $sformatf("reset-first %0d: groups", k));
+      u_bfm.read(ICT_KMAX, d);
+      check(d == 0, $sformatf("reset-first %0d: K", k));
+      check(remap_valid == '0 && !done && !fail, $sformatf("reset-first %0d: outputs", k));
+
+      // First run after the reset
+      run_and_check(f, n, 4, wired_and, open_value, 3, $sformatf("reset-first %0d run", k), r);
+    end
+    $display("reset-first: window and first run after three resets");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random configurations against the model
   // ---------------------------------------------------------------------------
   task automatic test_random(int unsigned seed, int cases);
