@@ -94,17 +94,18 @@ target that produced it.
 
 Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock
 (`make synth`) gave the following. This is timing after synthesis, with
-ideal clocks and no wire parasitics; layout was not run. kd_top was rerun
-on the final RTL (`make synth SYNTH_RUNS=kd_top:kd_top:`); the far tops were
-measured on RTL that has not changed since.
+ideal clocks and no wire parasitics. kd_top and kd_scan_ep were rerun on the
+RTL in which every i_clk flop resets synchronously
+(`make synth SYNTH_RUNS="kd_top:kd_top: kd_scan_ep:kd_scan_ep:"`). The router
+and collar rows are from the RTL before that change and were not rerun.
 
-| Top | Cells | Area (µm²) | Worst slack (ps) |
-|---|---|---|---|
-| kd_top | 159,854 | 38,870.9 (16,700 in RAM macros) | +1,437.0 |
-| kd_net_router | 11,047 | 1,606.6 | +1,487.8 |
-| kd_scan_ep | 20,537 | 2,848.9 | +1,322.2 |
-| kd_mem_collar 4,096×72 | 27,965 | 3,688.0 | +1,114.9 |
-| kd_mem_collar 16,384×144 | 33,393 | 4,395.6 | +1,060.4 |
+| Top | Cells | Area (µm²) | Worst slack (ps) | RTL |
+|---|---|---|---|---|
+| kd_top | 165,592 | 39,313.5 (16,700 in RAM macros) | +1,447.7 | synchronous reset |
+| kd_scan_ep | 20,974 | 2,855.8 | +1,277.5 | synchronous reset |
+| kd_net_router | 11,047 | 1,606.6 | +1,487.8 | before the change |
+| kd_mem_collar 4,096×72 | 27,965 | 3,688.0 | +1,114.9 | before the change |
+| kd_mem_collar 16,384×144 | 33,393 | 4,395.6 | +1,060.4 | before the change |
 
 ## Known issues
 
