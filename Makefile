@@ -81,6 +81,8 @@ include $(sort $(wildcard dv/unit/*/*.mk))
 include $(sort $(wildcard dv/tests/*/*.mk))
 include $(sort $(wildcard dv/tb_*/*.mk))
 include syn/synth.mk
+include syn/pnr/pnr.mk
+include dv/gls/gls.mk
 include model/model.mk
 
 # -----------------------------------------------------------------------------

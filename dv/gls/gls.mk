@@ -1,0 +1,86 @@
+# =============================================================================
+# gls.mk : gate-level simulation of the synthesized netlists
+# =============================================================================
+# Outside CI. Netlists come from `make synth` (kd_top) and `make pnr` (units);
+# a missing netlist fails its test.
+
+GLS_DIR      := $(BUILD)/gls
+GLS_CELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS     = $(foreach lib,AO INVBUF OA SEQ SIMPLE,$(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_$(lib)_RVT_TT_*.v))
+GLS_MACROS   := dv/gls/fakeram7_2048x39.v dv/gls/fakeregfile_128x64.v
+GLS_SEEDS    ?= 1 2
+GLS_PNR_RES   = $(BUILD)/pnr/orfs/results/asap7
+GLS_TOP_NET   = $(BUILD)/synth/orfs/results/asap7/kd_top/base/1_2_yosys.v
+GLS_VFLAGS   := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
+                -Wno-style -Wno-SPECIFYIGN -Wno-MULTIDRIVEN --x-assign unique --x-initial unique
+
+# Unit runs with a bench: run : bench top : bench files : plusargs per seed ($$s)
+GLS_UNITS ?= kd_net_router kd_scan_ep
+GLS_BENCH_kd_net_router := tb_kd_net_router
+GLS_FILES_kd_net_router := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv dv/unit/far/tb_far_pkg.sv \
+                           dv/unit/far/tb_kd_net_router.sv
+GLS_ARGS_kd_net_router  := +router_id=1
+GLS_BENCH_kd_scan_ep    := tb_kd_scan_ep
+GLS_FILES_kd_scan_ep    := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv dv/unit/far/tb_far_pkg.sv \
+                           dv/unit/far/tb_far_core.sv dv/unit/far/tb_kd_scan_ep.sv
+GLS_ARGS_kd_scan_ep     :=
+
+# kd_top under one quadrant test
+GLS_TOP_TEST ?= proc_flow
+GLS_TOP_DV   := $(filter rtl/pkg/%,$(shell cat rtl/kd_top.f)) \
+                dv/ref/kd_ref_pkg.sv dv/tb/kd_asm_pkg.sv \
+                $(filter-out dv/tb/kd_asm_pkg.sv,$(sort $(wildcard dv/tb/*.sv))) \
+                dv/tests/ctl/kd_ctl_tb.sv
+
+.PHONY: gls gls-xcheck gls-top gls-units
+gls: gls-xcheck gls-top gls-units
+
+# -----------------------------------------------------------------------------
+# kd_top from X in Icarus
+# -----------------------------------------------------------------------------
+gls-xcheck:
+	@mkdir -p $(GLS_DIR)
+	@if [ ! -f $(GLS_TOP_NET) ]; then echo "FAIL gls_xcheck: no netlist, run make synth"; exit 0; fi; \
+	if ! iverilog -g2012 -o $(GLS_DIR)/xcheck.vvp -s kd_gls_xcheck rtl/pkg/kd_pkg.sv \
+	     dv/gls/kd_gls_xcheck.sv $(GLS_TOP_NET) $(GLS_MACROS) $(GLS_CELLS) \
+	     > $(GLS_DIR)/xcheck_build.log 2>&1; then \
+	  grep -v "sorry: ifnone" $(GLS_DIR)/xcheck_build.log | head -20; echo "FAIL gls_xcheck: build"; exit 0; fi; \
+	for s in $(GLS_SEEDS); do \
+	  vvp -n $(GLS_DIR)/xcheck.vvp +seed=$$s > $(GLS_DIR)/xcheck_$$s.log 2>&1; \
+	  grep -E "^(PASS|FAIL|ERROR)" $(GLS_DIR)/xcheck_$$s.log | head -12 | grep . \
+	    || echo "FAIL gls_xcheck seed=$$s no-result"; \
+	done
+
+# -----------------------------------------------------------------------------
+# kd_top netlist under the control-path bench
+# -----------------------------------------------------------------------------
+gls-top:
+	@mkdir -p $(GLS_DIR)/top
+	@if [ ! -f $(GLS_TOP_NET) ]; then echo "FAIL gls_top: no netlist, run make synth"; exit 0; fi; \
+	if ! $(VERILATOR) $(GLS_VFLAGS) -Idv/tests/ctl --top-module kd_ctl_tb -Mdir $(GLS_DIR)/top \
+	     $(GLS_TOP_DV) $(GLS_TOP_NET) $(GLS_MACROS) $(GLS_CELLS) > $(GLS_DIR)/top_build.log 2>&1; then \
+	  tail -20 $(GLS_DIR)/top_build.log; echo "FAIL gls_top: build"; exit 0; fi; \
+	for s in $(GLS_SEEDS); do \
+	  $(GLS_DIR)/top/Vkd_ctl_tb +test=$(GLS_TOP_TEST) +seed=$$s +verilator+seed+$$s \
+	    +verilator+rand+reset+2 > $(GLS_DIR)/top_$$s.log 2>&1; \
+	  grep -E '^(PASS|FAIL)' $(GLS_DIR)/top_$$s.log | tail -1 | sed 's/^\(PASS\|FAIL\) /\1 gls_top /' | grep . \
+	    || echo "FAIL gls_top $(GLS_TOP_TEST) seed=$$s no-result"; \
+	done
+
+# -----------------------------------------------------------------------------
+# Laid-out units under their own benches
+# -----------------------------------------------------------------------------
+gls-units:
+	@mkdir -p $(GLS_DIR)
+	@$(foreach u,$(GLS_UNITS), \
+	  net=$(GLS_PNR_RES)/$(u)/base/1_2_yosys.v; \
+	  if [ ! -f $$net ]; then echo "FAIL gls_$(u): no netlist, run make pnr PNR_RUNS=$(u)"; \
+	  elif ! $(VERILATOR) $(GLS_VFLAGS) --top-module $(GLS_BENCH_$(u)) -Mdir $(GLS_DIR)/$(u) \
+	       $(GLS_FILES_$(u)) $$net $(GLS_MACROS) $(GLS_CELLS) > $(GLS_DIR)/$(u)_build.log 2>&1; then \
+	    tail -20 $(GLS_DIR)/$(u)_build.log; echo "FAIL gls_$(u): build"; \
+	  else for s in $(GLS_SEEDS); do \
+	    $(GLS_DIR)/$(u)/V$(GLS_BENCH_$(u)) +seed=$$s +verilator+seed+$$s $(GLS_ARGS_$(u)) \
+	      > $(GLS_DIR)/$(u)_$$s.log 2>&1; \
+	    grep -E '^(PASS|FAIL)' $(GLS_DIR)/$(u)_$$s.log | tail -1 | sed 's/^\(PASS\|FAIL\) /\1 gls_$(u) /' | grep . \
+	      || echo "FAIL gls_$(u) seed=$$s no-result"; \
+	  done; fi;)

@@ -1,0 +1,80 @@
+# =============================================================================
+# kd_pnr.sdc : layout constraints, i_clk 384 MHz and TCK 48 MHz
+# =============================================================================
+
+set clk_period 2604
+set tck_period 20833
+
+# External budget per port, as a fraction of the period
+set in_max_frac  0.20
+set in_min_frac  0.05
+set out_max_frac 0.20
+set out_min_frac -0.05
+
+# -----------------------------------------------------------------------------
+# Clocks
+# -----------------------------------------------------------------------------
+set has_clk [expr {[llength [get_ports -quiet i_clk]] > 0}]
+set has_tck [expr {[llength [get_ports -quiet i_tck]] > 0}]
+
+if {$has_clk} {
+  create_clock -name clk -period $clk_period [get_ports i_clk]
+}
+if {$has_tck} {
+  create_clock -name tck -period $tck_period [get_ports i_tck]
+}
+
+# Every i_clk and TCK crossing goes through kd_sync or a toggle handshake
+# that is held stable while sampled, so no path between the two is timed.
+if {$has_clk && $has_tck} {
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+}
+
+# -----------------------------------------------------------------------------
+# Port classes
+# -----------------------------------------------------------------------------
+# With both clocks present the JTAG and boundary pins belong to TCK. The
+# processor's external TAP master pins (o_xt*, i_xtdo) run on i_clk.
+set tap_re {^(i_trst_n|i_tms|i_tdi|i_bsr_tdo|o_tdo|o_tdo_en|o_bsr_.*)$}
+
+proc kd_port_clock {name} {
+  global has_clk has_tck tap_re
+  if {!$has_clk} {
+    return tck
+  }
+  if {$has_tck && [regexp $tap_re $name]} {
+    return tck
+  }
+  return clk
+}
+
+set ports_in(clk)  {}
+set ports_in(tck)  {}
+set ports_out(clk) {}
+set ports_out(tck) {}
+foreach port [all_inputs] {
+  set name [get_name $port]
+  if {$name eq "i_clk" || $name eq "i_tck"} {
+    continue
+  }
+  lappend ports_in([kd_port_clock $name]) $port
+}
+foreach port [all_outputs] {
+  lappend ports_out([kd_port_clock [get_name $port]]) $port
+}
+
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+# Resets get delays like any data pin so that their nets are timed once the
+# clock tree is built.
+foreach clock {clk tck} period [list $clk_period $tck_period] {
+  if {[llength $ports_in($clock)]} {
+    set_input_delay  -max [expr {$in_max_frac * $period}] -clock $clock $ports_in($clock)
+    set_input_delay  -min [expr {$in_min_frac * $period}] -clock $clock $ports_in($clock)
+  }
+  if {[llength $ports_out($clock)]} {
+    set_output_delay -max [expr {$out_max_frac * $period}] -clock $clock $ports_out($clock)
+    set_output_delay -min [expr {$out_min_frac * $period}] -clock $clock $ports_out($clock)
+  }
+}
