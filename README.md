@@ -77,6 +77,8 @@ The main make targets are listed in the following table.
 | `mutants-ci` | Two control and two data rows of every unit, 32 in all; run by `make ci` |
 | `perf-net`, `perf-march`, `perf-ict`, `ra-check`, `scan-long` | Long statistical and performance runs, outside CI |
 | `synth` | ASAP7 synthesis and slow-corner timing, outside CI |
+| `pnr`, `pnr-report` | ASAP7 layout by the OpenROAD flow, and its figures, outside CI |
+| `gls` | Gate-level simulation of the synthesized netlists, outside CI |
 | `model` | Murphi models of the REGACC crossing and the root ordering, outside CI |
 
 ## Measured results
@@ -107,6 +109,53 @@ and collar rows are from the RTL before that change and were not rerun.
 | kd_mem_collar 4,096×72 | 27,965 | 3,688.0 | +1,114.9 | before the change |
 | kd_mem_collar 16,384×144 | 33,393 | 4,395.6 | +1,060.4 | before the change |
 
+### Layout
+
+`make pnr` runs the OpenROAD flow scripts on ASAP7 from one configuration
+(`syn/pnr/config.mk`) and one constraint file (`syn/pnr/kd_pnr.sdc`), with
+the top name as a parameter. i_clk is constrained at 2,604 ps and TCK at
+20,833 ps. Every port has separate minimum and maximum input or output
+delays, resets included. Setup and hold are checked at the slow (WC) and
+the fast (BC) corner after routing, with extracted parasitics.
+`syn/pnr/read_pnr.py` prints the figures and one PASS or FAIL line per run
+and target. `PNR_RUNS` selects runs, and `make pnr-report` reads the reports
+of runs already made.
+
+kd_top synthesizes to about 166,000 cells, more than the 40,000 up to which a
+block is laid out whole, so it is laid out unit by unit: kd_tap,
+kd_apb_slave, kd_tap_bridge, kd_regbus and kd_glb_regs (the TAP with the
+register bus and global registers), kd_fuse_ctrl, kd_mbist_ctrl (one March
+controller), kd_ict, kd_net_hub, and kd_proc_top with its program SRAM.
+kd_net_router, kd_scan_ep and both collar sizes are laid out whole. The
+layout ran on the RTL in which every i_clk flop resets synchronously.
+
+The state of each run at the end of this session is given below. Only one
+layout was started, on a machine shared with other builds, and its detailed
+routing had not finished. Each run is made with
+`make pnr PNR_RUNS=<run>:<top>:<parameters>` as listed in `syn/pnr/pnr.mk`.
+
+| Run | State | Best figure |
+|---|---|---|
+| kd_net_router | Detailed routing not finished | After global route: 1,676 µm², worst setup slack +1,026.0 ps, no setup or hold violation at either corner |
+| kd_scan_ep | Not run | |
+| kd_tap, kd_apb_slave, kd_tap_bridge, kd_regbus, kd_glb_regs | Not run | |
+| kd_fuse_ctrl, kd_mbist_ctrl, kd_ict, kd_net_hub, kd_proc_top | Not run | |
+| kd_mem_collar 4,096×72 and 16,384×144 | Not run | |
+
+### Gate-level simulation
+
+`make gls` simulates netlists from synthesis with the PDK's standard-cell
+models and the fakeram models in `dv/gls/`. The RAM models drive X on the
+read port in every cycle that follows no read. The runs made are listed in
+the following table.
+
+| Test | Netlist | Result |
+|---|---|---|
+| `gls-units`, tb_kd_net_router, seed 1, router 1 | kd_net_router, synthesized by its layout run | PASS |
+| `gls-xcheck` in Icarus, from X, every control output known from the first cycle after reset | kd_top from `make synth` | No result, the simulation had not finished |
+| `gls-top`, control-path test `proc_flow` in Verilator | kd_top from `make synth` | Not run, the Verilator build ran out of memory on the shared machine |
+| `gls-units` for the other laid-out units | | Not run, no layout |
+
 ## Known issues
 
 - The TAP loads a new instruction at the rising TCK edge that leaves
@@ -135,8 +184,11 @@ and collar rows are from the RTL before that change and were not rerun.
 - On a processor abort or a fetch error, an inline SEND or NSYNC packet in
   progress is completed before the processor stops. Only lock withdraws it at
   once.
-- Timing figures are after synthesis only. Layout (`make pnr`) was not run,
-  and hold was not checked.
+- No layout has finished. Timing after routing, hold and the router DRC
+  count are not yet measured for any block (see Layout under Measured
+  results).
+- The kd_top netlist has not yet passed a top-level test or the check from
+  X in Icarus.
 - Four rows of the mutant table survive and have no killing test yet:
   M021 (the response sink's malformed-packet flag, whose BAD_COUNT no test
   checks), M047 (a reset value in the analyser's bit list), and M057 and M058
@@ -153,8 +205,8 @@ and collar rows are from the RTL before that change and were not rerun.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL by unit, with the file lists `rtl/<top>.f` of the four shipped tops |
-| `dv/` | Unit testbenches (`dv/unit/`), quadrant testbenches (`dv/tb*`, `dv/tests/`), models, reference packages, mutants |
+| `dv/` | Unit testbenches (`dv/unit/`), quadrant testbenches (`dv/tb*`, `dv/tests/`), gate-level simulation (`dv/gls/`), models, reference packages, mutants |
 | `doc/` | Specification, design review, test plan, model report |
-| `syn/` | Synthesis configuration, constraints and report reader |
+| `syn/` | Synthesis and layout configuration (`syn/pnr/`), constraints and report readers |
 | `model/` | Murphi models |
 | `sw/` | Register header |
