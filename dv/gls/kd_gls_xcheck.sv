@@ -200,14 +200,16 @@ module kd_gls_xcheck;
   // Sequence
   // ===========================================================================
   int    seed;
+  int    rng;
   int    reset_cycles;
   int    errors;
   string bad;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    reset_cycles = 40 + ($unsigned($random(seed)) % 40);
-    i_instance   = INSTANCE_W'($random(seed));
+    rng          = seed;
+    reset_cycles = 40 + ($unsigned($random(rng)) % 40);
+    i_instance   = INSTANCE_W'($random(rng));
     errors       = 0;
     i_rst_n      = 1'b0;
     i_por_n      = 1'b0;
