@@ -136,7 +136,7 @@ routing had not finished. Each run is made with
 
 | Run | State | Best figure |
 |---|---|---|
-| kd_net_router | Detailed routing not finished | After global route: 1,676 µm², worst setup slack +1,026.0 ps, no setup or hold violation at either corner |
+| kd_net_router | Stopped in the first detailed-routing pass, after 53 minutes | After global route: 1,676 µm², worst setup slack +1,026.0 ps, no setup or hold violation at either corner |
 | kd_scan_ep | Not run | |
 | kd_tap, kd_apb_slave, kd_tap_bridge, kd_regbus, kd_glb_regs | Not run | |
 | kd_fuse_ctrl, kd_mbist_ctrl, kd_ict, kd_net_hub, kd_proc_top | Not run | |
