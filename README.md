@@ -79,6 +79,8 @@ The main make targets are listed in the following table.
 | `coverage` | All suites of `test` built with coverage, then the coverage report |
 | `perf-net`, `perf-march`, `perf-ict`, `ra-check`, `scan-long` | Long statistical and performance runs, outside CI |
 | `synth` | ASAP7 synthesis and slow-corner timing, outside CI |
+| `pnr`, `pnr-report` | ASAP7 layout by the OpenROAD flow, and its figures, outside CI |
+| `gls` | Gate-level simulation of the synthesized netlists, outside CI |
 | `model` | Murphi models of the REGACC crossing and the root ordering, outside CI |
 
 ## Coverage
@@ -137,17 +139,65 @@ target that produced it.
 
 Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock
 (`make synth`) gave the following. This is timing after synthesis, with
-ideal clocks and no wire parasitics; layout was not run. kd_top was rerun
-on the final RTL (`make synth SYNTH_RUNS=kd_top:kd_top:`); the far tops were
-measured on RTL that has not changed since.
+ideal clocks and no wire parasitics. kd_top and kd_scan_ep were rerun on the
+RTL in which every i_clk flop resets synchronously
+(`make synth SYNTH_RUNS="kd_top:kd_top: kd_scan_ep:kd_scan_ep:"`). The router
+and collar rows are from the RTL before that change and were not rerun.
 
-| Top | Cells | Area (µm²) | Worst slack (ps) |
-|---|---|---|---|
-| kd_top | 159,854 | 38,870.9 (16,700 in RAM macros) | +1,437.0 |
-| kd_net_router | 11,047 | 1,606.6 | +1,487.8 |
-| kd_scan_ep | 20,537 | 2,848.9 | +1,322.2 |
-| kd_mem_collar 4,096×72 | 27,965 | 3,688.0 | +1,114.9 |
-| kd_mem_collar 16,384×144 | 33,393 | 4,395.6 | +1,060.4 |
+| Top | Cells | Area (µm²) | Worst slack (ps) | RTL |
+|---|---|---|---|---|
+| kd_top | 165,592 | 39,313.5 (16,700 in RAM macros) | +1,447.7 | synchronous reset |
+| kd_scan_ep | 20,974 | 2,855.8 | +1,277.5 | synchronous reset |
+| kd_net_router | 11,047 | 1,606.6 | +1,487.8 | before the change |
+| kd_mem_collar 4,096×72 | 27,965 | 3,688.0 | +1,114.9 | before the change |
+| kd_mem_collar 16,384×144 | 33,393 | 4,395.6 | +1,060.4 | before the change |
+
+### Layout
+
+`make pnr` runs the OpenROAD flow scripts on ASAP7 from one configuration
+(`syn/pnr/config.mk`) and one constraint file (`syn/pnr/kd_pnr.sdc`), with
+the top name as a parameter. i_clk is constrained at 2,604 ps and TCK at
+20,833 ps. Every port has separate minimum and maximum input or output
+delays, resets included. Setup and hold are checked at the slow (WC) and
+the fast (BC) corner after routing, with extracted parasitics.
+`syn/pnr/read_pnr.py` prints the figures and one PASS or FAIL line per run
+and target. `PNR_RUNS` selects runs, and `make pnr-report` reads the reports
+of runs already made.
+
+kd_top synthesizes to about 166,000 cells, more than the 40,000 up to which a
+block is laid out whole, so it is laid out unit by unit: kd_tap,
+kd_apb_slave, kd_tap_bridge, kd_regbus and kd_glb_regs (the TAP with the
+register bus and global registers), kd_fuse_ctrl, kd_mbist_ctrl (one March
+controller), kd_ict, kd_net_hub, and kd_proc_top with its program SRAM.
+kd_net_router, kd_scan_ep and both collar sizes are laid out whole. The
+layout ran on the RTL in which every i_clk flop resets synchronously.
+
+The state of each run at the end of this session is given below. Only one
+layout was started, on a machine shared with other builds, and its detailed
+routing had not finished. Each run is made with
+`make pnr PNR_RUNS=<run>:<top>:<parameters>` as listed in `syn/pnr/pnr.mk`.
+
+| Run | State | Best figure |
+|---|---|---|
+| kd_net_router | Stopped in the first detailed-routing pass, after 53 minutes | After global route: 1,676 µm², worst setup slack +1,026.0 ps, no setup or hold violation at either corner |
+| kd_scan_ep | Not run | |
+| kd_tap, kd_apb_slave, kd_tap_bridge, kd_regbus, kd_glb_regs | Not run | |
+| kd_fuse_ctrl, kd_mbist_ctrl, kd_ict, kd_net_hub, kd_proc_top | Not run | |
+| kd_mem_collar 4,096×72 and 16,384×144 | Not run | |
+
+### Gate-level simulation
+
+`make gls` simulates netlists from synthesis with the PDK's standard-cell
+models and the fakeram models in `dv/gls/`. The RAM models drive X on the
+read port in every cycle that follows no read. The runs made are listed in
+the following table.
+
+| Test | Netlist | Result |
+|---|---|---|
+| `gls-units`, tb_kd_net_router, seed 1, router 1 | kd_net_router, synthesized by its layout run | PASS |
+| `gls-xcheck` in Icarus, seed 1, from X, every control output known in each of the 8,000 cycles after reset and the functional reset released | kd_top from `make synth` | PASS |
+| `gls-top`, control-path test `proc_flow` in Verilator | kd_top from `make synth` | Not run, the Verilator build ran out of memory on the shared machine |
+| `gls-units` for the other laid-out units | | Not run, no layout |
 
 ## Known issues
 
@@ -165,9 +215,11 @@ measured on RTL that has not changed since.
 - On a processor abort or a fetch error, an inline SEND or NSYNC packet in
   progress is completed before the processor stops. Only lock withdraws it at
   once.
-- Timing figures are after synthesis only. Layout (`make pnr`) was not run,
-  and hold was not checked.
-- Three rows of the mutant table survive and have no killing test yet:
+- No layout has finished. Timing after routing, hold and the router DRC
+  count are not yet measured for any block (see Layout under Measured
+  results).
+- The kd_top netlist has not yet been run under a top-level test.
+- Rows of the mutant table survive and have no killing test yet:
   M021 (the response sink's malformed-packet flag, whose BAD_COUNT no test
   checks), M047 (a reset value in the analyser's bit list), and M057 (the
   reset value of `grouped_r` in the interconnect table). M057 is in the CI
@@ -187,8 +239,8 @@ measured on RTL that has not changed since.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL by unit, with the file lists `rtl/<top>.f` of the four shipped tops |
-| `dv/` | Unit testbenches (`dv/unit/`), quadrant testbenches (`dv/tb*`, `dv/tests/`), models, reference packages, mutants |
+| `dv/` | Unit testbenches (`dv/unit/`), quadrant testbenches (`dv/tb*`, `dv/tests/`), gate-level simulation (`dv/gls/`), models, reference packages, mutants |
 | `doc/` | Specification, design review, test plan, model report |
-| `syn/` | Synthesis configuration, constraints and report reader |
+| `syn/` | Synthesis and layout configuration (`syn/pnr/`), constraints and report readers |
 | `model/` | Murphi models |
 | `sw/` | Register header |
