@@ -13,7 +13,7 @@ HUB_RTL := $(addprefix $(HUB_ROOT)/rtl/, \
 HUB_TB := $(addprefix $(HUB_ROOT)/dv/unit/hub/, \
   tb_hub_pkg.sv tb_hub_axi_slave.sv tb_hub_router_sink.sv tb_kd_net_hub.sv)
 
-HUB_TESTS ?= regs fetch order mask error lock sink reset perf
+HUB_TESTS ?= regs fetch order mask error lock sink rsp_bad_count reset perf
 HUB_SEEDS ?= 1 2
 
 HUB_LINT_WAIVE := -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD -Wno-SYNCASYNCNET

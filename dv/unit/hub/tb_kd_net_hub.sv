@@ -226,13 +226,19 @@ module tb_kd_net_hub;
   int fetch_pending;
   int net_pending;
 
+  // The reset is synchronous, so the ports close at the first edge that
+  // samples it low and are checked from the edge after
+  bit reset_seen = 1'b0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (desc_ready || inl_req_ready || inl_ready || ring_ready || rready || arvalid
-          || net_valid != '0) begin
+      if (reset_seen && (desc_ready || inl_req_ready || inl_ready || ring_ready || rready
+                         || arvalid || net_valid != '0)) begin
         fail("a port is open during reset");
       end
+      reset_seen = 1'b1;
     end else begin
+      reset_seen = 1'b0;
       if (irq_fetch_error) irq_fetch_count++;
       if (irq_rsp_overflow) irq_ovf_count++;
       // An inline packet may start only when fetch is idle
@@ -1009,6 +1015,343 @@ module tb_kd_net_hub;
     end
   endtask
 
+  // Malformed ring packets, one kind at a time between good ones: each adds
+  // exactly one to BAD_COUNT and touches no summary, level or drop count
+  localparam int BAD_KINDS = 14;
+
+  task automatic ring_send_flits(input logic [31:0] words[$], input bit lasts[$],
+                                 input bit aborts[$]);
+    for (int i = 0; i < words.size(); i++) begin
+      while ($urandom_range(99) < ring_gap_pct) begin
+        ring_valid = 1'b0;
+        @(negedge clk);
+      end
+      ring_valid      = 1'b1;
+      ring_flit.data  = words[i];
+      ring_flit.last  = lasts[i];
+      ring_flit.abort = aborts[i];
+      handshake(ring_ready);
+    end
+    ring_valid = 1'b0;
+  endtask
+
+  // Kind 0 is well formed; kinds 1 to 13 break one rule of the ring format
+  function automatic void build_ring_pkt(input int kind, input int ep, input logic [31:0] tag,
+                                         input bit fail_bit, output logic [31:0] words[$],
+                                         output bit lasts[$], output bit aborts[$]);
+    int         len;
+    int         flits;
+    int         cut;
+    logic [3:0] ptype;
+    words.delete();
+    lasts.delete();
+    aborts.delete();
+    len   = 2 + $urandom_range(6);
+    ptype = 4'(PKT_RESP);
+    flits = len + 1;
+    cut   = -1;
+    case (kind)
+      1: begin
+        do ptype = 4'($urandom); while (ptype == 4'(PKT_RESP));
+      end
+      2: begin
+        len   = 0;
+        flits = 1;
+      end
+      3: begin
+        len   = 1;
+        flits = 2;
+      end
+      4: flits = 1 + $urandom_range(len - 1);
+      5: flits = len + 2 + $urandom_range(2);
+      6, 7: cut = 1 + $urandom_range(len - 1);
+      8: begin
+        cut   = 0;
+        flits = 1;
+      end
+      9: flits = 1;
+      // Declared length past the whole FIFO, body ended early
+      11: begin
+        len   = 600 + $urandom_range(20'hFFFFF - 600);
+        flits = 2 + $urandom_range(6);
+      end
+      // Declared length past the FIFO, one to three words too many
+      12: begin
+        len   = 600 + $urandom_range(200);
+        flits = len + 2 + $urandom_range(2);
+      end
+      // Declared length a power of two above the words sent
+      13: begin
+        flits = len + 1;
+        len   = len + (1 << (8 + $urandom_range(8)));
+      end
+      default: cut = 1 + $urandom_range(len - 1);
+    endcase
+    words.push_back({ptype, 5'(ep), 3'b000, 20'(len)});
+    words.push_back(tag);
+    words.push_back({16'($urandom), 15'($urandom), fail_bit});
+    while (words.size() < flits) words.push_back($urandom);
+    while (words.size() > flits) void'(words.pop_back());
+    for (int i = 0; i < flits; i++) begin
+      lasts.push_back(i == flits - 1);
+      aborts.push_back(1'b0);
+    end
+    // 6 abort on the last flit with last, 7 abort alone mid-packet, 8 abort
+    // on the header, 10 abort and last together mid-packet
+    if (kind == 6) begin
+      aborts[flits - 1] = 1'b1;
+    end else if (kind == 7 || kind == 8 || kind == 10) begin
+      while (words.size() > cut + 1) begin
+        void'(words.pop_back());
+        void'(lasts.pop_back());
+        void'(aborts.pop_back());
+      end
+      aborts[cut] = 1'b1;
+      lasts[cut]  = (kind == 10) || (kind == 8 && $urandom_range(1) == 1);
+    end
+  endfunction
+
+  task automatic t_rsp_bad_count();
+    logic [31:0] w[$];
+    bit          lasts[$];
+    bit          aborts[$];
+    logic [31:0] stored[$];
+    logic [31:0] d;
+    logic [31:0] exp_answered;
+    logic [31:0] exp_fail;
+    logic [31:0] exp_match;
+    logic [31:0] exp_mfail;
+    logic [15:0] tag;
+    int          bads;
+    int          kinds_seen[BAD_KINDS];
+    int          kind;
+    int          ep;
+    bit          fb;
+    logic [31:0] t;
+    int          errors0;
+    int          drops;
+
+    errors0 = errors;
+    reg_wr(1'b1, NET_SUM_CLEAR, 32'hFFFF_FFFF);
+    reg_wr(1'b1, NET_DROP_COUNT, 32'h0);
+    reg_wr(1'b1, NET_BAD_COUNT, 32'h0);
+    foreach (kinds_seen[k]) kinds_seen[k] = 0;
+
+    for (int round = 0; round < 2; round++) begin
+      tag           = 16'($urandom);
+      sync_tag      = tag;
+      sync_tag_load = 1'b1;
+      @(negedge clk);
+      sync_tag_load = 1'b0;
+      stored.delete();
+      exp_answered = '0;
+      exp_fail     = '0;
+      exp_match    = '0;
+      exp_mfail    = '0;
+      bads         = 0;
+      ring_gap_pct = (round == 0) ? 0 : 35;
+      reg_wr(1'b1, NET_SUM_CLEAR, 32'hFFFF_FFFF);
+      reg_wr(1'b1, NET_BAD_COUNT, 32'h0);
+      reg_expect(1'b1, NET_BAD_COUNT, 32'h0);
+      // Every malformed kind once in order, then random kinds, each one
+      // followed by a good packet on round 1
+      for (int i = 0; i < 2 * BAD_KINDS + 6; i++) begin
+        if (i < BAD_KINDS - 1) kind = i + 1;
+        else kind = $urandom_range(BAD_KINDS - 1);
+        for (int half = 0; half < 1 + round; half++) begin
+          if (half == 1) kind = 0;
+          ep = $urandom_range(31);
+          fb = 1'($urandom);
+          t  = ($urandom_range(1) == 0) ? 32'(tag) : $urandom;
+          build_ring_pkt(kind, ep, t, fb, w, lasts, aborts);
+          ring_send_flits(w, lasts, aborts);
+          kinds_seen[kind]++;
+          if (kind == 0) begin
+            exp_answered[ep] = 1'b1;
+            exp_fail[ep]     = fb;
+            if (t == 32'(tag)) begin
+              exp_match[ep] = 1'b1;
+              exp_mfail[ep] = fb;
+            end
+            foreach (w[j]) stored.push_back(w[j]);
+          end else begin
+            bads++;
+          end
+          repeat (2) @(negedge clk);
+          reg_expect(1'b1, NET_BAD_COUNT, 32'(bads));
+          reg_expect(1'b1, NET_RSP_LEVEL, 32'(stored.size()));
+          reg_expect(1'b1, NET_ANSWERED, exp_answered);
+          if (errors != errors0) begin
+            fail($sformatf("round %0d packet %0d: kind %0d, %0d flits", round, i, kind,
+                           w.size()));
+            return;
+          end
+        end
+      end
+      reg_expect(1'b1, NET_FAIL, exp_fail);
+      reg_expect(1'b1, NET_ANS_MATCH, exp_match);
+      reg_expect(1'b1, NET_ANS_FAIL, exp_mfail);
+      reg_expect(1'b1, NET_DROP_COUNT, 32'h0);
+      if (ans_match != exp_match) fail($sformatf("match %h, expected %h", ans_match, exp_match));
+      foreach (stored[j]) begin
+        reg_rd(1'b1, NET_RSP_DATA, d);
+        if (d != stored[j]) begin
+          fail($sformatf("round %0d response word %0d is %h, expected %h", round, j, d,
+                         stored[j]));
+          break;
+        end
+      end
+      reg_rd(1'b1, NET_RSP_DATA, d, 1'b1);
+      $display("rsp_bad_count round %0d: %0d malformed, %0d words stored", round, bads,
+               stored.size());
+    end
+
+    // Full FIFO: good packets of 9 words fill it up to the first drop, then
+    // malformed packets are counted as bad and never as dropped
+    begin
+      int fill;
+      stored.delete();
+      drops        = 0;
+      bads         = 0;
+      ring_gap_pct = 10;
+      reg_wr(1'b1, NET_DROP_COUNT, 32'h0);
+      reg_wr(1'b1, NET_BAD_COUNT, 32'h0);
+      for (fill = 0; fill < 200; fill++) begin
+        build_ring_pkt(0, $urandom_range(31), $urandom, 1'($urandom), w, lasts, aborts);
+        while (w.size() < RESP_WORDS + 1) begin
+          build_ring_pkt(0, $urandom_range(31), $urandom, 1'($urandom), w, lasts, aborts);
+        end
+        ring_send_flits(w, lasts, aborts);
+        repeat (2) @(negedge clk);
+        reg_rd(1'b1, NET_DROP_COUNT, d);
+        if (d != 0) break;
+        foreach (w[j]) stored.push_back(w[j]);
+      end
+      drops = 1;
+      if (fill == 200) fail("the FIFO never filled");
+      for (int i = 0; i < 3 * BAD_KINDS; i++) begin
+        kind = (i < BAD_KINDS - 1) ? i + 1 : $urandom_range(BAD_KINDS - 1);
+        build_ring_pkt(kind, $urandom_range(31), $urandom, 1'($urandom), w, lasts, aborts);
+        // A good packet here is a full answer, so it cannot fit either
+        if (kind == 0) begin
+          while (w.size() < RESP_WORDS + 1) begin
+            build_ring_pkt(0, $urandom_range(31), $urandom, 1'($urandom), w, lasts, aborts);
+          end
+        end
+        ring_send_flits(w, lasts, aborts);
+        kinds_seen[kind]++;
+        if (kind == 0) drops++;
+        else bads++;
+        repeat (2) @(negedge clk);
+        reg_expect(1'b1, NET_BAD_COUNT, 32'(bads));
+        reg_expect(1'b1, NET_DROP_COUNT, 32'(drops));
+        reg_expect(1'b1, NET_RSP_LEVEL, 32'(stored.size()));
+        if (errors != errors0) begin
+          fail($sformatf("full FIFO packet %0d: kind %0d, %0d flits", i, kind, w.size()));
+          return;
+        end
+      end
+      foreach (stored[j]) begin
+        reg_rd(1'b1, NET_RSP_DATA, d);
+        if (d != stored[j]) begin
+          fail($sformatf("full FIFO response word %0d is %h, expected %h", j, d, stored[j]));
+          break;
+        end
+      end
+      $display("rsp_bad_count full FIFO: %0d words stored, %0d malformed, %0d dropped",
+               stored.size(), bads, drops);
+    end
+    for (int k = 1; k < BAD_KINDS; k++)
+      if (kinds_seen[k] == 0) fail($sformatf("malformed kind %0d never sent", k));
+
+    // Random flit streams: random type, length, flit count and abort, each
+    // packet classified by the ring format rules alone
+    begin
+      int         flits;
+      int         len;
+      int         ab;
+      bit         good_pkt;
+      logic [3:0] ptype;
+      stored.delete();
+      exp_answered = '0;
+      exp_fail     = '0;
+      bads         = 0;
+      drops        = 0;
+      ring_gap_pct = 20;
+      reg_wr(1'b1, NET_SUM_CLEAR, 32'hFFFF_FFFF);
+      reg_wr(1'b1, NET_BAD_COUNT, 32'h0);
+      reg_wr(1'b1, NET_DROP_COUNT, 32'h0);
+      for (int i = 0; i < 400; i++) begin
+        ptype = ($urandom_range(2) != 0) ? 4'(PKT_RESP) : 4'($urandom);
+        len   = ($urandom_range(9) == 0) ? $urandom_range(20'hFFFFF) : $urandom_range(9);
+        flits = ($urandom_range(2) != 0 && len < 10) ? len + 1 : 1 + $urandom_range(11);
+        // Now and then a well-formed answer too long for any FIFO
+        if ($urandom_range(19) == 0) begin
+          len   = 600 + $urandom_range(300);
+          flits = len + 1;
+        end
+        ab    = ($urandom_range(4) == 0) ? $urandom_range(flits - 1) : -1;
+        if (ab >= 0) flits = ab + 1;
+        ep    = $urandom_range(31);
+        fb    = 1'($urandom);
+        w.delete();
+        lasts.delete();
+        aborts.delete();
+        w.push_back({ptype, 5'(ep), 3'($urandom), 20'(len)});
+        w.push_back($urandom);
+        w.push_back({16'($urandom), 15'($urandom), fb});
+        while (w.size() < flits) w.push_back($urandom);
+        while (w.size() > flits) void'(w.pop_back());
+        for (int f = 0; f < flits; f++) begin
+          aborts.push_back(f == ab);
+          lasts.push_back((f == flits - 1) && (f != ab || $urandom_range(1) == 1));
+        end
+        good_pkt = (ptype == 4'(PKT_RESP)) && len >= 2 && flits == len + 1 && ab < 0;
+        ring_send_flits(w, lasts, aborts);
+        if (good_pkt) begin
+          exp_answered[ep] = 1'b1;
+          exp_fail[ep]     = fb;
+        end else begin
+          bads++;
+        end
+        if (good_pkt && len >= 600) drops++;
+        else if (good_pkt) foreach (w[k]) stored.push_back(w[k]);
+        // Drain well before the FIFO could fill, so no good packet drops
+        if (stored.size() > 150) begin
+          repeat (2) @(negedge clk);
+          reg_expect(1'b1, NET_RSP_LEVEL, 32'(stored.size()));
+          foreach (stored[k]) begin
+            reg_rd(1'b1, NET_RSP_DATA, d);
+            if (d != stored[k]) begin
+              fail($sformatf("random round response word %0d is %h, expected %h", k, d,
+                             stored[k]));
+              break;
+            end
+          end
+          stored.delete();
+        end
+        if (i % 8 == 7 || !good_pkt) begin
+          repeat (2) @(negedge clk);
+          reg_expect(1'b1, NET_BAD_COUNT, 32'(bads));
+          reg_expect(1'b1, NET_ANSWERED, exp_answered);
+          reg_expect(1'b1, NET_FAIL, exp_fail);
+          if (errors != errors0) begin
+            fail($sformatf("random packet %0d: type %h length %0d, %0d flits, abort at %0d",
+                           i, ptype, len, flits, ab));
+            return;
+          end
+        end
+      end
+      repeat (2) @(negedge clk);
+      reg_expect(1'b1, NET_DROP_COUNT, 32'(drops));
+      reg_expect(1'b1, NET_RSP_LEVEL, 32'(stored.size()));
+      $display("rsp_bad_count random: %0d malformed of 400", bads);
+    end
+    // A write sets the count to zero
+    reg_wr(1'b1, NET_BAD_COUNT, $urandom);
+    reg_expect(1'b1, NET_BAD_COUNT, 32'h0);
+  endtask
+
   // Reset in mid-traffic, then accesses in the first cycle after it
   task automatic t_reset();
     int          k;
@@ -1160,6 +1503,7 @@ module tb_kd_net_hub;
       end
       "lock":  t_lock();
       "sink":  t_sink();
+      "rsp_bad_count": t_rsp_bad_count();
       "reset": t_reset();
       "perf":  t_perf();
       default: fail($sformatf("unknown test %s", test));
