@@ -407,7 +407,8 @@ cycle leave the count at zero.
 ========
 
 ``i_rst_n`` resets every queue, counter, status and summary, the group
-registers and the response FIFO. During reset ``o_desc_ready``,
+registers and the response FIFO. The reset is synchronous. From the first
+rising edge with ``i_rst_n`` low until it is released ``o_desc_ready``,
 ``o_inl_req_ready``, ``o_inl_ready``, ``o_rready``, ``o_ring_ready``,
 ``o_arvalid`` and ``o_net_valid`` are low. They stay low in the first cycle
 after reset (the readies are flop outputs released by the first rising
@@ -422,12 +423,11 @@ issued would be taken as the new burst's data.
 6. Verification
 ===============
 
-The unit tests are run from the repository root by ``make -f
-dv/unit/hub/hub.mk test``. It builds one Verilator binary with assertions on
-and random initial values, and runs every test on seeds 1, 2 and 3, printing
+The unit tests are run from the repository root by ``make test-hub``
+(``dv/unit/hub/hub.mk``). It builds one Verilator binary with assertions on
+and random initial values, and runs every test on seeds 1 and 2, printing
 PASS or FAIL per run. ``HUB_SEEDS`` and ``HUB_TESTS`` select other seeds and
-tests. ``make -f dv/unit/hub/hub.mk lint`` runs Verilator ``-Wall`` and slang
-on the RTL. The tests are listed in the following table.
+tests. ``make hub-lint`` runs Verilator ``-Wall`` and slang on the RTL. The tests are listed in the following table.
 
 =======  ====================================================================
 Test     Checks

@@ -119,13 +119,11 @@ measured on RTL that has not changed since.
   instead of watching the collars' done bits.
 - The analyser's repair record depends on the order of the failing reads.
   The verdict and the spare count do not.
-- A broadcast READ to all 32 endpoints brings 288 response words, more than
-  the 256-word response FIFO holds; the last answers are dropped whole and
-  counted. Software reads the answers in two halves.
-- A fetched packet with destination mode DEST_MASK is discarded by the root;
-  the mode is for inline sends only.
-- A read error that arrives while the root is between packets sends no abort
-  flit, so the endpoints do not record an abort.
+- The whole-quadrant control tests `regacc_rw`, `regacc_overrun`,
+  `regacc_tlr`, `prog_load` and `reset_tap` still check that REGACC capture
+  bits 16:3 are zero. Bit 3 now reports busy, so they fail on their first
+  capture of an access in flight. They are listed in `dv/known_issues.txt`
+  until the tests follow the busy bit.
 - On a processor abort or a fetch error, an inline SEND or NSYNC packet in
   progress is completed before the processor stops. Only lock withdraws it at
   once.
