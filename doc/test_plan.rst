@@ -79,16 +79,38 @@ tap_boundary           Mode and high-Z in EXTEST, SAMPLE, CLAMP, HIGHZ,
                        Boundary capture, shift and update counts and data
                        register lengths. EXTEST survives a functional reset.
                        TLR and TRST return the controls to functional.
+tap_update_ir_edge     TCK driven half a cycle at a time. Mode and high-Z
+                       keep their values after the rising edge into
+                       Update-IR and take the new instruction at its falling
+                       edge, over EXTEST, CLAMP, HIGHZ, BYPASS and random
+                       codes. Test-Logic-Reset clears them at its falling
+                       edge and TRST with TCK still. The boundary update
+                       stage loads at the falling edge in Update-DR. A
+                       REGACC write lands with TCK stopped low in Update-DR
+                       and not with TCK stopped high before it.
 regacc_rw              40 random REGACC accesses to global and processor
                        registers, including errors, against the model, then
                        cross-checked through APB.
 regacc_overrun         A command scanned while the previous access is in
                        flight is dropped with overrun, also when the scan
-                       waits in Pause-DR until the access has finished.
+                       waits in Pause-DR until the access has finished. Its
+                       capture shows busy 1.
 regacc_tlr             TLR and TRST after an odd number of accesses and right
                        after the Update-DR of a program-window write. The
                        window address shows each write ran exactly once; the
                        host view after the reset is clear (DR-4).
+regacc_inflight_tlr    A window write held in flight by stopping the i_clk
+                       of instance 0. Across TLR and TRST the capture shows
+                       busy 1 with the host view clear, then busy 0 with
+                       done 0 once the clock runs again, and the write ran
+                       once. During a functional reset the capture shows
+                       busy 1, and a command whose capture fell in the reset
+                       is dropped with overrun after it.
+tlr_resync             The host rule after TLR with no resynchronizing
+                       reads. Write A is held in flight across TLR, write B
+                       is repeated until its capture shows busy 0, then
+                       write C. Each runs once and no dropped scan reaches
+                       the bus.
 prog_load              Program loaded half by APB and half by REGACC through
                        per-master windows, read back by the other master, run
                        against the model. Writes while running answer error.

@@ -130,12 +130,16 @@ package kd_ref_pkg;
     return v;
   endfunction
 
+  // Capture view: busy at bit 3 says the Update-DR of the same scan is dropped
+  localparam int unsigned REGACC_CAP_BUSY = 3;
+
   typedef struct packed {
     logic [DATA_W-1:0] rdata;
+    logic              busy;
     logic              overrun;
     logic              error;
     logic              done;
-    logic [13:0]       zero;
+    logic [12:0]       zero;
   } regacc_capture_t;
 
   function automatic regacc_capture_t regacc_unpack(input logic [REGACC_W-1:0] v);
@@ -146,7 +150,8 @@ package kd_ref_pkg;
     c.overrun = v[REGACC_OVERRUN_BIT];
     c.error   = v[REGACC_ERROR_BIT];
     c.done    = v[REGACC_DONE_BIT];
-    c.zero    = v[REGACC_DATA_LSB-1:REGACC_OVERRUN_BIT+1];
+    c.busy    = v[REGACC_CAP_BUSY];
+    c.zero    = v[REGACC_DATA_LSB-1:REGACC_CAP_BUSY+1];
     return c;
   endfunction
 
@@ -759,12 +764,6 @@ package kd_ref_pkg;
     case (t.state)
       TAP_CAPTURE_IR: t.ir_shift = IR_CAPTURE_VALUE;
       TAP_SHIFT_IR:   t.ir_shift = {tdi, t.ir_shift[IR_W-1:1]};
-      TAP_UPDATE_IR: begin
-        t.ir        = t.ir_shift;
-        eff         = tap_effective_ir(t.ir, locked);
-        t.bsr_mode  = tap_bsr_mode(eff);
-        t.bsr_highz = tap_bsr_highz(eff);
-      end
       TAP_CAPTURE_DR: t.dr = (eff == IR_IDCODE) ? idcode(inst) : '0;
       TAP_SHIFT_DR: begin
         t.dr = t.dr >> 1;
@@ -772,16 +771,27 @@ package kd_ref_pkg;
       end
       default: ;
     endcase
-    if (nxt == TAP_TEST_LOGIC_RESET) begin
-      t.ir        = IR_IDCODE;
-      t.bsr_mode  = 1'b0;
-      t.bsr_highz = 1'b0;
-    end
-    eff = tap_effective_ir(t.ir, locked);
     t.bsr_capture = (nxt == TAP_CAPTURE_DR) && tap_bsr_selected(eff);
     t.bsr_shift   = (nxt == TAP_SHIFT_DR)   && tap_bsr_selected(eff);
     t.bsr_update  = (nxt == TAP_UPDATE_DR)  && tap_bsr_selected(eff);
     t.state = nxt;
+  endfunction
+
+  // Falling edge: the instruction, boundary mode and high-Z load in
+  // Update-IR and return to IDCODE and functional in Test-Logic-Reset
+  function automatic void ktap_fall(inout ktap_t t, input logic locked);
+    /* verilator no_inline_task */
+    logic [IR_W-1:0] eff;
+    if (t.state == TAP_UPDATE_IR) begin
+      t.ir        = t.ir_shift;
+      eff         = tap_effective_ir(t.ir, locked);
+      t.bsr_mode  = tap_bsr_mode(eff);
+      t.bsr_highz = tap_bsr_highz(eff);
+    end else if (t.state == TAP_TEST_LOGIC_RESET) begin
+      t.ir        = IR_IDCODE;
+      t.bsr_mode  = 1'b0;
+      t.bsr_highz = 1'b0;
+    end
   endfunction
 
   // Values the falling edge after the last rising edge puts on the pins

@@ -49,7 +49,9 @@ module kd_jtag_bfm #(
     OP_GOTO,
     OP_SHIFT,
     OP_IR_RAW,
-    OP_DR_RAW
+    OP_DR_RAW,
+    OP_RISE,
+    OP_FALL
   } jtag_op_e;
 
   jtag_op_e            req_op;
@@ -122,6 +124,20 @@ module kd_jtag_bfm #(
           // The first two edges after release are held in Test-Logic-Reset
           for (int i = 0; i < 3; i++) do_clock(1'b1, 1'b0, tdo);
         end
+        // Half cycles, for tests that look between the two edges
+        OP_RISE: begin
+          o_tms = req_tms;
+          o_tdi = req_tdi;
+          #(half_period);
+          rsp_tdo = i_tdo;
+          o_tck   = 1'b1;
+          state   = tap_next(state, req_tms);
+          tck_count++;
+        end
+        OP_FALL: begin
+          #(half_period);
+          o_tck = 1'b0;
+        end
         OP_GOTO:  do_goto(req_state);
         OP_SHIFT: do_shift(req_len, req_vec, rsp_vec);
         OP_IR_RAW, OP_DR_RAW: begin
@@ -152,6 +168,19 @@ module kd_jtag_bfm #(
     req_tdi   = 1'b0;
     req_count = n;
     if (n > 0) run(OP_CLOCK);
+  endtask
+
+  // Rising edge after half a period with TMS and TDI set; TCK stays high
+  task automatic rise(input logic tms, input logic tdi, output logic tdo);
+    req_tms = tms;
+    req_tdi = tdi;
+    run(OP_RISE);
+    tdo = rsp_tdo;
+  endtask
+
+  // Falling edge half a period later; ends a cycle begun by rise
+  task automatic fall();
+    run(OP_FALL);
   endtask
 
   task automatic trst_reset();

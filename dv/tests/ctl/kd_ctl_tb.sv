@@ -173,7 +173,6 @@ module kd_ctl_tb;
   // JTAG helpers
   // ===========================================================================
   logic [NQ-1:0][7:0] ir_cur;
-  bit   [NQ-1:0]      tap_busy;
 
   task automatic jtag_setup();
     realtime period;
@@ -185,7 +184,6 @@ module kd_ctl_tb;
   task automatic jtag_trst();
     tb.u_jtag.trst_reset();
     for (int q = 0; q < NQ; q++) ir_cur[q] = IR_IDCODE;
-    tap_busy = '0;
   endtask
 
   task automatic jtag_tlr();
@@ -219,48 +217,43 @@ module kd_ctl_tb;
     logic [255:0] tdo;
     jtag_dr(dev, REGACC_W, 256'(regacc_pack(write, addr, wdata)), tdo);
     cap = regacc_unpack(tdo[REGACC_W-1:0]);
-    check_eq(cap.zero, 14'h0, "REGACC capture bits 16:3");
+    check_eq(cap.zero, 13'h0, "REGACC capture bits 16:4");
   endtask
 
-  // One complete access by the host sequence of the specification
-  task automatic regacc(input int unsigned dev, input logic write, input logic [15:0] addr,
-                        input logic [31:0] wdata, output logic [31:0] rdata,
-                        output logic err);
-    regacc_capture_t cap;
-    int unsigned     tries = 0;
+  // A command is taken when the capture of its own scan shows busy 0, so a
+  // busy capture means the same command is scanned again
+  task automatic regacc_cmd(input int unsigned dev, input logic write, input logic [15:0] addr,
+                            input logic [31:0] wdata, output regacc_capture_t cap);
+    int unsigned tries = 0;
     if (ir_cur[dev] != IR_REGACC) begin
       jtag_ir_ok(dev, IR_REGACC);
       tb.u_jtag.idle(2);
     end
     forever begin
       regacc_scan(dev, write, addr, wdata, cap);
-      if (!tap_busy[dev] || cap.done) break;
+      if (!cap.busy) break;
       tb.u_jtag.idle(8);
       if (++tries > 40) begin
         fail($sformatf("REGACC command 0x%04h never taken", addr));
         return;
       end
     end
-    tap_busy[dev] = 1'b1;
-    tries = 0;
-    forever begin
-      tb.u_jtag.idle(8);
-      regacc_scan(dev, 1'b0, glb_addr(GLB_ID), '0, cap);
-      if (cap.done) break;
-      if (++tries > 40) begin
-        fail($sformatf("REGACC access 0x%04h never done", addr));
-        return;
-      end
-    end
+  endtask
+
+  // One complete access by the host sequence of the specification: the
+  // command, then reads of ID until one is taken, whose capture carries the
+  // answer
+  task automatic regacc(input int unsigned dev, input logic write, input logic [15:0] addr,
+                        input logic [31:0] wdata, output logic [31:0] rdata,
+                        output logic err);
+    regacc_capture_t cap;
+    regacc_cmd(dev, write, addr, wdata, cap);
+    tb.u_jtag.idle(8);
+    regacc_cmd(dev, 1'b0, glb_addr(GLB_ID), '0, cap);
+    check(cap.done, $sformatf("REGACC access 0x%04h: answer lost with no reset", addr));
     rdata = cap.rdata;
     err   = cap.error;
     if (write || err) check_eq(rdata, 32'h0, "REGACC rdata of a write or error");
-  endtask
-
-  // Lets anything in flight finish, for use after a TAP reset
-  task automatic regacc_settle(input int unsigned dev);
-    tb.u_jtag.idle(24);
-    tap_busy[dev] = 1'b0;
   endtask
 
   // ===========================================================================
@@ -359,16 +352,18 @@ module kd_ctl_tb;
     void'(rnd());
     $display("INFO %s: seed %0d", test_name, seed);
     ir_cur   = '0;
-    tap_busy = '0;
     jtag_setup();
     case (test_name)
       "tap_walk":         t_tap_walk();
       "tap_idcode":       t_tap_idcode();
       "tap_bypass":       t_tap_bypass();
       "tap_boundary":     t_tap_boundary();
+      "tap_update_ir_edge": t_tap_update_ir_edge();
       "regacc_rw":        t_regacc_rw();
       "regacc_overrun":   t_regacc_overrun();
       "regacc_tlr":       t_regacc_tlr();
+      "regacc_inflight_tlr": t_regacc_inflight_tlr();
+      "tlr_resync":       t_tlr_resync();
       "prog_load":        t_prog_load();
       "proc_flow":        t_proc_flow();
       "proc_errors":      t_proc_errors();

@@ -35,8 +35,10 @@
       seen[m[0].state][tms] = 1'b1;
       tdi_seen = tb.chain_tdi;
       tb.u_jtag.clock(tms, 1'b1, tdo);
-      for (int q = 0; q < NQ; q++)
+      for (int q = 0; q < NQ; q++) begin
         ktap_rise(m[q], tms, (q == 0) ? 1'b1 : tdi_seen[q], q != 0, 2'(q));
+        ktap_fall(m[q], q != 0);
+      end
       #(1ns);
       steps++;
       for (int q = 0; q < NQ; q++) begin
@@ -237,6 +239,173 @@
     check_eq({`KD_Q0.bsr_mode, `KD_Q0.bsr_highz}, 2'b00, "boundary controls after TRST");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Hand-driven TCK around the update states
+  // ---------------------------------------------------------------------------
+  // Value on a pin just after an edge, and just before the next one
+  localparam realtime EDGE_SETTLE = 0.5ns;
+
+  function automatic logic [1:0] bsr_mode_highz();
+    return {`KD_Q0.bsr_mode, `KD_Q0.bsr_highz};
+  endfunction
+
+  // Shifts an instruction into quadrant 0 (BYPASS into the others) and stops
+  // in Exit1-IR
+  task automatic ir_shift_only(input logic [4:0] ir);
+    logic [255:0] tdi = '1;
+    logic [255:0] tdo;
+    for (int b = 0; b < IR_W; b++) tdi[tb.u_jtag.ir_offset(0) + b] = ir[b];
+    tb.u_jtag.goto_state(TAP_SHIFT_IR);
+    tb.u_jtag.shift_bits(tb.u_jtag.ir_total(), tdi, tdo);
+    check_eq(tdo[tb.u_jtag.ir_offset(0) +: IR_W], IR_W'(IR_CAPTURE_VALUE), "Capture-IR value");
+    for (int q = 0; q < NQ; q++) ir_cur[q] = IR_BYPASS;
+    ir_cur[0] = 8'(ir);
+  endtask
+
+  // Shifts a data register of quadrant 0 and stops in Exit1-DR
+  task automatic dr_shift_only(input int unsigned len, input logic [255:0] tdi,
+                               output logic [255:0] tdo);
+    logic [255:0] raw;
+    tb.u_jtag.goto_state(TAP_SHIFT_DR);
+    tb.u_jtag.shift_bits(len + NQ - 1, tdi << (NQ - 1), raw);
+    tdo = raw >> (NQ - 1);
+  endtask
+
+  // Boundary mode and high-Z take the new instruction at the falling edge in
+  // Update-IR and clear at the falling edge in Test-Logic-Reset; the boundary
+  // update and a REGACC start happen at the falling edge in Update-DR
+  task automatic t_tap_update_ir_edge();
+    localparam int unsigned BSR = 24;
+    logic [4:0]   codes [$];
+    logic [4:0]   eff;
+    logic [1:0]   held;
+    logic [1:0]   loaded;
+    logic         tdo_bit;
+    logic [255:0] tdi;
+    logic [255:0] tdo;
+    logic [23:0]  upd0;
+    longint unsigned updates0;
+    logic [31:0]  enable0;
+    logic [31:0]  enable1;
+    logic [31:0]  v;
+    regacc_capture_t cap;
+    boot(1'b0);
+    jtag_trst();
+    check_eq(bsr_mode_highz(), 2'b00, "mode and high-Z after TRST");
+    codes = '{IR_EXTEST, IR_HIGHZ, IR_CLAMP, IR_BYPASS, IR_HIGHZ, IR_EXTEST, IR_SAMPLE, IR_CLAMP,
+              IR_IDCODE, IR_HIGHZ, IR_REGACC, IR_EXTEST};
+    for (int i = 0; i < 6; i++) codes.push_back(5'(rnd()));
+
+    // Update-IR, one instruction after another
+    foreach (codes[i]) begin
+      held   = bsr_mode_highz();
+      eff    = tap_effective_ir(codes[i], 1'b0);
+      loaded = {tap_bsr_mode(eff), tap_bsr_highz(eff)};
+      ir_shift_only(codes[i]);
+      check_eq(bsr_mode_highz(), held, $sformatf("0x%0h: mode and high-Z in Exit1-IR", codes[i]));
+      tb.u_jtag.rise(1'b1, 1'b0, tdo_bit);
+      #(EDGE_SETTLE);
+      check_eq(bsr_mode_highz(), held,
+               $sformatf("0x%0h: mode and high-Z after the rising edge into Update-IR", codes[i]));
+      tb.u_jtag.fall();
+      #(EDGE_SETTLE);
+      check_eq(bsr_mode_highz(), loaded,
+               $sformatf("0x%0h: mode and high-Z at the falling edge in Update-IR", codes[i]));
+      tb.u_jtag.rise(1'b0, 1'b0, tdo_bit);
+      #(EDGE_SETTLE);
+      check_eq(bsr_mode_highz(), loaded,
+               $sformatf("0x%0h: mode and high-Z after leaving Update-IR", codes[i]));
+      tb.u_jtag.fall();
+      tb.u_jtag.idle(1 + rnd() % 3);
+      check_eq(bsr_mode_highz(), loaded, $sformatf("0x%0h: mode and high-Z held", codes[i]));
+    end
+
+    // Test-Logic-Reset by TMS from EXTEST: held at the rising edge that
+    // enters the state, functional at its falling edge
+    ir_shift_only(IR_EXTEST);
+    tb.u_jtag.goto_state(TAP_RUN_TEST_IDLE);
+    check_eq(bsr_mode_highz(), 2'b10, "EXTEST held Test-Logic-Reset");
+    tb.u_jtag.goto_state(TAP_SELECT_IR_SCAN);
+    tb.u_jtag.rise(1'b1, 1'b0, tdo_bit);
+    #(EDGE_SETTLE);
+    check_eq(bsr_mode_highz(), 2'b10, "mode after the rising edge into Test-Logic-Reset");
+    tb.u_jtag.fall();
+    #(EDGE_SETTLE);
+    check_eq(bsr_mode_highz(), 2'b00, "mode at the falling edge in Test-Logic-Reset");
+    for (int q = 0; q < NQ; q++) ir_cur[q] = IR_IDCODE;
+    tb.u_jtag.idle(2);
+    tdi = {rnd(), rnd(), rnd(), rnd(), rnd()};
+    tb.u_jtag.dr_scan_raw(32 * NQ, tdi, tdo);
+    check_eq(tdo[32 * (NQ - 1) +: 32], idcode(2'd0), "IDCODE in effect after Test-Logic-Reset");
+
+    // TRST clears high-Z with no TCK edge
+    ir_shift_only(IR_HIGHZ);
+    tb.u_jtag.goto_state(TAP_RUN_TEST_IDLE);
+    check_eq(bsr_mode_highz(), 2'b01, "HIGHZ held TRST");
+    fork
+      jtag_trst();
+      begin
+        #(2ns);
+        check_eq(bsr_mode_highz(), 2'b00, "high-Z while TRST is low, TCK still");
+      end
+    join
+
+    // Boundary update: o_bsr_update high through Update-DR, the update stage
+    // loaded at its falling edge
+    jtag_ir_ok(0, IR_EXTEST);
+    for (int round = 0; round < 3; round++) begin
+      tdi      = {rnd(), rnd()};
+      upd0     = `KD_Q0.u_bsr.update_r;
+      updates0 = `KD_Q0.u_bsr.updates;
+      dr_shift_only(BSR, tdi, tdo);
+      check_eq(`KD_Q0.bsr_update, 1'b0, "o_bsr_update in Exit1-DR");
+      tb.u_jtag.rise(1'b1, 1'b0, tdo_bit);
+      #(EDGE_SETTLE);
+      check_eq(`KD_Q0.bsr_update, 1'b1, "o_bsr_update after the rising edge into Update-DR");
+      check_eq(`KD_Q0.u_bsr.update_r, upd0, "update stage held the falling edge");
+      tb.u_jtag.fall();
+      #(EDGE_SETTLE);
+      check_eq(`KD_Q0.bsr_update, 1'b1, "o_bsr_update at the falling edge in Update-DR");
+      check_eq(`KD_Q0.u_bsr.update_r, tdi[BSR-1:0], "update stage at the falling edge");
+      check_eq(`KD_Q0.u_bsr.updates - updates0, 1, "one boundary update");
+      tb.u_jtag.rise(1'b0, 1'b0, tdo_bit);
+      #(EDGE_SETTLE);
+      check_eq(`KD_Q0.bsr_update, 1'b0, "o_bsr_update after leaving Update-DR");
+      tb.u_jtag.fall();
+      check_eq(`KD_Q0.u_bsr.updates - updates0, 1, "still one boundary update");
+      tb.u_jtag.idle(2);
+    end
+
+    // REGACC: with TCK stopped high in Update-DR no access starts; the
+    // falling edge starts it while TCK stays low in the same state
+    jtag_ir_ok(0, IR_REGACC);
+    tb.u_jtag.idle(2);
+    for (int round = 0; round < 3; round++) begin
+      apb_rd_ok(glb_addr(GLB_IRQ_ENABLE), enable0);
+      do enable1 = rnd() & 32'h7FFF; while (enable1 == enable0);
+      tb.u_jtag.idle(12);
+      dr_shift_only(REGACC_W, 256'(regacc_pack(1'b1, glb_addr(GLB_IRQ_ENABLE), enable1)), tdo);
+      cap = regacc_unpack(tdo[REGACC_W-1:0]);
+      check_eq(cap.busy, 1'b0, "busy held the command");
+      tb.u_jtag.rise(1'b1, 1'b0, tdo_bit);
+      wait_cycles(300);
+      apb_rd_ok(glb_addr(GLB_IRQ_ENABLE), v);
+      check_eq(v, enable0, "no access with TCK stopped after the rising edge into Update-DR");
+      tb.u_jtag.fall();
+      wait_cycles(300);
+      apb_rd_ok(glb_addr(GLB_IRQ_ENABLE), v);
+      check_eq(v, enable1, "access done with TCK stopped after the falling edge in Update-DR");
+      tb.u_jtag.rise(1'b0, 1'b0, tdo_bit);
+      tb.u_jtag.fall();
+      tb.u_jtag.idle(8);
+      regacc_scan(0, 1'b0, glb_addr(GLB_ID), '0, cap);
+      check_eq({cap.busy, cap.overrun, cap.error, cap.done}, 4'b0001,
+               "{busy,overrun,error,done} of the hand-clocked write");
+      check_eq(cap.rdata, 32'h0, "rdata of the hand-clocked write");
+      tb.u_jtag.idle(8);
+    end
+  endtask
+
   // ===========================================================================
   // REGACC
   // ===========================================================================
@@ -340,17 +509,18 @@
       y = ~x & 32'h7FFF;
       tb.u_jtag.idle(30);
       regacc_scan(0, 1'b1, glb_addr(GLB_IRQ_ENABLE), x, cap);
+      check_eq(cap.busy, 1'b0, $sformatf("round %0d: busy with nothing in flight", round));
       if (round == 0) begin
         regacc_scan(0, 1'b1, glb_addr(GLB_IRQ_ENABLE), y, cap);
       end else begin
         regacc_scan_paused(1'b1, glb_addr(GLB_IRQ_ENABLE), y, 60, cap);
       end
-      check_eq(cap.done, 1'b0, $sformatf("round %0d: capture while the first access is in flight",
-                                         round));
+      check_eq({cap.busy, cap.done}, 2'b10,
+               $sformatf("round %0d: {busy,done} while the first access is in flight", round));
       tb.u_jtag.idle(30);
       regacc_scan(0, 1'b0, glb_addr(GLB_IRQ_ENABLE), '0, cap);
-      check_eq({cap.overrun, cap.error, cap.done}, 3'b101,
-               $sformatf("round %0d: {overrun,error,done} after the dropped access", round));
+      check_eq({cap.busy, cap.overrun, cap.error, cap.done}, 4'b0101,
+               $sformatf("round %0d: {busy,overrun,error,done} after the dropped access", round));
       check_eq(cap.rdata, 32'h0, "rdata of the first (write) access");
       tb.u_jtag.idle(30);
       regacc_scan(0, 1'b0, glb_addr(GLB_ID), '0, cap);
@@ -359,7 +529,6 @@
       apb_expect(glb_addr(GLB_IRQ_ENABLE), x, "IRQ_ENABLE through APB");
       tb.u_jtag.idle(30);
     end
-    tap_busy[0] = 1'b1;
     regacc(0, 1'b0, glb_addr(GLB_INSTANCE), '0, rdata, err);
     check_eq({err, rdata}, 33'h0, "normal access after overrun");
   endtask
@@ -425,6 +594,167 @@
     for (int i = 0; i < 4; i++)
       apb_expect(proc_addr(PROC_PROG_DATA), (i < 3) ? words[i] : sentinel[i],
                  $sformatf("program word %0d", i));
+  endtask
+
+  // Stops the i_clk of quadrant 0 so an access stays in flight; APB of
+  // quadrant 0 must not be used until it runs again
+  task automatic hold_i_clk(input bit hold);
+    tb.set_clk_en(0, !hold);
+  endtask
+
+  // Busy bit read across Test-Logic-Reset, TRST and a functional reset with
+  // an access in flight; the access runs exactly once and the bit clears
+  task automatic t_regacc_inflight_tlr();
+    regacc_capture_t cap;
+    logic [31:0]  rdata;
+    logic [31:0]  words [2];
+    logic [31:0]  enable;
+    logic [255:0] tdo;
+    logic         err;
+    localparam logic [15:0] BASE = 16'h0300;
+    watchdog_limit = 2_000_000;
+    boot(1'b0);
+    jtag_trst();
+    for (int i = 0; i < 2; i++) words[i] = rnd();
+    apb_wr_ok(proc_addr(PROC_PROG_ADDR), 32'(BASE));
+    for (int i = 0; i < 2; i++) apb_wr_ok(proc_addr(PROC_PROG_DATA), ~words[i]);
+    regacc(0, 1'b1, proc_addr(PROC_PROG_ADDR), 32'(BASE), rdata, err);
+    check(!err, "TAP window address write");
+
+    // Parts 0 and 1: Test-Logic-Reset by TMS and TRST
+    for (int part = 0; part < 2; part++) begin
+      tb.u_jtag.idle(30);
+      hold_i_clk(1'b1);
+      regacc_scan(0, 1'b1, proc_addr(PROC_PROG_DATA), words[part], cap);
+      check_eq({cap.busy, cap.done}, 2'b01, $sformatf("part %0d: capture of the window write",
+                                                      part));
+      tb.u_jtag.idle(20);
+      regacc_scan(0, 1'b0, glb_addr(GLB_ID), '0, cap);
+      check_eq({cap.busy, cap.overrun, cap.done}, 3'b100,
+               $sformatf("part %0d: {busy,overrun,done} with the write in flight", part));
+      tb.u_jtag.idle(4);
+      if (part == 0) jtag_tlr();
+      else jtag_trst();
+      tb.u_jtag.idle(4);
+      jtag_ir_ok(0, IR_REGACC);
+      tb.u_jtag.idle(2);
+      regacc_scan(0, 1'b0, glb_addr(GLB_ID), '0, cap);
+      check_eq({cap.rdata, cap.busy, cap.overrun, cap.error, cap.done}, {32'h0, 4'b1000},
+               $sformatf("part %0d: host view after the reset, write in flight", part));
+      tb.u_jtag.idle(8);
+      regacc_scan(0, 1'b0, glb_addr(GLB_ID), '0, cap);
+      check_eq({cap.rdata, cap.busy, cap.overrun, cap.error, cap.done}, {32'h0, 4'b1100},
+               $sformatf("part %0d: dropped command after the reset", part));
+      hold_i_clk(1'b0);
+      tb.u_jtag.idle(8);
+      regacc_scan(0, 1'b0, glb_addr(GLB_ID), '0, cap);
+      check_eq({cap.rdata, cap.busy, cap.overrun, cap.error, cap.done}, {32'h0, 4'b0100},
+               $sformatf("part %0d: busy clear, the lost answer never shows done", part));
+      tb.u_jtag.idle(8);
+      regacc_scan(0, 1'b0, proc_addr(PROC_PROG_ADDR), '0, cap);
+      check_eq({cap.busy, cap.overrun, cap.error, cap.done}, 4'b0001,
+               $sformatf("part %0d: ID read after the clear", part));
+      check_eq(cap.rdata, idcode(2'd0), "ID read data");
+      tb.u_jtag.idle(8);
+      regacc_scan(0, 1'b0, glb_addr(GLB_ID), '0, cap);
+      check_eq({cap.busy, cap.done}, 2'b01, "window address read done");
+      check_eq(cap.rdata, 32'(BASE + part + 1),
+               $sformatf("part %0d: the write in flight ran exactly once", part));
+    end
+    apb_wr_ok(proc_addr(PROC_PROG_ADDR), 32'(BASE));
+    for (int i = 0; i < 2; i++)
+      apb_expect(proc_addr(PROC_PROG_DATA), words[i], $sformatf("program word %0d", i));
+
+    // Part 2: functional reset. A capture in reset shows busy; a command
+    // whose capture fell in the reset is dropped after it with overrun
+    tb.u_jtag.idle(30);
+    apb_wr_ok(glb_addr(GLB_IRQ_ENABLE), 32'h0000_0011);
+    tb.assert_reset(0, 1'b0);
+    wait_cycles(20);
+    tb.u_jtag.idle(4);
+    regacc_scan(0, 1'b1, glb_addr(GLB_IRQ_ENABLE), 32'h0000_0022, cap);
+    check_eq({cap.rdata, cap.busy, cap.overrun, cap.error, cap.done}, {32'h0, 4'b1000},
+             "capture during functional reset");
+    do enable = rnd() & 32'h7FFF; while (enable == 32'h0 || enable == 32'h22);
+    tb.u_jtag.goto_state(TAP_SHIFT_DR);
+    tb.u_jtag.shift_bits(REGACC_W + NQ - 1,
+                         256'(regacc_pack(1'b1, glb_addr(GLB_IRQ_ENABLE), enable)) << (NQ - 1),
+                         tdo);
+    cap = regacc_unpack(tdo[NQ - 1 +: REGACC_W]);
+    check_eq({cap.busy, cap.overrun, cap.done}, 3'b100,
+             "capture in reset: the Update-DR in reset set nothing");
+    tb.u_jtag.goto_state(TAP_PAUSE_DR);
+    tb.release_reset(0, 1'b0);
+    wait_cycles(40);
+    tb.u_jtag.clock_n(1'b0, 6);
+    tb.u_jtag.goto_state(TAP_RUN_TEST_IDLE);
+    tb.u_jtag.idle(8);
+    regacc_scan(0, 1'b0, glb_addr(GLB_IRQ_ENABLE), '0, cap);
+    check_eq({cap.rdata, cap.busy, cap.overrun, cap.error, cap.done}, {32'h0, 4'b0100},
+             "command whose capture fell in the reset dropped with overrun");
+    tb.u_jtag.idle(8);
+    regacc_scan(0, 1'b0, glb_addr(GLB_ID), '0, cap);
+    check_eq({cap.busy, cap.overrun, cap.error, cap.done}, 4'b0001, "first access after the reset");
+    check_eq(cap.rdata, 32'h0, "IRQ_ENABLE reset, no write from the reset window landed");
+    apb_expect(glb_addr(GLB_IRQ_ENABLE), 32'h0, "IRQ_ENABLE through APB");
+  endtask
+
+  // Host rule after Test-Logic-Reset: no resynchronizing reads, the next
+  // command is repeated while its capture shows busy. Write A stays in
+  // flight across the reset, B is repeated until taken, C follows; each runs
+  // once and no dropped scan reaches the bus.
+  task automatic t_tlr_resync();
+    regacc_capture_t cap;
+    logic [31:0] rdata;
+    logic [31:0] words [3];
+    logic        err;
+    int unsigned tries;
+    localparam logic [15:0] BASE = 16'h0380;
+    watchdog_limit = 2_000_000;
+    boot(1'b0);
+    jtag_trst();
+    for (int i = 0; i < 3; i++) words[i] = rnd();
+    apb_wr_ok(proc_addr(PROC_PROG_ADDR), 32'(BASE));
+    for (int i = 0; i < 4; i++) apb_wr_ok(proc_addr(PROC_PROG_DATA), 32'hA5A5_0000 | 32'(i));
+    regacc(0, 1'b1, proc_addr(PROC_PROG_ADDR), 32'(BASE), rdata, err);
+    check(!err, "TAP window address write");
+    tb.u_jtag.idle(30);
+
+    // A, held in flight across Test-Logic-Reset
+    hold_i_clk(1'b1);
+    regacc_cmd(0, 1'b1, proc_addr(PROC_PROG_DATA), words[0], cap);
+    tb.u_jtag.idle(8);
+    jtag_tlr();
+
+    // B by the host rule; the i_clk side restarts after a few dropped scans
+    tries = 0;
+    jtag_ir_ok(0, IR_REGACC);
+    forever begin
+      regacc_scan(0, 1'b1, proc_addr(PROC_PROG_DATA), words[1], cap);
+      if (!cap.busy) break;
+      check_eq(cap.done, 1'b0, "no done while busy after the reset");
+      tries++;
+      if (tries == 3) hold_i_clk(1'b0);
+      if (tries > 40) begin
+        fail("B never taken");
+        break;
+      end
+      tb.u_jtag.idle(8);
+    end
+    check(tries >= 3, $sformatf("B was dropped %0d times while A was held", tries));
+    check_eq({cap.overrun, cap.error, cap.done}, 3'b100,
+             "capture that takes B: A's answer lost to the reset, B's retries overran");
+
+    // C, then the witness
+    tb.u_jtag.idle(8);
+    regacc_cmd(0, 1'b1, proc_addr(PROC_PROG_DATA), words[2], cap);
+    check_eq({cap.busy, cap.overrun, cap.error, cap.done}, 4'b0001, "capture that takes C");
+    regacc(0, 1'b0, proc_addr(PROC_PROG_ADDR), '0, rdata, err);
+    check_eq({err, rdata}, {1'b0, 32'(BASE + 3)}, "A, B and C each ran once");
+    apb_wr_ok(proc_addr(PROC_PROG_ADDR), 32'(BASE));
+    for (int i = 0; i < 3; i++)
+      apb_expect(proc_addr(PROC_PROG_DATA), words[i], $sformatf("program word %0d", i));
+    apb_expect(proc_addr(PROC_PROG_DATA), 32'hA5A5_0003, "word after C untouched");
   endtask
 
   // ===========================================================================
@@ -1447,7 +1777,6 @@
     tb.u_jtag.goto_state(TAP_SHIFT_DR);
     tb.u_jtag.shift_bits(20, '1, tdo);
     jtag_trst();
-    tap_busy[0] = 1'b0;
     regacc(0, 1'b0, proc_addr(PROC_PROG_ADDR), '0, rdata, err);
     check_eq({err, rdata}, 33'h100, "no access from a scan cut by TRST");
   endtask
