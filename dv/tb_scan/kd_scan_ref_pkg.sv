@@ -109,6 +109,10 @@ package kd_scan_ref_pkg;
   typedef word_t resp_t [RESP_WORDS];
   typedef word_t word_q_t [$];
 
+  // Response FIFO of the sink, in words, and the whole answers it holds
+  localparam int unsigned RSP_FIFO_WORDS = 512;
+  localparam int unsigned RSP_FIFO_PKTS  = RSP_FIFO_WORDS / (RESP_WORDS + 1);
+
   class ep_ref;
     int unsigned id;
     // CONFIG registers

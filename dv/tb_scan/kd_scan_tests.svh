@@ -426,9 +426,9 @@
     int unsigned ep;
     packets = 0;
     apb_rd(ra(BLOCK_NET, NET_RSP_LEVEL), level);
-    check(level[8:0] % (RESP_WORDS + 1) == 0,
-          $sformatf("RSP_LEVEL %0d is not whole packets", level[8:0]));
-    while (level[8:0] != 0) begin
+    check(level[9:0] % (RESP_WORDS + 1) == 0,
+          $sformatf("RSP_LEVEL %0d is not whole packets", level[9:0]));
+    while (level[9:0] != 0) begin
       apb_rd(ra(BLOCK_NET, NET_RSP_DATA), w);
       h = resp_hdr_t'(w);
       check(h.ptype == PKT_RESP && h.length == RESP_WORDS,
@@ -689,6 +689,133 @@
     finish_run(status);
   endtask
 
+  // Fetch status after a format error: idle in halt, FORMAT_ERROR, RRESP 0
+  localparam int unsigned FETCH_FORMAT_BIT = 6;
+
+  // Waits out the drain, then checks the halt status, the error address
+  // (the descriptor's, bits 1:0 zero) and the interrupt of a format error
+  task automatic expect_format_error(input logic [AXI_ADDR_W-1:0] addr);
+    logic [31:0] v;
+    int unsigned polls = 0;
+    do begin
+      apb_rd(ra(BLOCK_FETCH, FETCH_STATUS), v);
+      if (++polls > 1000) begin
+        fail("fetch never leaves the drain state");
+        break;
+      end
+    end while (v[FST_DRAINING_BIT]);
+    check_eq(v, (32'h1 << FST_IDLE_BIT) | (32'h1 << FETCH_FORMAT_BIT),
+             "FETCH_STATUS in halt after the format error");
+    apb_rd(ra(BLOCK_FETCH, FETCH_ERR_ADDR_LO), v);
+    check_eq(v, {addr[31:2], 2'b00}, "FETCH_ERR_ADDR_LO holds the descriptor address");
+    apb_rd(ra(BLOCK_FETCH, FETCH_ERR_ADDR_HI), v);
+    check_eq(v, 32'(addr[39:32]), "FETCH_ERR_ADDR_HI holds the descriptor address");
+    apb_rd(ra(BLOCK_GLOBAL, GLB_IRQ_STATUS), v);
+    check(v[IRQ_FETCH_ERROR], $sformatf("IRQ_STATUS fetch error bit: 0x%0h", v));
+    check(irq === 1'b1, "o_irq high with the fetch error enabled");
+  endtask
+
+  task automatic clear_fetch_error();
+    logic [31:0] v;
+    apb_wr(ra(BLOCK_FETCH, FETCH_CTRL), 32'h1);
+    apb_wr(ra(BLOCK_GLOBAL, GLB_IRQ_STATUS), 32'hFFFF);
+    wait_cycles(4);
+    apb_rd(ra(BLOCK_FETCH, FETCH_STATUS), v);
+    check_eq(v, 32'h1 << FST_IDLE_BIT, "FETCH_STATUS after the clear");
+    check(irq === 1'b0, "o_irq low after the clear");
+  endtask
+
+  // A fetched packet with DEST_MASK stops the pattern with a format error,
+  // first behind a packet in progress, then alone; never a silent discard
+  task automatic t_fetch_dest_mask();
+    logic [31:0] status;
+    logic [31:0] v;
+    logic [31:0] accepted0;
+    logic [31:0] completed0;
+    int          bad_idx;
+    int          abort_idx;
+    int          n_ok;
+    int          fetched_ok;
+    int          fetched_in;
+    int          j;
+    stall_pct = $urandom % 10;
+    axi_knobs(150, 50, 60, 70);
+    bcast_setup(64, 120, 8);
+    apb_wr(ra(BLOCK_GLOBAL, GLB_IRQ_ENABLE), 32'h1 << IRQ_FETCH_ERROR);
+    apb_rd(ra(BLOCK_FETCH, FETCH_ACCEPTED), accepted0);
+    apb_rd(ra(BLOCK_FETCH, FETCH_COMPLETED), completed0);
+
+    // Behind packets in progress: the wait lets the first fetched packets
+    // start before the DEST_MASK descriptor is queued
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 64, 120, 0, 0, 0, 1);
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
+    for (int p = 0; p < 3; p++) p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 80);
+    void'(a_waiti(300 + $urandom % 900));
+    bad_idx = ops.size();
+    p_shift(DEST_MASK, $urandom % NUM_EPS, 1, 1, 1, 1, 80);
+    for (int p = 0; p < 2; p++) p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 80);
+    p_end();
+    run_main(status);
+    check_eq(status[2:0], PROC_ERROR, "processor stops with an error");
+    check_eq(status[7:4], PERR_FETCH, "processor error code");
+    wait_quiet();
+    abort_idx = -1;
+    j         = 0;
+    for (int i = 0; i < ops.size(); i++) begin
+      if (ops[i].mask[7:0] == 0) continue;
+      if (j < link_pkts[0].size()) begin
+        if (link_pkts[0][j].aborted) abort_idx = i;
+        j++;
+      end
+    end
+    n_ok = (abort_idx >= 0) ? abort_idx : j;
+    $display("INFO %s: DEST_MASK op %0d at 0x%010h, %0d ops complete, aborted op %0d",
+             test_name, bad_idx, ops[bad_idx].addr, n_ok, abort_idx);
+    check(n_ok < bad_idx, $sformatf("%0d packets sent, the DEST_MASK op is %0d", n_ok, bad_idx));
+    check(abort_idx < 0 || link_pkts[0].size() == abort_idx + 1, "no packet after the abort");
+    check(abort_idx >= 0, "the packet in progress at the format error ends with an abort flit");
+    check_links(n_ok, abort_idx);
+    expect_format_error(ops[bad_idx].addr);
+    fetched_ok = 0;
+    fetched_in = 0;
+    for (int i = 0; i <= bad_idx; i++) begin
+      if (ops[i].fetched && i < n_ok) fetched_ok++;
+      if (ops[i].fetched) fetched_in++;
+    end
+    apb_rd(ra(BLOCK_FETCH, FETCH_ACCEPTED), v);
+    check_eq(v - accepted0, fetched_in, "FETCH_ACCEPTED counts up to the DEST_MASK descriptor");
+    apb_rd(ra(BLOCK_FETCH, FETCH_COMPLETED), v);
+    check_eq(v - completed0, fetched_ok, "FETCH_COMPLETED counts the packets before the abort");
+    apply_ops(n_ok, abort_idx);
+    core_compare();
+    clear_fetch_error();
+    sync_all();
+
+    // Alone, with the fetch idle: nothing on any link, no abort flit
+    p_begin();
+    p_shift(DEST_MASK, $urandom % NUM_EPS, 1, 1, 0, 1, 80);
+    p_end();
+    run_main(status);
+    check_eq(status[2:0], PROC_ERROR, "processor stops with an error, DEST_MASK alone");
+    check_eq(status[7:4], PERR_FETCH, "processor error code, DEST_MASK alone");
+    wait_quiet();
+    for (int r = 0; r < NUM_ROUTERS; r++)
+      check_eq(link_pkts[r].size(), 0, $sformatf("link %0d carries nothing", r));
+    expect_format_error(ops[0].addr);
+    clear_fetch_error();
+
+    // Recovery
+    p_begin();
+    p_config(DEST_BROADCAST, 0, pair(32'(EP_REG_CTRL), 32'h3));
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
+    p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 70);
+    p_shift(DEST_BROADCAST, 0, 0, 1, 1, 0, 70);
+    p_end();
+    run_main(status);
+    finish_run(status);
+  endtask
+
   // Broadcast READs while nobody reads the response FIFO (DR-6)
   task automatic t_rsp_drop();
     logic [31:0] status;
@@ -696,11 +823,13 @@
     logic [31:0] w;
     logic [31:0] drops0;
     resp_hdr_t   h;
-    bit          seen [NUM_EPS];
+    int unsigned seen [NUM_EPS];
+    int unsigned stored;
     stall_pct = $urandom % 15;
     axi_knobs(40, 20, 80, 80);
     bcast_setup(2, 2, 16);
     apb_rd(ra(BLOCK_NET, NET_DROP_COUNT), drops0);
+    stored = (RSP_FIFO_PKTS < 3 * NUM_EPS) ? RSP_FIFO_PKTS : 3 * NUM_EPS;
     p_begin();
     p_config_ep(DEST_BROADCAST, 0, 2, 2, 0, 0, 0, 1);
     p_shift(DEST_BROADCAST, 0, 1, 1, 0, 1, 100);
@@ -714,32 +843,106 @@
     apply_ops(ops.size(), -1);
     core_compare();
     apb_rd(ra(BLOCK_NET, NET_RSP_LEVEL), v);
-    check_eq(v[8:0], 28 * (RESP_WORDS + 1), "RSP_LEVEL holds 28 whole packets");
+    check_eq(v[9:0], stored * (RESP_WORDS + 1),
+             $sformatf("RSP_LEVEL holds %0d whole packets", stored));
     apb_rd(ra(BLOCK_NET, NET_DROP_COUNT), v);
-    check_eq(v - drops0, 3 * NUM_EPS - 28, "DROP_COUNT");
+    check_eq(v - drops0, 3 * NUM_EPS - stored, "DROP_COUNT");
     apb_rd(ra(BLOCK_GLOBAL, GLB_IRQ_STATUS), v);
     check(v[IRQ_RSP_OVERFLOW], "IRQ_STATUS response overflow bit");
     apb_rd(ra(BLOCK_NET, NET_ANSWERED), v);
     check_eq(v, 32'hFFFF_FFFF, "ANSWERED after the READs");
     for (int e = 0; e < NUM_EPS; e++) seen[e] = 0;
-    // Stored packets are the first READ's answers, each whole
-    for (int p = 0; p < 28; p++) begin
+    // Stored packets are the earliest answers, each whole, in READ order per
+    // endpoint
+    for (int p = 0; p < int'(stored); p++) begin
       apb_rd(ra(BLOCK_NET, NET_RSP_DATA), w);
       h = resp_hdr_t'(w);
       check(h.ptype == PKT_RESP && h.length == RESP_WORDS, $sformatf("stored header 0x%08h", w));
-      check(!seen[h.ep_id], $sformatf("endpoint %0d stored twice", h.ep_id));
-      seen[h.ep_id] = 1;
+      check(seen[h.ep_id] < 3, $sformatf("endpoint %0d stored more than three times", h.ep_id));
       for (int i = 0; i < RESP_WORDS; i++) begin
         apb_rd(ra(BLOCK_NET, NET_RSP_DATA), w);
-        check_eq(w, refs[h.ep_id].answers[0][i],
-                 $sformatf("stored answer of endpoint %0d %s", h.ep_id, resp_name(i)));
+        if (seen[h.ep_id] < 3)
+          check_eq(w, refs[h.ep_id].answers[seen[h.ep_id]][i],
+                   $sformatf("stored answer %0d of endpoint %0d %s", seen[h.ep_id], h.ep_id,
+                             resp_name(i)));
       end
+      seen[h.ep_id]++;
     end
     apb_rd(ra(BLOCK_NET, NET_RSP_LEVEL), v);
-    check_eq(v[8:0], 0, "RSP_LEVEL after reading 28 packets");
+    check_eq(v[9:0], 0, $sformatf("RSP_LEVEL after reading %0d packets", stored));
     for (int e = 0; e < NUM_EPS; e++) refs[e].answers.delete();
     apb_wr(ra(BLOCK_GLOBAL, GLB_IRQ_STATUS), 32'hFFFF);
     sync_all();
+  endtask
+
+  // One broadcast READ to every endpoint after SHIFT traffic with failing
+  // chains: all 32 answers fit the FIFO, are read back whole and none drops
+  task automatic t_bcast_read();
+    logic [31:0]        status;
+    logic [31:0]        v;
+    logic [31:0]        drops0;
+    logic [NUM_EPS-1:0] fails;
+    int unsigned        packets;
+    stall_pct = $urandom % 15;
+    axi_knobs(80, 40, 70, 70);
+    bcast_setup(40, 45, 14);
+    for (int e = 0; e < NUM_EPS; e += 5) add_defects(e, 2);
+    setup_cores_defects();
+    apb_wr(ra(BLOCK_NET, NET_SUM_CLEAR), 32'hFFFF_FFFF);
+    apb_wr(ra(BLOCK_GLOBAL, GLB_IRQ_STATUS), 32'hFFFF);
+    apb_rd(ra(BLOCK_NET, NET_DROP_COUNT), drops0);
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 40, 45, $urandom % 2, $urandom % 3, 1, 1);
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
+    for (int p = 0; p < 3; p++) p_shift(DEST_BROADCAST, 0, 1, 1, $urandom % 2, 1, 85);
+    p_shift(DEST_BROADCAST, 0, 0, 1, 1, 0, 85);
+    p_end();
+    run_main(status);
+    expect_halt(status, MAIN_HALT);
+    wait_quiet();
+    check_links(ops.size(), -1);
+    apply_ops(ops.size(), -1);
+    apb_rd(ra(BLOCK_NET, NET_RSP_LEVEL), v);
+    check_eq(v[9:0], 0, "RSP_LEVEL before the READ");
+
+    // The READ, through the sync stub
+    apb_rd(ra(BLOCK_PROC, PROC_SYNC_TAG), v);
+    fails = '0;
+    for (int e = 0; e < NUM_EPS; e++) begin
+      refs[e].do_read('1, v + 1);
+      if (refs[e].chain_fail != 0) fails[e] = 1'b1;
+    end
+    check(fails != 0 && fails != '1, $sformatf("some endpoints fail, not all: 0x%08h", fails));
+    apb_wr(ra(BLOCK_PROC, PROC_GPR0 + 8'd24), 32'hFFFF_FFFF);
+    apb_wr(ra(BLOCK_PROC, PROC_GPR0 + 8'd28), SYNC_WAIT);
+    apb_wr(ra(BLOCK_PROC, PROC_FLAGS), 32'h0);
+    apb_wr(ra(BLOCK_PROC, PROC_FSEL), 32'h0);
+    start_at(SYNC_PC);
+    wait_stop(status);
+    expect_halt(status, SYNC_HALT);
+    wait_quiet();
+    apb_rd(ra(BLOCK_PROC, PROC_FLAGS), v);
+    check_eq(v[0], 1'b1, "NSYNC flag with failing endpoints");
+    apb_rd(ra(BLOCK_NET, NET_ANS_MATCH), v);
+    check_eq(v, 32'hFFFF_FFFF, "ANS_MATCH after the broadcast READ");
+    apb_rd(ra(BLOCK_NET, NET_ANS_FAIL), v);
+    check_eq(v, fails, "ANS_FAIL after the broadcast READ");
+    apb_rd(ra(BLOCK_NET, NET_ANSWERED), v);
+    check_eq(v, 32'hFFFF_FFFF, "ANSWERED after the broadcast READ");
+    apb_rd(ra(BLOCK_NET, NET_FAIL), v);
+    check_eq(v, fails, "FAIL after the broadcast READ");
+
+    // Every answer stored, none dropped
+    apb_rd(ra(BLOCK_NET, NET_RSP_LEVEL), v);
+    check_eq(v[9:0], NUM_EPS * (RESP_WORDS + 1), "RSP_LEVEL holds all 32 answers");
+    apb_rd(ra(BLOCK_NET, NET_DROP_COUNT), v);
+    check_eq(v - drops0, 0, "DROP_COUNT after the broadcast READ");
+    apb_rd(ra(BLOCK_GLOBAL, GLB_IRQ_STATUS), v);
+    check(!v[IRQ_RSP_OVERFLOW], "no response overflow event");
+    drain_responses(packets);
+    check_eq(packets, NUM_EPS, "answers read through RSP_DATA");
+    expect_no_answers_left();
+    core_compare();
   endtask
 
   // Inline READ right after the last descriptor sees its compare (DR-5)
@@ -890,6 +1093,8 @@
       "deliver":     t_deliver();
       "axi_err":     t_axi_err();
       "rsp_drop":    t_rsp_drop();
+      "bcast_read":  t_bcast_read();
+      "fetch_dest_mask": t_fetch_dest_mask();
       "inline_read": t_inline_read();
       "tlr":         t_tlr();
       "format":      t_format();

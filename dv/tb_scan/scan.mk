@@ -9,7 +9,8 @@
 VERILATOR  ?= verilator
 SCAN_DIR   ?= build/vscan
 SCAN_SEEDS ?= 1
-SCAN_TESTS := matrix deliver axi_err rsp_drop inline_read tlr format
+SCAN_TESTS := matrix deliver axi_err fetch_dest_mask rsp_drop bcast_read inline_read tlr \
+              format
 
 SCAN_BIN   := $(SCAN_DIR)/obj/Vkd_scan_tb
 SCAN_RTL   := $(shell cat rtl/kd_top.f) rtl/pkg/kd_ep_pkg.sv rtl/net/kd_net_router.sv \
