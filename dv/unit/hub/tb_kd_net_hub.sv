@@ -1548,6 +1548,34 @@ module tb_kd_net_hub;
       reg_expect(1'b1, NET_RSP_LEVEL, 32'(stored.size()));
       $display("rsp_bad_count random: %0d malformed of 400", bads);
     end
+    // Reset in the middle of a malformed packet, then a malformed and a good
+    // packet from the first cycle after it
+    fork
+      begin
+        build_ring_pkt(5, 3, 32'h0, 1'b1, w, lasts, aborts);
+        ring_send_flits(w, lasts, aborts);
+      end
+      repeat (3) @(negedge clk);
+    join_any
+    disable fork;
+    rst_n      = 1'b0;
+    ring_valid = 1'b0;
+    net_pending = 0;
+    fetch_pending = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    ring_gap_pct = 0;
+    kind = 1 + $urandom_range(BAD_KINDS - 2);
+    build_ring_pkt(kind, 9, 32'h0, 1'b1, w, lasts, aborts);
+    ring_send_flits(w, lasts, aborts);
+    build_ring_pkt(0, 12, 32'h0, 1'b1, w, lasts, aborts);
+    ring_send_flits(w, lasts, aborts);
+    repeat (2) @(negedge clk);
+    reg_expect(1'b1, NET_BAD_COUNT, 32'h1);
+    reg_expect(1'b1, NET_ANSWERED, 32'h1 << 12);
+    reg_expect(1'b1, NET_RSP_LEVEL, 32'(w.size()));
+    if (errors != errors0) fail($sformatf("after reset: malformed kind %0d first", kind));
+
     // A write sets the count to zero
     reg_wr(1'b1, NET_BAD_COUNT, $urandom);
     reg_expect(1'b1, NET_BAD_COUNT, 32'h0);
