@@ -119,23 +119,29 @@ measured on RTL that has not changed since.
   instead of watching the collars' done bits.
 - The analyser's repair record depends on the order of the failing reads.
   The verdict and the spare count do not.
-- The whole-quadrant control tests `regacc_rw`, `regacc_overrun`,
-  `regacc_tlr`, `prog_load` and `reset_tap` still check that REGACC capture
-  bits 16:3 are zero. Bit 3 now reports busy, so they fail on their first
-  capture of an access in flight. They are listed in `dv/known_issues.txt`
-  until the tests follow the busy bit.
+- The quadrant control tests follow the REGACC busy bit and the host rule
+  of the control-path section, and new tests cover the falling-edge
+  instruction update (`tap_update_ir_edge`), busy across resets
+  (`regacc_inflight_tlr`) and the host rule after Test-Logic-Reset
+  (`tlr_resync`). The scan tests `rsp_drop`, `bcast_read` and
+  `fetch_dest_mask` follow the 512-word response FIFO and the fetch format
+  error. These tests have not yet been run against the RTL that implements
+  those rules and are listed in `dv/known_issues.txt` until they have.
 - On a processor abort or a fetch error, an inline SEND or NSYNC packet in
   progress is completed before the processor stops. Only lock withdraws it at
   once.
 - Timing figures are after synthesis only. Layout (`make pnr`) was not run,
   and hold was not checked.
 - Four rows of the mutant table survive and have no killing test yet:
-  M021 (the response sink's malformed-packet flag, whose BAD_COUNT no test
-  checks), M047 (a reset value in the analyser's bit list), and M057 and M058
+  M021 (the response sink's malformed-packet flag), M047 (a reset value in the analyser's bit list), and M057 and M058
   (reset values in the interconnect table). M057 and M058 are in the CI
   subset and are listed in `dv/known_issues.txt`, so CI reports them as known
   failures. Rows M023 and M054 are waived with reasons in
-  `dv/mutants/waivers.tsv`.
+  `dv/mutants/waivers.tsv`. M021 also survives the hub test
+  `rsp_bad_count`, which checks BAD_COUNT after every kind of malformed ring
+  packet with the FIFO empty and full, in random flit streams and after a
+  reset. The mutant may be equivalent, but the Yosys proof of the mutant
+  script does not close.
 - Coverage and formal targets are not built. The interconnect engine's unit
   reference model was written by its designer; the whole-quadrant
   interconnect tests use an independent model.
