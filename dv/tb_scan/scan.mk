@@ -10,7 +10,8 @@ BUILD      ?= build
 VERILATOR  ?= verilator
 SCAN_DIR   ?= $(BUILD)/vscan
 SCAN_SEEDS ?= 1
-SCAN_TESTS := matrix deliver axi_err rsp_drop inline_read tlr format
+SCAN_TESTS := matrix deliver axi_err fetch_dest_mask rsp_drop bcast_read inline_read tlr \
+              format
 
 SCAN_BIN   := $(SCAN_DIR)/obj/Vkd_scan_tb
 SCAN_RTL   := $(shell cat rtl/kd_top.f) rtl/pkg/kd_ep_pkg.sv rtl/common/kd_link_rx.sv \
