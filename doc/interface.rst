@@ -102,8 +102,10 @@ functional reset APB answers nothing (``o_pready`` low) and every network and
 ring ready is low. Because the flops reset at an edge, the handshake outputs
 of ``kd_top`` (``o_pready``, ``o_arvalid``, ``o_rready``, ``o_net_valid`` and
 ``o_ring_ready``) are gated by the synchronizer output and fall as soon as
-reset asserts. Every other output takes its reset value at the first i_clk
-edge of reset.
+reset asserts. So do ``o_d2d_test_en``, ``o_d2d_tx`` and
+``o_d2d_remap_valid``, so the die-to-die lanes return to the mission path at
+once. Every other output takes its reset value at the first i_clk edge of
+reset.
 
 3. Top-level ports
 ==================

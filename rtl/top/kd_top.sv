@@ -497,6 +497,16 @@ module kd_top
   // ===========================================================================
   // Interconnect test engine
   // ===========================================================================
+  logic [kd_pkg::D2D_LANES-1:0]       d2d_tx;
+  logic                               d2d_test_en;
+  logic [kd_pkg::D2D_SPARE_LANES-1:0] d2d_remap_valid;
+
+  // The lanes return to the mission path as soon as reset asserts, not at
+  // the next edge
+  assign o_d2d_tx          = d2d_tx & {kd_pkg::D2D_LANES{rst_n}};
+  assign o_d2d_test_en     = d2d_test_en && rst_n;
+  assign o_d2d_remap_valid = d2d_remap_valid & {kd_pkg::D2D_SPARE_LANES{rst_n}};
+
   kd_ict u_ict (
     .i_clk             (i_clk),
     .i_rst_n           (rst_n),
@@ -505,10 +515,10 @@ module kd_top
     .i_reg_req         (blk_req),
     .o_reg_rsp_valid   (blk_rsp_valid[BLK_ICT]),
     .o_reg_rsp         (blk_rsp[BLK_ICT]),
-    .o_d2d_tx          (o_d2d_tx),
-    .o_d2d_test_en     (o_d2d_test_en),
+    .o_d2d_tx          (d2d_tx),
+    .o_d2d_test_en     (d2d_test_en),
     .i_d2d_rx          (i_d2d_rx),
-    .o_d2d_remap_valid (o_d2d_remap_valid),
+    .o_d2d_remap_valid (d2d_remap_valid),
     .o_d2d_remap_lane  (o_d2d_remap_lane),
     .o_done            (ict_done),
     .o_fail            (ict_fail),
