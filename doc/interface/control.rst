@@ -574,6 +574,11 @@ A refused request (5.4) is answered by the bus itself: ``o_m_rsp_valid[m]``
 is high in cycle ``g+2`` with ``error`` 1 and ``rdata`` 0, and no
 ``o_blk_valid`` pulse is issued.
 
+A master that raises ``i_m_valid[m]`` in cycle ``t`` is granted by cycle
+``t+8+2L`` and sees its ``o_m_rsp_valid[m]`` pulse by cycle ``t+11+3L``,
+where ``L`` is the longest block latency among the transactions involved,
+because round-robin lets at most two other grants in ahead of it.
+
 5.4 Decode and refusal
 ----------------------
 
