@@ -85,6 +85,14 @@ module kd_fifo #(
     count_r <= CNT_W'(DEPTH));
   a_hold_when_stalled : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (o_valid && !i_ready) |=> o_valid);
+
+  // Nothing lost or repeated: the pointers stay count_r apart
+  a_no_write_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push |-> (count_r < CNT_W'(DEPTH)));
+  a_count_step : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    1'b1 |=> (count_r == $past(count_r) + CNT_W'($past(push)) - CNT_W'($past(pop))));
+  a_ptr_distance : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(wr_ptr_r) == ((32'(rd_ptr_r) + 32'(count_r)) % DEPTH));
 `endif
 
 endmodule
