@@ -184,6 +184,34 @@ module kd_regbus
   // No block selected while idle
   a_no_answer_when_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == BUS_IDLE) |-> (blk_sel_r == '0));
+
+  // A waiting master sees at most two other grants before its own, which
+  // gives the answer bound of the register bus timing
+  logic [NUM_MASTERS-1:0][1:0] passed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passed_r <= '0;
+    end else begin
+      for (int m = 0; m < NUM_MASTERS; m++) begin
+        if (!i_m_valid[m] || grant[m]) begin
+          passed_r[m] <= '0;
+        end else if (take && (passed_r[m] != 2'd3)) begin
+          passed_r[m] <= passed_r[m] + 2'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar m = 0; m < NUM_MASTERS; m++) begin : g_fair_assert
+    a_round_robin_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      passed_r[m] <= 2'd2);
+  end
+
+  a_decode_follows_grant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take |=> (state_r == BUS_DECODE));
+  a_resp_then_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == BUS_RESP) |=> (state_r == BUS_IDLE));
 `endif
 
 endmodule

@@ -374,6 +374,11 @@ module kd_tap
   a_one_in_flight : assert property (@(posedge i_tck) disable iff (!xing_rst_n)
     regacc_start |-> !in_flight);
 
+  // Test-Logic-Reset never replays or drops an access: the toggle and the
+  // word move only when an access starts
+  a_toggle_on_start : assert property (@(posedge i_tck) disable iff (!xing_rst_n)
+    !regacc_start |=> $stable(req_tgl_r) && $stable(req_word_r));
+
   // Boundary test controls never active while locked
   a_lock_gates_bsr : assert property (@(posedge i_tck)
     tck_lock |-> !(o_bsr_mode || o_bsr_highz || o_bsr_update || o_bsr_capture || o_bsr_shift));

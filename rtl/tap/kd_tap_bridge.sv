@@ -110,6 +110,13 @@ module kd_tap_bridge
 
   a_valid_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_m_valid && !i_m_grant |=> o_m_valid && $stable(o_m_req));
+
+  // No replay: an access starts only on a request toggle edge, and the
+  // acknowledge toggles once per access
+  a_start_on_edge : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((state_r == BRG_IDLE) && (req_sync == req_seen_r)) |=> (state_r == BRG_IDLE));
+  a_ack_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !((state_r == BRG_WAIT) && i_m_rsp_valid) |=> $stable(ack_tgl_r));
 `endif
 
 endmodule
