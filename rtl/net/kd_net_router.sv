@@ -225,6 +225,13 @@ module kd_net_router
     ((out_push & ~out_room) == '0));
   a_emit_or_drop : assert property (@(posedge i_clk) disable iff (!rst_n)
     !(stage_emit && stage_drop));
+
+  // A staged flit is held until every selected output takes it, and the
+  // flit after a packet end is read as a first header
+  a_stage_held : assert property (@(posedge i_clk) disable iff (!rst_n)
+    (stage_valid_r && !stage_done) |=> (stage_valid_r && $stable(stage_flit_r)));
+  a_frame_restart : assert property (@(posedge i_clk) disable iff (!rst_n)
+    (stage_done && stage_ends) |=> stage_first_r);
 `endif
 
 endmodule

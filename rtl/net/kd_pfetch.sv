@@ -574,6 +574,14 @@ module kd_pfetch
     (state_r != FETCH_RUN) |-> !o_desc_ready);
   a_rready_high : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     live_r |-> o_rready);
+
+  // Bursts offered or in flight, and buffer credits, within their limits
+  a_burst_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bf_count <= OUTSTANDING_W'(AXI_MAX_OUTSTANDING));
+  a_credit_sum : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ({1'b0, free_r} + {1'b0, avail_r}) <= (PBUF_CNT_W + 1)'(PBUF_DEPTH));
+  a_issue_has_credit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ar_issue |-> (free_r >= PBUF_CNT_W'(burst_len)) && (burst_len != '0));
 `endif
 
 endmodule

@@ -363,6 +363,15 @@ module kd_rsp_sink
     (commit_ptr_r - rd_ptr_r) <= (wr_ptr_r - rd_ptr_r));
   a_pop_has_word : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pop |-> (level != '0));
+
+  // Only whole packets become visible, and every dropped packet is counted
+  a_commit_whole : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !commit |=> $stable(commit_ptr_r));
+  a_rollback : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rollback |=> (wr_ptr_r == commit_ptr_r));
+  a_drop_counted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (drop && !drop_count_write && (drop_count_r != '1)) |=>
+      (drop_count_r == $past(drop_count_r) + DATA_W'(1)));
 `endif
 
 endmodule
