@@ -24,7 +24,7 @@ SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
 TEST_SUITES ?= ctl-test test-proc test-fuse test-ra test-mbist test-far test-hub ict-ci \
                test-top-ctl test-lock openocd test-scan+perf-net test-mem+perf-march test-ict-top
 
-.PHONY: all lint elab test ci mutants mutants-ci synth clean
+.PHONY: all lint elab test ci mutants mutants-ci formal synth clean
 all: lint elab test
 
 # CI: every check as one suite, ending with the pass/fail summary
@@ -92,6 +92,14 @@ mutants:
 # Two control and two data rows of every unit's share, 32 in all
 mutants-ci:
 	@$(PYTHON) dv/mutants/run_mutants.py --ci
+
+# -----------------------------------------------------------------------------
+# Formal: SymbiYosys proofs at small sizes
+# -----------------------------------------------------------------------------
+FORMAL_PROOFS ?=
+
+formal:
+	@$(PYTHON) formal/run_formal.py --build $(BUILD)/formal $(FORMAL_PROOFS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,101 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_formal.py : runs the SymbiYosys proofs, one PASS/FAIL line each
+# =============================================================================
+"""Usage: run_formal.py [--build DIR] [--timeout SECONDS] [proof ...]
+
+A proof passes only when sby finishes with PASS. A failure, an undecided
+induction, an error, a missing tool or a time-out is a FAIL."""
+import argparse
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+
+# Proof name, sby file, task or None
+PROOFS = [
+    ("fifo-d1",       "fifo.sby",          "d1"),
+    ("fifo-d3",       "fifo.sby",          "d3"),
+    ("skid",          "skid.sby",          None),
+    ("net-router",    "router.sby",        None),
+    ("regbus",        "regbus.sby",        None),
+    ("regacc",        "regacc.sby",        None),
+    ("rsp-sink",      "rsp_sink.sby",      None),
+    ("pfetch",        "pfetch.sby",        None),
+    ("collar-repair", "collar_repair.sby", None),
+]
+
+
+def sby_settings(path):
+    section, mode, depth, engine = "", "?", None, "?"
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("["):
+            section = line
+        elif section == "[options]" and line.startswith("mode "):
+            mode = line.split()[1]
+        elif section == "[options]" and line.startswith("depth "):
+            depth = int(line.split()[1])
+        elif section == "[engines]" and line:
+            engine = line
+    return mode, depth, engine
+
+
+def run(name, sby, task, build, timeout):
+    mode, depth, engine = sby_settings(HERE / sby)
+    workdir = build / name
+    cmd = ["sby", "-f", "-d", str(workdir), sby]
+    if task:
+        cmd.append(task)
+    start = time.time()
+    try:
+        proc = subprocess.run(cmd, cwd=HERE, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                              text=True, timeout=timeout)
+        out, code = proc.stdout, proc.returncode
+    except subprocess.TimeoutExpired:
+        out, code = "", None
+    seconds = time.time() - start
+    (build / f"{name}.log").write_text(out)
+    done = re.search(r"DONE \((\w+), rc=(\d+)\)", out)
+    status = done.group(1) if done else ("TIMEOUT" if code is None else "ERROR")
+    if mode == "bmc":
+        scope = f"bounded to {depth} cycles"
+    else:
+        scope = "induction" if depth is None else f"induction, depth {depth}"
+    print(f"  {name}: mode {mode}, {scope}, engine {engine}, {seconds:.0f} s, {status}")
+    ok = code == 0 and status == "PASS"
+    print(f"{'PASS' if ok else 'FAIL'} {name}")
+    sys.stdout.flush()
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=str(HERE.parent / "build" / "formal"))
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("proofs", nargs="*")
+    args = parser.parse_args()
+    build = Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    selected = [p for p in PROOFS if not args.proofs or p[0] in args.proofs]
+    if args.proofs and len(selected) != len(args.proofs):
+        known = {p[0] for p in PROOFS}
+        for name in args.proofs:
+            if name not in known:
+                print(f"FAIL {name}")
+        return 1
+    if shutil.which("sby") is None:
+        for name, _, _ in selected:
+            print(f"FAIL {name}")
+        print("sby not found")
+        return 1
+    failed = [p[0] for p in selected if not run(*p, build, args.timeout)]
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
