@@ -346,6 +346,19 @@ module kd_collar_repair #(
     (o_srow_en & ~ROW_EXIST) == '0);
   a_col_unused : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_scol_en & ~COL_EXIST) == '0);
+
+  // A retired spare never matches an address; the column vectors follow
+  // the spares one cycle later
+  for (genvar i = 0; i < NR; i++) begin : g_row_assert
+    a_retired_row_off : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (rows_r[i].state == SPARE_RETIRED) |-> !o_srow_en[i]);
+  end
+  for (genvar j = 0; j < NC; j++) begin : g_col_assert
+    a_retired_col_off : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cols_r[j].state == SPARE_RETIRED) |-> !o_scol_en[j]);
+    a_retired_col_mask : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cols_r[j].state == SPARE_RETIRED) |=> (col_onehot_r[j] == '0));
+  end
 `endif
 
 endmodule
