@@ -181,7 +181,7 @@ module kd_pfetch_formal
         assert (beats_owed_r + offered_beats <= (CNT_W + PBUF_CNT_W)'(reserved));
       end
 
-      // Inductive strengthening
+      // Model consistency
       assert (u_dut.bf_count == OUTSTANDING_W'(open_r + CNT_W'(arvalid)));
       assert (beats_owed_r == queued_beats - (CNT_W + PBUF_CNT_W)'(beat_r));
       if (open_r == '0) begin

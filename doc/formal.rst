@@ -1,0 +1,110 @@
+==============
+Formal proofs
+==============
+
+.. contents::
+   :depth: 2
+
+1. Design
+=========
+
+The proofs cover the properties that random simulation reaches least often:
+ordering, loss and duplication in buffers, one owner at a time, and answers
+within a bound. Each proof has its own harness module in ``formal/`` that
+instantiates the RTL at the smallest size where requests collide, drives it
+from free inputs under stated assumptions, and checks it with immediate
+assertions. The harness observes ports where it can and reads internal
+signals by hierarchical name only where a proof by induction needs them.
+
+Yosys reads the RTL with ``read_slang`` and ``SYNTHESIS`` defined, so the
+modules' own assertion blocks are left out of the proofs. Each proved
+property is also written as a concurrent assertion at the end of its RTL
+module, so Verilator checks it in every simulation with assertions on.
+
+A proof by induction (``mode prove``) holds for every reachable state. A
+bounded proof (``mode bmc``) holds for every input sequence up to its depth
+from reset and says nothing beyond it.
+
+2. Proofs
+=========
+
+2.1 Properties
+--------------
+
+The proofs and their properties are listed in the following table.
+
+===============  ====================  ===========================================
+Proof            Module and size       Properties
+===============  ====================  ===========================================
+fifo-d1          ``kd_fifo``, depth 1  Every word leaves once and in order
+fifo-d3          ``kd_fifo``, depth 3  (words carry their sequence number), no
+                                       write when full, counts match the contents
+skid             ``kd_skid``           As for the FIFO, at most two words held,
+                                       ready low only when both are held
+net-router       ``kd_net_router``,    Every output delivers only the flits of
+                 router 0, outputs 0   the packets that select it, each once, in
+                 and 1 selectable      arrival order and without a gap, with
+                                       ``last``, ``abort`` and data unchanged,
+                                       and headers only after their mask
+regbus           ``kd_regbus``, block  One grant at a time and only when idle,
+                 latency 1 or 2        one answer per grant to its owner, grant
+                                       within ``8+2L`` and answer within
+                                       ``11+3L`` cycles of raising valid
+regacc           ``kd_tap`` and        No access replayed or lost across
+                 ``kd_tap_bridge``,    Test-Logic-Reset or TRST, at most one in
+                 TCK and i_clk free    flight, the bus request equals the word
+                                       of the Update-DR that started it
+rsp-sink         ``kd_rsp_sink``       The FIFO level grows only by whole good
+                                       packets that fit, and DROP_COUNT equals
+                                       the good packets that did not fit
+pfetch           ``kd_pfetch``         At most 16 bursts offered or in flight,
+                                       buffer credits never above the buffer,
+                                       beats owed by AXI never above the credits
+                                       reserved for them
+collar-repair    ``kd_collar_repair``, A retired spare never matches an address
+                 2 rows, 2 columns     (row enable low, column one-hot vector
+                                       zero from the next cycle)
+===============  ====================  ===========================================
+
+2.2 Assumptions
+---------------
+
+Every harness starts with reset held low and keeps each handshake rule of
+the specification that its inputs must obey. The further assumptions are
+these:
+
+* regbus: masters hold valid and the request until granted and wait for the
+  answer before the next request; a block answers its pulse once within
+  ``L`` cycles, ``L`` at most 2.
+* regacc: TCK, i_clk, TRST and TMS are free; the functional reset is applied
+  once at the start; the register bus grants only a valid request and
+  answers only a granted one. The lock is high at reset, may clear once and
+  never clears after it has set again, which is all that the lock sources
+  allow. Without that assumption the proof fails: a lock that sets during
+  Capture-DR and clears before Update-DR leaves the capture-busy flag clear,
+  and the Update-DR starts a second access while one is in flight.
+* net-router: one reset at the start; the input holds a refused flit; the
+  mask selects outputs 0 and 1 only, which still makes two outputs contend.
+  The proof is bounded, so it shows no loss only for flits that an output
+  delivers after them. That every selected flit is delivered is left to the
+  router tests.
+* pfetch: the AXI slave returns each burst with the length it was given, in
+  order. Descriptors are shorter than 4,096 words and below address
+  ``0x10000``. The pattern buffer read data is a free input, because no
+  control decision depends on it. The proof is bounded, and within its bound
+  fewer than 16 bursts can be issued, so it checks the credit rules but does
+  not reach the burst limit. The limit rests on the burst queue, whose depth
+  is 16, and on the FIFO proof.
+* rsp-sink: the response FIFO depth is the package value, because the depth
+  is not a module parameter. The proof closes by induction, so the depth
+  does not change its run time. The RAM read data is a free input.
+
+3. Running
+==========
+
+``make formal`` runs every proof with ``formal/run_formal.py`` and prints one
+``PASS <name>`` or ``FAIL <name>`` line each, after a line with the mode,
+depth, engine, time and sby status. A proof passes only when sby reports
+PASS. A failure, an induction that does not close, an error or a time-out
+is a FAIL. Work folders and logs go to ``build/formal/``. Names of proofs
+can be given to run a subset, for example ``make formal FORMAL_PROOFS=regbus``.

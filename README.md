@@ -78,6 +78,7 @@ The main make targets are listed in the following table.
 | `perf-net`, `perf-march`, `perf-ict`, `ra-check`, `scan-long` | Long statistical and performance runs, outside CI |
 | `synth` | ASAP7 synthesis and slow-corner timing, outside CI |
 | `model` | Murphi models of the REGACC crossing and the root ordering, outside CI |
+| `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch and collar repair (`doc/formal.rst`), outside CI |
 
 ## Measured results
 
@@ -105,6 +106,22 @@ measured on RTL that has not changed since.
 | kd_scan_ep | 20,537 | 2,848.9 | +1,322.2 |
 | kd_mem_collar 4,096×72 | 27,965 | 3,688.0 | +1,114.9 |
 | kd_mem_collar 16,384×144 | 33,393 | 4,395.6 | +1,060.4 |
+
+`make formal` (`doc/formal.rst`) gave the following on a shared machine
+under heavy load (load average above 40); wall times vary with the load.
+The regbus, regacc and rsp-sink proofs were also run alone earlier at
+lighter load.
+
+| Proof | Mode | Depth | Engine | Time (s) | Result |
+|---|---|---|---|---|---|
+| fifo-d1, fifo-d3 | prove | induction | abc pdr | 3, 5 | PASS |
+| skid | prove | induction | abc pdr | 3 | PASS |
+| net-router | bmc | bounded to 12 cycles | abc bmc3 | 14 | PASS |
+| regbus | prove | induction | abc pdr | 670 (alone: 7) | time-out at 600 s (alone: PASS) |
+| regacc | prove | induction | abc pdr, two clocks | 615 (alone: 59) | time-out at 600 s (alone: PASS) |
+| rsp-sink | prove | k-induction, depth 3 | smtbmc yices | 599 (alone: 10) | PASS |
+| pfetch | bmc | bounded to 12 cycles | abc bmc3 | 35 | PASS |
+| collar-repair | prove | induction | abc pdr | 3 | PASS |
 
 ## Known issues
 
@@ -143,7 +160,11 @@ measured on RTL that has not changed since.
   subset and are listed in `dv/known_issues.txt`, so CI reports them as known
   failures. Rows M023 and M054 are waived with reasons in
   `dv/mutants/waivers.tsv`.
-- Coverage and formal targets are not built. The interconnect engine's unit
+- The coverage target is not built, and `make formal` is not yet part of
+  `make ci`. The router and fetch proofs are bounded to 12 cycles, which
+  does not reach 16 bursts in flight, and the router proof does not show
+  that every selected flit is delivered. The regbus and regacc proofs time
+  out at 600 s when the machine is heavily loaded. The interconnect engine's unit
   reference model was written by its designer; the whole-quadrant
   interconnect tests use an independent model.
 
