@@ -82,6 +82,7 @@ The main make targets are listed in the following table.
 | `pnr`, `pnr-report` | ASAP7 layout by the OpenROAD flow, and its figures, outside CI |
 | `gls` | Gate-level simulation of the synthesized netlists, outside CI |
 | `model` | Murphi models of the REGACC crossing and the root ordering, outside CI |
+| `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch and collar repair (`doc/formal.rst`), outside CI |
 
 ## Coverage
 
@@ -199,6 +200,22 @@ the following table.
 | `gls-top`, control-path test `proc_flow` in Verilator | kd_top from `make synth` | Not run, the Verilator build ran out of memory on the shared machine |
 | `gls-units` for the other laid-out units | | Not run, no layout |
 
+`make formal` (`doc/formal.rst`) gave the following on a shared machine
+under heavy load (load average above 40); wall times vary with the load.
+The regbus, regacc and rsp-sink proofs were also run alone earlier at
+lighter load.
+
+| Proof | Mode | Depth | Engine | Time (s) | Result |
+|---|---|---|---|---|---|
+| fifo-d1, fifo-d3 | prove | induction | abc pdr | 3, 5 | PASS |
+| skid | prove | induction | abc pdr | 3 | PASS |
+| net-router | bmc | bounded to 12 cycles | abc bmc3 | 14 | PASS |
+| regbus | prove | induction | abc pdr | 670 (alone: 7) | time-out at 600 s (alone: PASS) |
+| regacc | prove | induction | abc pdr, two clocks | 615 (alone: 59) | time-out at 600 s (alone: PASS) |
+| rsp-sink | prove | k-induction, depth 3 | smtbmc yices | 599 (alone: 10) | PASS |
+| pfetch | bmc | bounded to 12 cycles | abc bmc3 | 35 | PASS |
+| collar-repair | prove | induction | abc pdr | 3 | PASS |
+
 ## Known issues
 
 - The analyser's repair record depends on the order of the failing reads.
@@ -230,7 +247,7 @@ the following table.
   difference there in nine cycles. M058 (the reset value of `c1_level_r`) is
   proved equivalent by the sequential proof. Rows M023 and M054 are waived
   with reasons in `dv/mutants/waivers.tsv`.
-- Coverage and formal targets are not built. The interconnect engine's unit
+- The interconnect engine's unit
   reference model was written by its designer; the whole-quadrant
   interconnect tests use an independent model.
 
