@@ -109,16 +109,17 @@ measured on RTL that has not changed since.
 
 `make formal` (`doc/formal.rst`) gave the following on a shared machine
 under heavy load (load average above 40); wall times vary with the load.
-The regbus, regacc and rsp-sink proofs were also run alone earlier at
-lighter load.
+The regbus and regacc proofs were rerun alone with `make formal
+FORMAL_PROOFS="regbus regacc"` as the load fell, and rsp-sink took 10 s in
+an earlier run alone.
 
 | Proof | Mode | Depth | Engine | Time (s) | Result |
 |---|---|---|---|---|---|
 | fifo-d1, fifo-d3 | prove | induction | abc pdr | 3, 5 | PASS |
 | skid | prove | induction | abc pdr | 3 | PASS |
 | net-router | bmc | bounded to 12 cycles | abc bmc3 | 14 | PASS |
-| regbus | prove | induction | abc pdr | 670 (alone: 7) | time-out at 600 s (alone: PASS) |
-| regacc | prove | induction | abc pdr, two clocks | 615 (alone: 59) | time-out at 600 s (alone: PASS) |
+| regbus | prove | induction | abc pdr | 670 (rerun: 110) | time-out at 600 s (rerun: PASS) |
+| regacc | prove | induction | abc pdr, two clocks | 615 (rerun: 35) | time-out at 600 s (rerun: PASS) |
 | rsp-sink | prove | k-induction, depth 3 | smtbmc yices | 599 (alone: 10) | PASS |
 | pfetch | bmc | bounded to 12 cycles | abc bmc3 | 35 | PASS |
 | collar-repair | prove | induction | abc pdr | 3 | PASS |
