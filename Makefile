@@ -34,10 +34,10 @@ CI_COVERAGE ?= 0
 
 ci:
 ifeq ($(CI_COVERAGE),1)
-	@$(PYTHON) dv/run_suites.py lint elab COVERAGE=1 BUILD=$(COV_BUILD) $(TEST_SUITES) \
+	@$(PYTHON) dv/run_suites.py lint elab formal COVERAGE=1 BUILD=$(COV_BUILD) $(TEST_SUITES) \
 	  --then cov-report mutants-ci
 else
-	@$(PYTHON) dv/run_suites.py lint elab $(TEST_SUITES) mutants-ci
+	@$(PYTHON) dv/run_suites.py lint elab formal $(TEST_SUITES) mutants-ci
 endif
 
 # -----------------------------------------------------------------------------

@@ -65,7 +65,8 @@ module kd_skid #(
   a_skid_behind_out : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     skid_valid_r |-> out_valid_r);
   a_skid_takes_word : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (i_valid && o_ready && o_valid && !i_ready) |=> (skid_valid_r && (skid_data_r == $past(i_data))));
+    (i_valid && o_ready && o_valid && !i_ready)
+      |=> (skid_valid_r && (skid_data_r == $past(i_data))));
   a_skid_next : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (o_valid && i_ready && skid_valid_r) |=> (o_valid && (o_data == $past(skid_data_r))));
 `endif
