@@ -537,8 +537,9 @@ NOP             None
 WRITE           Write the background pattern at ``addr``, inverted if
                 ``invert``, in every collar whose depth exceeds ``addr``
 READ            Read and compare against the same pattern
-RUN_START       Start of a run: clear fail state; ``arg[1:0]`` is the mode
-                (``mbist_mode_e``)
+RUN_START       Start of a pass: clear fail state; ``arg[1:0]`` is the mode
+                (``mbist_mode_e``), and ``arg[2]`` is set on every pass after
+                the first of a run
 RUN_END         End of a run: the analyser computes its final allocation
 APPLY           Merge the analyser's result into the repair register as soft
                 repair
@@ -551,7 +552,9 @@ ABORT           End a run at once; collars return to functional
 ==============  ==============================================================
 
 A collar raises ``o_fail`` exactly ``MOP_FAIL_DELAY`` cycles after a READ
-arrives at its input register when any compared bit differs. A READBACK
+arrives at its input register when any compared bit differs. The same line
+carries the collar's acknowledge of RUN_START and its report at the end of a
+pass, at the cycles given in the March section (``doc/interface/mbist.rst``). A READBACK
 answer is four bytes, least significant first, on four consecutive cycles
 with ``o_rb_valid`` high, starting at most ``MOP_RB_DELAY_MAX`` cycles after
 the command arrives. Collars not addressed hold ``o_rb_valid`` and

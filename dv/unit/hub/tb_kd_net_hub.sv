@@ -1307,6 +1307,43 @@ module tb_kd_net_hub;
     end
   endfunction
 
+  // A response 2^20 words longer than its header says. The word counter
+  // wraps, so only the sticky malformed flag keeps it out of the FIFO.
+  task automatic t_rsp_len_wrap();
+    logic [31:0] w[$];
+    logic [31:0] good[$];
+    logic [31:0] d;
+
+    watchdog_limit = cyc + 3_000_000;
+    ring_gap_pct   = 0;
+    reg_wr(1'b1, NET_SUM_CLEAR, 32'hFFFF_FFFF);
+    reg_wr(1'b1, NET_DROP_COUNT, 32'h0);
+    reg_wr(1'b1, NET_BAD_COUNT, 32'h0);
+
+    build_resp(0, 3, 32'h0000_5A5A, 1'b0, 4, w);
+    for (int i = 0; i < (1 << PKT_LEN_W); i++) w.push_back($urandom);
+    ring_send(w, 1'b0);
+    repeat (8) @(negedge clk);
+    reg_expect(1'b1, NET_BAD_COUNT, 32'h1);
+    reg_expect(1'b1, NET_DROP_COUNT, 32'h0);
+    reg_expect(1'b1, NET_RSP_LEVEL, 32'h0, 32'h0000_03FF);
+
+    // A good packet after it is stored whole
+    build_resp(0, 4, 32'h0000_A5A5, 1'b1, 4, good);
+    ring_send(good, 1'b0);
+    repeat (8) @(negedge clk);
+    reg_expect(1'b1, NET_BAD_COUNT, 32'h1);
+    reg_expect(1'b1, NET_RSP_LEVEL, 32'(good.size()), 32'h0000_03FF);
+    foreach (good[j]) begin
+      reg_rd(1'b1, NET_RSP_DATA, d);
+      if (d != good[j]) begin
+        fail($sformatf("word %0d after the wrapped packet is %h, expected %h", j, d, good[j]));
+        break;
+      end
+    end
+    $display("rsp_len_wrap: %0d flits rejected, %0d words stored after", w.size(), good.size());
+  endtask
+
   task automatic t_rsp_bad_count();
     logic [31:0] w[$];
     bit          lasts[$];
@@ -1729,6 +1766,7 @@ module tb_kd_net_hub;
       "lock":  t_lock();
       "sink":  t_sink();
       "rsp_bad_count": t_rsp_bad_count();
+      "rsp_len_wrap": t_rsp_len_wrap();
       "reset": t_reset();
       "perf":  t_perf();
       default: fail($sformatf("unknown test %s", test));
