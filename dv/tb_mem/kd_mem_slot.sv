@@ -43,6 +43,7 @@ module kd_mem_slot #(
   logic [MAX_SPARE_ROWS-1:0][AW-1:0]     srow_addr;
   logic [MAX_SPARE_COLS-1:0]             scol_en;
   logic [MAX_SPARE_COLS-1:0][7:0]        scol_bit;
+  logic                                  collar_fail;
 
   kd_mem_collar #(
     .DEPTH      (DEPTH),
@@ -56,7 +57,7 @@ module kd_mem_slot #(
     .i_lock       (i_lock),
     .i_collar_id  (i_id[COLLAR_ID_W-1:0]),
     .i_mop        (i_mop),
-    .o_fail       (o_fail),
+    .o_fail       (collar_fail),
     .o_rb_valid   (o_rb_valid),
     .o_rb_data    (o_rb_data),
     .i_func_en    (func_en),
@@ -94,6 +95,36 @@ module kd_mem_slot #(
     .i_scol_en   (scol_en),
     .i_scol_bit  (scol_bit)
   );
+
+  // ===========================================================================
+  // Late report on the return line
+  // ===========================================================================
+  // A test sets report_delay to hold back whatever this collar returns from
+  // cycle t+8 to t+52 after RUN_END on its op bus, and to send it that many
+  // cycles later, so the controller sees a late verdict.
+  int unsigned report_delay = 0;
+  int unsigned since_end    = 1000;
+  longint      slot_cyc     = 0;
+  longint      late_at [$];
+  logic        late_fail    = 1'b0;
+  logic        hold         = 1'b0;
+
+  always @(posedge i_clk) begin
+    slot_cyc++;
+    if (since_end < 1000) since_end++;
+    if (hold && collar_fail) late_at.push_back(slot_cyc - 1 + longint'(report_delay));
+    if (i_mop.cmd == MCMD_RUN_END) since_end = 1;
+    hold <= report_delay != 0 && since_end >= MOP_FAIL_DELAY &&
+            since_end <= kd_mbist_pkg::VERDICT_TIMEOUT;
+    if (late_at.size() != 0 && late_at[0] == slot_cyc) begin
+      late_fail <= 1'b1;
+      void'(late_at.pop_front());
+    end else begin
+      late_fail <= 1'b0;
+    end
+  end
+
+  assign o_fail = hold ? 1'b0 : (collar_fail | late_fail);
 
   // ===========================================================================
   // Functional traffic

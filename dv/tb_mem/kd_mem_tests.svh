@@ -111,12 +111,18 @@
   kd_mem_img   ref_img   [NUM_MEMS];
   mfail_t      mem_fails [NUM_MEMS][$];
   xlog_t       exp_log   [NUM_MBIST][$];
+  mbist_mode_e run_mode  [NUM_MBIST];
+  int unsigned run_passes[NUM_MBIST];
+  bit          run_fail  [NUM_MBIST];
+  int unsigned run_last  [NUM_MBIST];
 
   task automatic setup(input int unsigned c, input mbist_mode_e mode, input int unsigned depth,
                        input background_e bg, input alg_e a, input int unsigned passes = 1);
     algorithm(a, run_uc[c], run_nelem[c]);
-    run_depth[c] = depth;
-    run_bg[c]    = bg;
+    run_depth[c]  = depth;
+    run_bg[c]     = bg;
+    run_mode[c]   = mode;
+    run_passes[c] = passes;
     wr(mb(c, MB_MODE), 32'(mode));
     wr(mb(c, MB_PASSES), passes);
     wr(mb(c, MB_DEPTH), depth);
@@ -145,6 +151,7 @@
       march_ref(ref_img[id], use_cur ? imgs[id].cur_sel : sel_of[id], run_uc[c], run_nelem[c],
                 run_depth[c], run_bg[c], f);
       foreach (f[i]) begin
+        f[i].pass = pass;
         mem_fails[id].push_back(f[i]);
         if (!mask_at.exists(f[i].seq)) mask_at[f[i].seq] = '0;
         mask_at[f[i].seq][k] = 1'b1;
@@ -173,6 +180,77 @@
       exp_log[c].push_back(x);
     end
   endfunction
+
+  // Whole run of controller c on the collar reference: every pass with its
+  // log, blame, verdicts and APPLY. A pass numbered late_pass ends the run
+  // as late, with no APPLY.
+  function automatic void ref_run(input int unsigned c, input int late_pass = -1);
+    sel_t sels [NUM_MEMS];
+    ref_snapshot(c);
+    for (int unsigned p = 0; ; p++) begin
+      bit any = 1'b0;
+      int unsigned first_new [NUM_MEMS];
+      for (int k = 0; k < int'(COLLARS_PER_MBIST); k++) begin
+        int unsigned id = c * COLLARS_PER_MBIST + k;
+        crefs[id].run_start(run_mode[c], p > 0);
+        sels[id]   = crefs[id].sel();
+        first_new[id] = mem_fails[id].size();
+      end
+      ref_pass(c, p, 1'b0, sels);
+      for (int k = 0; k < int'(COLLARS_PER_MBIST); k++) begin
+        int unsigned id = c * COLLARS_PER_MBIST + k;
+        for (int i = first_new[id]; i < mem_fails[id].size(); i++)
+          crefs[id].fail_read(mem_fails[id][i].addr, mem_fails[id][i].bits);
+        crefs[id].run_end();
+        any |= crefs[id].failed;
+      end
+      run_last[c] = p;
+      if (int'(p) == late_pass) begin
+        run_fail[c] = 1'b1;
+        return;
+      end
+      if (run_mode[c] != MMODE_REPAIR || !any) begin
+        run_fail[c] = any;
+        return;
+      end
+      if (p + 1 >= run_passes[c]) begin
+        run_fail[c] = 1'b1;
+        return;
+      end
+      for (int k = 0; k < int'(COLLARS_PER_MBIST); k++) crefs[c * COLLARS_PER_MBIST + k].apply();
+    end
+  endfunction
+
+  // Resets every collar reference, as a power-on reset does
+  function automatic void ref_reset_collars();
+    foreach (crefs[m]) crefs[m].reset();
+  endfunction
+
+  // Read-back of every spare and RB_STATUS against the collar reference
+  task automatic check_collar(input int unsigned id, input string tag);
+    rrepair_t    r;
+    logic [31:0] v;
+    rrepair_t    e = crefs[id].rep;
+    read_repair(id, r);
+    for (int s = 0; s < int'(imgs[id].spare_rows); s++)
+      chk(r.rows[s].state == e.rows[s].state && r.rows[s].origin == e.rows[s].origin &&
+          r.rows[s].dirty == e.rows[s].dirty &&
+          (r.rows[s].state != SPARE_USED || r.rows[s].target == e.rows[s].target),
+          $sformatf("%s mem %0d spare row %0d: state %0d origin %0d dirty %0d target %0d, expected %0d %0d %0d %0d",
+                    tag, id, s, r.rows[s].state, r.rows[s].origin, r.rows[s].dirty, r.rows[s].target,
+                    e.rows[s].state, e.rows[s].origin, e.rows[s].dirty, e.rows[s].target));
+    for (int s = 0; s < int'(imgs[id].spare_cols); s++)
+      chk(r.cols[s].state == e.cols[s].state && r.cols[s].origin == e.cols[s].origin &&
+          r.cols[s].dirty == e.cols[s].dirty &&
+          (r.cols[s].state != SPARE_USED || r.cols[s].target == e.cols[s].target),
+          $sformatf("%s mem %0d spare col %0d: state %0d origin %0d dirty %0d target %0d, expected %0d %0d %0d %0d",
+                    tag, id, s, r.cols[s].state, r.cols[s].origin, r.cols[s].dirty, r.cols[s].target,
+                    e.cols[s].state, e.cols[s].origin, e.cols[s].dirty, e.cols[s].target));
+    readback(id, RB_STATUS, v);
+    chk((v & 32'h3337_7737) == crefs[id].status(),
+        $sformatf("%s mem %0d RB_STATUS 0x%08h, expected 0x%08h", tag, id, v & 32'h3337_7737,
+                  crefs[id].status()));
+  endtask
 
   task automatic start(input int unsigned c);
     wr(mb(c, MB_CTRL), 32'(1 << CTRL_START_BIT));
@@ -286,7 +364,7 @@
   endfunction
 
   function automatic void clear_faults();
-    for (int m = 0; m < int'(NUM_MEMS); m++) imgs[m].faults = {};
+    for (int m = 0; m < int'(NUM_MEMS); m++) imgs[m].clear_faults();
   endfunction
 
   // ===========================================================================
@@ -305,7 +383,7 @@
         int unsigned c  = i % NUM_MBIST;
         int unsigned id = c * COLLARS_PER_MBIST + ($urandom() % COLLARS_PER_MBIST);
         fault_t f = make_fault(id, fault_kind_e'(kind % NUM_FAULT_KINDS), 256);
-        imgs[id].faults.push_back(f);
+        imgs[id].add_fault(f);
         faulty.push_back(id);
         if (r == 0) $display("  run %0d mem %0d: %s", r, id, fault_str(f));
         kind++;
@@ -346,7 +424,7 @@
         for (int i = 0; i < 3; i++) begin
           f.kind = ($urandom() % 2) ? F_SA0 : F_SA1;
           f.victim = main_cell($urandom() % rows, $urandom() % w);
-          imgs[id].faults.push_back(f);
+          imgs[id].add_fault(f);
         end
       end
       1: begin  // one row with many bits
@@ -354,7 +432,7 @@
         for (int i = 0; i < 4; i++) begin
           f.kind = F_SA1;
           f.victim = main_cell(r, (i * 3 + 1) % w);
-          imgs[id].faults.push_back(f);
+          imgs[id].add_fault(f);
         end
       end
       2: begin  // one column over many rows
@@ -362,7 +440,7 @@
         for (int i = 0; i < 6; i++) begin
           f.kind = F_SA0;
           f.victim = main_cell((i * 7 + 3) % rows, b);
-          imgs[id].faults.push_back(f);
+          imgs[id].add_fault(f);
         end
       end
       3: begin  // unrepairable: more rows and columns than spares
@@ -370,12 +448,12 @@
           for (int j = 0; j < int'(sc + 1); j++) begin
             f.kind = F_SA1;
             f.victim = main_cell((i * 5 + 2) % rows, (j * 2 + i * 3) % w);
-            imgs[id].faults.push_back(f);
+            imgs[id].add_fault(f);
           end
       end
       default: begin  // decoder and coupling
-        imgs[id].faults.push_back(make_fault(id, F_AF_WRONG, depth));
-        imgs[id].faults.push_back(make_fault(id, F_CF_ID, depth));
+        imgs[id].add_fault(make_fault(id, F_AF_WRONG, depth));
+        imgs[id].add_fault(make_fault(id, F_CF_ID, depth));
       end
     endcase
   endfunction
@@ -430,7 +508,8 @@
         if (r.rows[s].state == SPARE_USED) begin
           used++;
           chk(s < int'(imgs[m].spare_rows), $sformatf("mem %0d uses absent spare row %0d", m, s));
-          chk(r.rows[s].origin == ORIGIN_SOFT && r.rows[s].dirty, $sformatf("mem %0d row %0d not soft/dirty", m, s));
+          chk(r.rows[s].origin == ORIGIN_SOFT && !r.rows[s].dirty,
+              $sformatf("mem %0d row %0d not soft and unchecked (mbist.rst 2.7)", m, s));
         end
       for (int s = 0; s < int'(MAX_SPARE_COLS); s++)
         if (r.cols[s].state == SPARE_USED) begin
@@ -477,49 +556,39 @@
     int unsigned id = 1;   // 128x16, 4 spare rows, 2 spare columns
     fault_t      f;
     rrepair_t    r;
-    sel_t        s1;
-    sel_t        sels [NUM_MEMS];
     logic [31:0] st;
     fcell_t      cells [$];
+    ref_reset_collars();
     power_up();
     f = '0;
     for (int i = 0; i < 3; i++) begin
       f.kind = F_SA1;
       f.victim = main_cell(10, 1 + 4 * i);
-      imgs[id].faults.push_back(f);
+      imgs[id].add_fault(f);
     end
     // Spare row 0 is the one a must-repair row takes first (ra.rst 2.2)
     f.kind = F_SA0;
     f.victim = srow_cell(0, 2);
-    imgs[id].faults.push_back(f);
-    setup(0, MMODE_REPAIR, 128, BG_SOLID, ALG_MARCH_CM, 3);
-    ref_snapshot(0);
-    ref_pass(0, 0);
-    foreach (sels[m]) sels[m] = imgs[m].cur_sel;
-    s1 = '0;
-    s1.srow_en[0] = 1'b1;
-    s1.srow_addr[0] = 10;
-    sels[id] = s1;
-    ref_pass(0, 1, 1'b0, sels);
-    s1 = '0;
-    s1.srow_en[1] = 1'b1;
-    s1.srow_addr[1] = 10;
-    sels[id] = s1;
-    ref_pass(0, 2, 1'b0, sels);
-    chk(mem_fails[id].size() > 0, "reference: spare-row fault not seen in pass 1");
+    imgs[id].add_fault(f);
+    setup(0, MMODE_REPAIR, 128, BG_SOLID, ALG_MARCH_CM, 5);
+    ref_run(0);
+    chk(mem_fails[id].size() > 0, "reference: spare-row fault not seen");
+    chk(!run_fail[0] && run_last[0] == 3, $sformatf("reference: fail %0d last pass %0d, expected pass in 4 passes",
+                                                   run_fail[0], run_last[0]));
     start(0);
     wait_done(0, st);
-    chk(st[11:8] == 2, $sformatf("last pass %0d, expected 2 (mbist.rst 1.4)", st[11:8]));
-    check_log(0, "repair", 0);
+    chk(st[11:8] == run_last[0], $sformatf("last pass %0d, expected %0d (mbist.rst 1.4)", st[11:8], run_last[0]));
+    check_log(0, "repair", run_fail[0]);
+    check_collar(id, "retire");
     read_repair(id, r);
     chk(r.rows[0].state == SPARE_RETIRED && r.rows[0].origin == ORIGIN_SOFT && r.rows[0].dirty,
         $sformatf("spare row 0 state %0d origin %0d dirty %0d, expected retired soft dirty (mbist.rst 2.7)",
                   r.rows[0].state, r.rows[0].origin, r.rows[0].dirty));
-    chk(r.rows[1].state == SPARE_USED && r.rows[1].target == 10,
-        $sformatf("spare row 1 state %0d target %0d, expected used row 10", r.rows[1].state, r.rows[1].target));
-    chk(r.rows[2].state == SPARE_FREE && r.rows[3].state == SPARE_FREE && r.cols[0].state == SPARE_FREE,
-        "other spares not free");
-    chk(sel_equal(imgs[id].cur_sel, s1), $sformatf("SRAM selects%s, expected%s", sel_str(imgs[id].cur_sel), sel_str(s1)));
+    chk(r.rows[1].state == SPARE_USED && r.rows[1].target == 10 && r.rows[1].dirty,
+        $sformatf("spare row 1 state %0d target %0d dirty %0d, expected used row 10 checked", r.rows[1].state,
+                  r.rows[1].target, r.rows[1].dirty));
+    chk(sel_equal(imgs[id].cur_sel, crefs[id].sel()),
+        $sformatf("SRAM selects%s, expected%s", sel_str(imgs[id].cur_sel), sel_str(crefs[id].sel())));
     // Final record covers every main cell that failed
     fail_cells(mem_fails[id], imgs[id].width, cells);
     foreach (cells[j]) chk(cells[j].row == 10, $sformatf("unexpected failing row %0d", cells[j].row));
@@ -534,7 +603,7 @@
     power_up();
     for (int i = 0; i < 8; i++) begin
       int unsigned id = $urandom() % NUM_MEMS;
-      imgs[id].faults.push_back(make_fault(id, fault_kind_e'(i % NUM_FAULT_KINDS), 256));
+      imgs[id].add_fault(make_fault(id, fault_kind_e'(i % NUM_FAULT_KINDS), 256));
     end
     for (int c = 0; c < int'(NUM_MBIST); c++) begin
       setup(c, MMODE_ANALYSE, 256, BG_SOLID, ALG_MARCH_CM);
@@ -621,6 +690,7 @@
       end else begin
         if (es[i].index < imgs[m].spare_rows) exp_rep[m].rows[es[i].index] = s;
       end
+      crefs[m].set_spare(es[i].is_col, es[i].index, s.state, ORIGIN_FUSE, s.target);
     end
   endfunction
 
@@ -697,11 +767,11 @@
     end
     // Faults inside used spares are seen; a fault in a replaced main cell is not
     f = '0;
-    f.kind = F_SA1; f.victim = srow_cell(0, 3);  imgs[1].faults.push_back(f);
-    f.kind = F_SA0; f.victim = scol_cell(1, 21); imgs[33].faults.push_back(f);
-    f.kind = F_SA1; f.victim = main_cell(5, 0);  imgs[1].faults.push_back(f);
-    f.kind = F_TF_UP; f.victim = srow_cell(1, 1); imgs[0].faults.push_back(f);
-    f.kind = F_SA1; f.victim = scol_cell(0, 200); imgs[127].faults.push_back(f);
+    f.kind = F_SA1; f.victim = srow_cell(0, 3);  imgs[1].add_fault(f);
+    f.kind = F_SA0; f.victim = scol_cell(1, 21); imgs[33].add_fault(f);
+    f.kind = F_SA1; f.victim = main_cell(5, 0);  imgs[1].add_fault(f);
+    f.kind = F_TF_UP; f.victim = srow_cell(1, 1); imgs[0].add_fault(f);
+    f.kind = F_SA1; f.victim = scol_cell(0, 200); imgs[127].add_fault(f);
     march_all("fused");
   endtask
 
@@ -767,12 +837,12 @@
     // Field faults: inside fused spare row 0 of mem 1, a new row in mem 40,
     // a column in mem 65
     f = '0;
-    f.kind = F_SA0; f.victim = srow_cell(0, 2); imgs[1].faults.push_back(f);
+    f.kind = F_SA0; f.victim = srow_cell(0, 2); imgs[1].add_fault(f);
     for (int i = 0; i < 3; i++) begin
-      f.kind = F_SA1; f.victim = main_cell(100, 5 + 9 * i); imgs[40].faults.push_back(f);
+      f.kind = F_SA1; f.victim = main_cell(100, 5 + 9 * i); imgs[40].add_fault(f);
     end
     for (int i = 0; i < 5; i++) begin
-      f.kind = F_SA0; f.victim = main_cell(20 + 11 * i, 4); imgs[65].faults.push_back(f);
+      f.kind = F_SA0; f.victim = main_cell(20 + 11 * i, 4); imgs[65].add_fault(f);
     end
     for (int c = 0; c < 3; c++) setup(c, MMODE_REPAIR, 256, BG_SOLID, ALG_MARCH_CM, 4);
     for (int c = 0; c < 3; c++) start(c);
@@ -782,8 +852,8 @@
       chk(!st[ST_FAIL_BIT], $sformatf("repair run ctrl %0d failed, STATUS 0x%08h", c, st));
     end
     // Expected soft changes, from the read-back walk order of fuse.rst 10.F.4
+    // A blamed spare retires without a move; row 10 has no main fault
     exp_rep[1].rows[0] = '{SPARE_RETIRED, ORIGIN_SOFT, 1'b1, 0};
-    exp_rep[1].rows[1] = '{SPARE_USED, ORIGIN_SOFT, 1'b1, 10};
     exp_rep[40].rows[1] = '{SPARE_USED, ORIGIN_SOFT, 1'b1, 100};
     exp_rep[65].cols[0] = '{SPARE_USED, ORIGIN_SOFT, 1'b1, 4};
     for (int m = 0; m < int'(NUM_MEMS); m++) begin
@@ -802,7 +872,7 @@
             $sformatf("mem %0d spare col %0d state %0d target %0d, expected %0d %0d", m, s,
                       r.cols[s].state, r.cols[s].target, exp_rep[m].cols[s].state, exp_rep[m].cols[s].target));
     end
-    chg = '{ent(1, 0, 0, 1, 0), ent(1, 0, 1, 0, 10), ent(40, 0, 1, 0, 100), ent(65, 1, 0, 0, 4)};
+    chg = '{ent(1, 0, 0, 1, 0), ent(40, 0, 1, 0, 100), ent(65, 1, 0, 0, 4)};
     kd_fuse_ref_pkg::build_block(chg, blk);
     rd(fz(FUSE_NEXT_FREE), v);
     next = v;
@@ -852,6 +922,305 @@
   endtask
 
   // ===========================================================================
+  // Repair runs on the collar reference
+  // ===========================================================================
+  function automatic void stuck_cells(input int unsigned id, input int unsigned row,
+                                      input int unsigned bits[$]);
+    fault_t f;
+    f = '0;
+    f.kind = F_SA1;
+    foreach (bits[i]) begin
+      f.victim = main_cell(row, bits[i]);
+      imgs[id].add_fault(f);
+    end
+  endfunction
+
+  function automatic void spare_row_fault(input int unsigned id, input int unsigned idx,
+                                          input int unsigned b, input fault_kind_e kind = F_SA0);
+    fault_t f;
+    f = '0;
+    f.kind = kind;
+    f.victim = srow_cell(idx, b);
+    imgs[id].add_fault(f);
+  endfunction
+
+  // Starts controller c, waits for done and checks the log, the pass count
+  // and every listed collar against the reference of the run
+  task automatic run_and_check(input int unsigned c, input string tag, input int unsigned ids[$]);
+    logic [31:0] st;
+    start(c);
+    wait_done(c, st);
+    chk(st[11:8] == run_last[c], $sformatf("%s ctrl %0d last pass %0d, expected %0d (mbist.rst 1.4)",
+                                           tag, c, st[11:8], run_last[c]));
+    chk(!st[ST_LATE_BIT], $sformatf("%s ctrl %0d STATUS 0x%08h late", tag, c, st));
+    check_log(c, tag, run_fail[c]);
+    foreach (ids[i]) check_collar(ids[i], tag);
+  endtask
+
+  // Final March over the repaired memories: no fail anywhere
+  task automatic final_march(input int unsigned c, input int unsigned depth, input string tag);
+    setup(c, MMODE_MARCH, depth, BG_CHECKERBOARD, ALG_MARCH_A);
+    ref_run(c);
+    chk(!run_fail[c], $sformatf("reference: %s March fails", tag));
+    run_and_check(c, tag, '{});
+  endtask
+
+  // ===========================================================================
+  // Test: a retired spare row leaves its row to a spare column
+  // ===========================================================================
+  // Memory 0 (64x8, two spare rows, one column) takes row 0 for the wide row
+  // 20 on the fly and row 1 for the one-bit row 40; spare row 1 is faulty.
+  // Memory 8 has spare row 1 fused, so spare row 0 is its only free row.
+  task automatic t_spare_joint();
+    kd_fuse_ref_pkg::ref_entry_t a [$];
+    int unsigned at;
+    ref_reset_collars();
+    a = '{ent(8, 0, 1, 0, 50)};
+    at = preload_block(REPAIR_BASE, a);
+    apply_entries(a);
+    power_up();
+    stuck_cells(0, 20, '{1, 3, 5});
+    stuck_cells(0, 40, '{6});
+    spare_row_fault(0, 1, 2);
+    stuck_cells(8, 30, '{4});
+    spare_row_fault(8, 0, 0);
+    setup(0, MMODE_REPAIR, 64, BG_SOLID, ALG_MARCH_CM, 6);
+    ref_run(0);
+    chk(!run_fail[0] && run_last[0] == 3,
+        $sformatf("reference: fail %0d after %0d passes, expected repaired in 4", run_fail[0], run_last[0] + 1));
+    chk(crefs[0].rep.rows[1].state == SPARE_RETIRED && crefs[0].rep.cols[0].state == SPARE_USED &&
+        crefs[0].rep.cols[0].target == 6 && crefs[0].rep.rows[0].target == 20,
+        "reference: mem 0 does not cover row 40 by its spare column");
+    chk(crefs[8].rep.rows[0].state == SPARE_RETIRED && crefs[8].rep.cols[0].state == SPARE_USED &&
+        crefs[8].rep.cols[0].target == 4, "reference: mem 8 does not cover row 30 by its spare column");
+    run_and_check(0, "joint", '{0, 8, 16});
+    final_march(0, 64, "joint final");
+  endtask
+
+  // ===========================================================================
+  // Test: no allocation of the good spares covers the map
+  // ===========================================================================
+  // Memory 16 (64x8): the wide row 20 takes spare row 0, the one-bit rows 40
+  // and 50 take the column and spare row 1. Spare row 1 is faulty, and one row
+  // and one column cannot cover rows 20, 40 and 50.
+  task automatic t_unrepairable_joint();
+    int unsigned id = 16;
+    fcell_t      cells [$];
+    mfail_t      last [$];
+    ref_reset_collars();
+    power_up();
+    stuck_cells(id, 20, '{1, 3, 5});
+    stuck_cells(id, 40, '{6});
+    stuck_cells(id, 50, '{2});
+    setup(0, MMODE_REPAIR, 64, BG_SOLID, ALG_MARCH_CM, 4);
+    // The spare row that takes row 50 in the first pass is the faulty one
+    begin
+      kd_collar_ref probe = new(id, imgs[id].spare_rows, imgs[id].spare_cols, imgs[id].width);
+      mfail_t       f [$];
+      kd_mem_img    copy = imgs[id].clone();
+      probe.run_start(MMODE_REPAIR, 1'b0);
+      march_ref(copy, probe.sel(), run_uc[0], run_nelem[0], run_depth[0], run_bg[0], f);
+      foreach (f[i]) probe.fail_read(f[i].addr, f[i].bits);
+      probe.run_end();
+      probe.apply();
+      for (int i = 0; i < MAX_SPARE_ROWS; i++)
+        if (probe.rep.rows[i].state == SPARE_USED && probe.rep.rows[i].target != 20)
+          spare_row_fault(id, i, 7);
+    end
+    ref_run(0);
+    chk(run_fail[0] && run_last[0] == 3, $sformatf("reference: fail %0d last pass %0d", run_fail[0], run_last[0]));
+    chk(crefs[id].status()[CST_UNREP_BIT], "reference: map not unrepairable");
+    // Exhaustive check of the last pass with the good spares only
+    foreach (mem_fails[id][i]) if (mem_fails[id][i].pass == run_last[0]) last.push_back(mem_fails[id][i]);
+    fail_cells(last, imgs[id].width, cells);
+    chk(min_repair(cells, imgs[id].spare_rows - 1, imgs[id].spare_cols) < 0,
+        "reference: the good spares repair the map");
+    run_and_check(0, "unrepairable", '{id, 0});
+  endtask
+
+  // ===========================================================================
+  // Test: CLEAR_SOFT keeps a retired fused spare retired
+  // ===========================================================================
+  task automatic t_clear_soft_retire();
+    kd_fuse_ref_pkg::ref_entry_t a [$];
+    int unsigned id = 1;   // 128x16, 4 spare rows, 2 spare columns
+    int unsigned at;
+    logic [31:0] v;
+    ref_reset_collars();
+    a = '{ent(id, 0, 0, 0, 5)};
+    at = preload_block(REPAIR_BASE, a);
+    apply_entries(a);
+    power_up();
+    spare_row_fault(id, 0, 3, F_SA1);
+    stuck_cells(id, 70, '{0, 4, 8});
+    setup(0, MMODE_REPAIR, 128, BG_SOLID, ALG_MARCH_CM, 5);
+    ref_run(0);
+    chk(crefs[id].rep.rows[0].state == SPARE_RETIRED, "reference: fused spare row 0 not retired");
+    run_and_check(0, "retire", '{id});
+
+    // Soft spares return to free, the retirement stays
+    wr(mb(0, MB_CTRL), 32'(1 << CTRL_CLEAR_SOFT_BIT));
+    foreach (crefs[m]) if (m / COLLARS_PER_MBIST == 0) crefs[m].clear_soft();
+    cycles(8);
+    check_collar(id, "clear soft");
+    readback(id, RB_STATUS, v);
+    chk(v[18:16] == 1, $sformatf("retired spare rows %0d after CLEAR_SOFT, expected 1 (mbist.rst 2.5)", v[18:16]));
+
+    // A new run must not choose the retired spare again
+    setup(0, MMODE_REPAIR, 128, BG_SOLID, ALG_MARCH_CM, 5);
+    ref_run(0);
+    foreach (mem_fails[id][i])
+      chk(mem_fails[id][i].addr != 5, "reference: row 5 fails after CLEAR_SOFT");
+    run_and_check(0, "after clear", '{id});
+    readback(id, RB_STATUS, v);
+    chk(v[18:16] == 1, $sformatf("retired spare rows %0d after the new run, expected 1", v[18:16]));
+  endtask
+
+  // ===========================================================================
+  // Test: the last allowed pass fails, and only checked repair is programmed
+  // ===========================================================================
+  task automatic t_final_pass();
+    logic [31:0] blk [$];
+    logic [31:0] v;
+    int unsigned next;
+    ref_reset_collars();
+    power_up();
+    // Memory 0 is repaired in pass 0 and checked in pass 1; memory 1 needs a
+    // third pass because its chosen spare row is faulty
+    stuck_cells(0, 10, '{2});
+    stuck_cells(1, 90, '{1, 2, 3});
+    spare_row_fault(1, 0, 5);
+    setup(0, MMODE_REPAIR, 128, BG_SOLID, ALG_MARCH_CM, 2);
+    ref_run(0);
+    chk(run_fail[0] && run_last[0] == 1, $sformatf("reference: fail %0d last pass %0d", run_fail[0], run_last[0]));
+    chk(crefs[1].rep.rows[0].state == SPARE_USED && !crefs[1].rep.rows[0].dirty,
+        "reference: mem 1 spare row 0 not used and unchecked");
+    chk(crefs[0].rep.rows[0].state == SPARE_USED && crefs[0].rep.rows[0].dirty,
+        "reference: mem 0 spare row 0 not used and checked");
+    run_and_check(0, "final pass", '{0, 1});
+    readback(1, RB_STATUS, v);
+    chk(v[CST_FAIL_BIT] && v[CST_UNCHECKED_BIT],
+        $sformatf("mem 1 RB_STATUS 0x%08h, expected fail and unchecked (mbist.rst 2.8)", v));
+
+    // The program command burns the checked spare of memory 0 only
+    kd_fuse_ref_pkg::build_block('{ent(0, 0, 0, 0, 10)}, blk);
+    rd(fz(FUSE_NEXT_FREE), v);
+    next = v;
+    wr(fz(FUSE_CTRL), 32'(1 << CTRL_PROGRAM_BIT));
+    do begin
+      cycles(200);
+      rd(fz(FUSE_STATUS), v);
+    end while (v[ST_PROG_BUSY_BIT]);
+    chk(v[ST_PROG_DONE_BIT] && !v[ST_PROG_ERROR_BIT] && v[11:8] == PROG_OK,
+        $sformatf("program STATUS 0x%08h, expected done with PROG_OK", v));
+    foreach (blk[i])
+      chk(u_efuse.peek(next + i) == blk[i], $sformatf("fuse word %0d = 0x%08h, expected 0x%08h (mbist.rst 2.6)",
+                                                     next + i, u_efuse.peek(next + i), blk[i]));
+    chk(u_efuse.peek(next + blk.size()) == 0, "word after the new block not blank");
+    crefs[0].set_spare(1'b0, 0, SPARE_USED, ORIGIN_FUSE, 10);
+    check_collar(0, "programmed");
+    check_collar(1, "not programmed");
+
+    // Nothing checked is left to program
+    wr(fz(FUSE_CTRL), 32'(1 << CTRL_CLEAR_BIT));
+    wr(fz(FUSE_CTRL), 32'(1 << CTRL_PROGRAM_BIT));
+    do begin
+      cycles(200);
+      rd(fz(FUSE_STATUS), v);
+    end while (v[ST_PROG_BUSY_BIT]);
+    chk(v[11:8] == PROG_NOTHING, $sformatf("second program code %0d, expected PROG_NOTHING", v[11:8]));
+    chk(u_efuse.peek(next + blk.size()) == 0, "second program wrote a block");
+  endtask
+
+  // ===========================================================================
+  // Test: a collar report held past the verdict timeout
+  // ===========================================================================
+  task automatic t_verdict_timeout();
+    localparam int unsigned LATE_ID = 2 * COLLARS_PER_MBIST + 3;
+    logic [31:0] st;
+    logic [31:0] v;
+    longint      end_cyc;
+    ref_reset_collars();
+    power_up();
+    wr(gl(GLB_IRQ_ENABLE), 32'((1 << (IRQ_MBIST_DONE0 + 2)) | (1 << (IRQ_MBIST_FAIL0 + 2))));
+    stuck_cells(LATE_ID, 10, '{1, 2, 3});
+    stuck_cells(LATE_ID - 1, 5, '{1});
+    g_mem[LATE_ID].u_slot.report_delay = 30;
+    setup(2, MMODE_REPAIR, 64, BG_SOLID, ALG_MARCH_CM, 3);
+    ref_run(2, 0);
+    start(2);
+    do @(posedge clk); while (mop[2].cmd != MCMD_RUN_END);
+    end_cyc = cyc;
+    irq_cyc = -1;
+    fork
+      wait (irq_cyc >= 0);
+      cycles(400);
+    join_any
+    disable fork;
+    chk(irq_cyc >= 0, "no interrupt after a late verdict");
+    chk(irq_cyc - end_cyc >= VERDICT_TIMEOUT && irq_cyc - end_cyc <= VERDICT_TIMEOUT + 6,
+        $sformatf("interrupt %0d cycles after RUN_END, expected %0d to %0d (mbist.rst 1.4)",
+                  irq_cyc - end_cyc, VERDICT_TIMEOUT, VERDICT_TIMEOUT + 6));
+    rd(mb(2, MB_STATUS), st);
+    chk(st[ST_DONE_BIT] && st[ST_FAIL_BIT] && st[ST_LATE_BIT] && !st[ST_ABORTED_BIT] && st[11:8] == 0,
+        $sformatf("STATUS 0x%08h, expected done, fail and late in pass 0 (mbist.rst 1.4)", st));
+    rd(mb(2, MB_LATE_MASK), v);
+    chk(v == 32'(1 << 3), $sformatf("LATE_MASK 0x%08h, expected 0x%08h", v, 32'(1 << 3)));
+    rd(gl(GLB_IRQ_STATUS), v);
+    chk(v[IRQ_MBIST_DONE0 + 2] && v[IRQ_MBIST_FAIL0 + 2], $sformatf("IRQ_STATUS 0x%08h lacks done or fail", v));
+    // The late pass issues no APPLY
+    check_log(2, "late", 1);
+    check_collar(LATE_ID, "late");
+    check_collar(LATE_ID - 1, "late");
+
+    // The next run is on time again
+    g_mem[LATE_ID].u_slot.report_delay = 0;
+    wr(gl(GLB_IRQ_STATUS), '1);
+    cycles(50);
+    setup(2, MMODE_ANALYSE, 64, BG_SOLID, ALG_MARCH_CM);
+    ref_run(2);
+    run_and_check(2, "on time", '{LATE_ID, LATE_ID - 1});
+    rd(mb(2, MB_LATE_MASK), v);
+    chk(v == 0, $sformatf("LATE_MASK 0x%08h after an on-time run", v));
+  endtask
+
+  // ===========================================================================
+  // Test: full-depth March on the 16,384x144 memory
+  // ===========================================================================
+  task automatic t_full_depth();
+    kd_fuse_ref_pkg::ref_entry_t a [$];
+    int unsigned id = NUM_MEMS - 1;
+    int unsigned at;
+    fault_t      f;
+    logic [31:0] v;
+    mfail_t      first;
+    ref_reset_collars();
+    a = '{ent(id, 0, 2, 0, 9000), ent(id, 1, 1, 0, 100)};
+    at = preload_block(REPAIR_BASE, a);
+    apply_entries(a);
+    power_up();
+    f = '0;
+    f.kind = F_SA1;   f.victim = main_cell(16383, 143); imgs[id].add_fault(f);
+    f.kind = F_TF_UP; f.victim = main_cell(16382, 7);   imgs[id].add_fault(f);
+    f.kind = F_SA0;   f.victim = srow_cell(2, 77);      imgs[id].add_fault(f);
+    setup(3, MMODE_ANALYSE, 16384, BG_SOLID, ALG_MARCH_CM);
+    ref_run(3);
+    chk(crefs[id].row_blame[2], "reference: spare row 2 not blamed");
+    chk(crefs[id].ra_done && !crefs[id].ra.unrep, "reference: top rows not repairable");
+    run_and_check(3, "full depth", '{id});
+    first = mem_fails[id][0];
+    foreach (mem_fails[id][i]) if (mem_fails[id][i].seq < first.seq) first = mem_fails[id][i];
+    readback(id, RB_FIRST_ADDR, v);
+    chk(v[31] && v[13:0] == 14'(first.addr), $sformatf("RB_FIRST_ADDR 0x%08h, expected address %0d", v, first.addr));
+
+    // The blamed spare retires and the top rows wait for the next pass
+    wr(mb(3, MB_CTRL), 32'(1 << CTRL_APPLY_BIT));
+    crefs[id].apply();
+    cycles(8);
+    check_collar(id, "full depth apply");
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
   initial begin
@@ -861,9 +1230,12 @@
     void'($value$plusargs("seed=%d", seed));
     ref_flip = $test$plusargs("ref_flip");
     void'($urandom(seed));
+    foreach (crefs[m])
+      crefs[m] = new(m, imgs[m].spare_rows, imgs[m].spare_cols, imgs[m].width);
     case (test_name)
       "perf_march": watchdog = 120000;
       "analyse":    watchdog = 60000;
+      "mem_full_depth": watchdog = 400000;
       default:      watchdog = 200000;
     endcase
     case (test_name)
@@ -876,6 +1248,12 @@
       "fuse_crc":     t_fuse_crc();
       "fuse_program": t_fuse_program();
       "perf_march":   t_perf_march();
+      "mem_full_depth":         t_full_depth();
+      "mem_spare_joint":        t_spare_joint();
+      "mem_unrepairable_joint": t_unrepairable_joint();
+      "mem_clear_soft_retire":  t_clear_soft_retire();
+      "mem_final_pass":         t_final_pass();
+      "mem_verdict_timeout":    t_verdict_timeout();
       default: begin
         $display("FAIL %s seed=%0d unknown test", test_name, seed);
         $finish;

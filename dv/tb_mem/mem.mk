@@ -3,11 +3,16 @@
 # =============================================================================
 # make -f dv/tb_mem/mem.mk test-mem [MEM_SEEDS="1 2"]   (from the repository root)
 # make -f dv/tb_mem/mem.mk perf-march
+# make -f dv/tb_mem/mem.mk test-mem-full
 
 BUILD     ?= build
 VERILATOR ?= verilator
 
-MEM_TESTS := march analyse spare_retire tlr lock fuse_boot fuse_crc fuse_program
+MEM_TESTS := march analyse spare_retire tlr lock fuse_boot fuse_crc fuse_program \
+             mem_spare_joint mem_unrepairable_joint mem_clear_soft_retire mem_final_pass \
+             mem_verdict_timeout
+# About 170,000 cycles, too long for CI at the bench's present speed
+MEM_LONG_TESTS := mem_full_depth
 MEM_SEEDS ?= 1
 
 MEM_DIR   := $(BUILD)/vmem
@@ -28,8 +33,9 @@ $(MEM_BIN): $(MEM_RTL) $(MEM_DV) dv/tb_mem/kd_mem_tests.svh
 	$(VERILATOR) $(MEM_FLAGS) -Mdir $(MEM_DIR)/obj $(MEM_RTL) $(MEM_DV) \
 	  > $(MEM_DIR)/build.log 2>&1 || (tail -40 $(MEM_DIR)/build.log; exit 1)
 
-.PHONY: test-mem perf-march
-test-mem: $(MEM_BIN)
+.PHONY: test-mem test-mem-full perf-march
+test-mem-full: MEM_TESTS := $(MEM_LONG_TESTS)
+test-mem test-mem-full: $(MEM_BIN)
 	@for t in $(MEM_TESTS); do for s in $(MEM_SEEDS); do \
 	  $(MEM_BIN) +test=$$t +seed=$$s +verilator+seed+$$s +verilator+rand+reset+2 \
 	    > $(MEM_DIR)/$$t.$$s.log 2>&1; \

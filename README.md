@@ -108,6 +108,12 @@ measured on RTL that has not changed since.
 
 ## Known issues
 
+- The memory bench tests analyse, spare_retire, fuse_program and the five
+  mem_ tests of the new repair rules (joint re-analysis, CLEAR_SOFT,
+  final pass, verdict timeout) expect the March controller and collar RTL
+  that implements those rules, and fail until it lands. They have not
+  been run. mem_full_depth runs only in `test-mem-full`, outside CI,
+  because the bench simulates about 80 cycles a second.
 - The TAP loads a new instruction at the rising TCK edge that leaves
   Update-IR, half a TCK later than the falling edge that 1149.1 specifies.
 - After Test-Logic-Reset, TRST or a functional reset, a REGACC host must
