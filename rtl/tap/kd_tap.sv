@@ -395,7 +395,7 @@ module kd_tap
 
   // Test-Logic-Reset never replays or drops an access: the toggle and the
   // word move only when an access starts
-  a_toggle_on_start : assert property (@(posedge i_tck) disable iff (!xing_rst_n)
+  a_toggle_on_start : assert property (@(negedge i_tck) disable iff (!xing_rst_n)
     !regacc_start |=> $stable(req_tgl_r) && $stable(req_word_r));
 
   // Boundary test controls never active while locked
