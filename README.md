@@ -17,7 +17,7 @@ JTAG ->| TAP, IR, DRs,   |--toggle-->| register bus: APB, TAP and processor mast
        +-----------------+           |                                              |
 APB4 ------------------------------->| test processor, 8K x 32 program SRAM         |
                                      |   external TAP master, 4 chain ports, sync   |
-AXI4 <-------------------------------| pattern fetch, 16 bursts, 256 x 128 buffer   |
+AXI4 <-------------------------------| pattern fetch, 16 bursts, 256 x 128 buffer  |
                                      | network root  ---------> 4 x kd_net_router --+--> 32 x kd_scan_ep
                                      | response sink <--------- response ring <-----+--- (64 chains each)
                                      | 4 x March controller ===== op buses ========+==> 128 x kd_mem_collar
@@ -47,6 +47,10 @@ d2d lanes <------------------------->| interconnect engine, A2, 528 lanes, remap
 
 Every unit is in RTL and wired into `kd_top`. No output is held inactive.
 
+This is not yet release 1.0. A release also passes `make pnr`, coverage at
+its targets and a gate-level run of a top-level test, and none of these has
+been completed (see Known issues).
+
 ## Build and test
 
 The test command is:
@@ -56,8 +60,9 @@ make ci
 ```
 
 It runs lint (Verilator `-Wall`, slang, Verible), elaboration (Yosys
-`read_slang`, no latch, loop, undriven or multiply driven net), every test
-suite and 32 of the mutants, and ends with the line `N passed, N failed`. A
+`read_slang`, no latch, loop, undriven or multiply driven net), the
+SymbiYosys proofs, every test suite and 32 of the mutants, and ends with the
+line `N passed, N failed`. A
 mutant is killed by a failing test or the cycle watchdog; a survivor counts
 only if Yosys proves it equivalent (`equiv_induct`, or ABC `dprove` on a miter
 of the two designs when that does not close), and `dv/mutants/waivers.tsv`
@@ -77,12 +82,13 @@ The main make targets are listed in the following table.
 | `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, eight per unit |
 | `mutants-ci` | Two control and two data rows of every unit, 32 in all; run by `make ci` |
 | `coverage` | All suites of `test` built with coverage, then the coverage report |
-| `perf-net`, `perf-march`, `perf-ict`, `ra-check`, `scan-long` | Long statistical and performance runs, outside CI |
+| `perf-net`, `perf-march` | Network utilization and March C- timing, also run by `make test` |
+| `perf-ict`, `ra-check`, `scan-long` | Long statistical and performance runs, outside CI (seeded subsets of the first two run in `ict-ci` and `test-ra`) |
 | `synth` | ASAP7 synthesis and slow-corner timing, outside CI |
 | `pnr`, `pnr-report` | ASAP7 layout by the OpenROAD flow, and its figures, outside CI |
 | `gls` | Gate-level simulation of the synthesized netlists, outside CI |
 | `model` | Murphi models of the REGACC crossing and the root ordering, outside CI |
-| `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch and collar repair (`doc/formal.rst`), outside CI |
+| `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch and collar repair (`doc/formal.rst`); run by `make ci` |
 
 ## Coverage
 
@@ -135,7 +141,7 @@ target that produced it.
 | Root output cycles carrying payload, broadcast to 32 endpoints, 64 chains of 1,000 flops, AXI latency 200 ± 50 with random ready | at least 90% | 99.89% (99.32% including the CONFIG packet and first fetch latency) | `perf-net` |
 | March C- on 32 memories of 4,096×72, start write to done, analyser verdicts included | at most 41,060 cycles | 41,017 cycles to the interrupt | `perf-march` |
 | Interconnect diagnosis, 2,000 seeded cases on 512 lanes | at least 99% exact, vectors never above p + K + G | 100% exact, no bound violation | `perf-ict` |
-| Analyser against the NumPy exhaustive solver, 20,000 seeded maps | no disagreement | 0 disagreements, verdict 28 cycles after the March | `ra-check` |
+| Analyser against the NumPy exhaustive solver, 20,000 seeded maps, some with retired spares | no disagreement | 0 disagreements on seeds 1, 2 and 3 (1,660 to 1,739 maps with retired spares each) | `ra-check` |
 | Longest chain, L = 65,535 | passes | passes, 200,851 cycles | `scan-long` |
 
 Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock
@@ -200,57 +206,72 @@ the following table.
 | `gls-top`, control-path test `proc_flow` in Verilator | kd_top from `make synth` | Not run, the Verilator build ran out of memory on the shared machine |
 | `gls-units` for the other laid-out units | | Not run, no layout |
 
-`make formal` (`doc/formal.rst`) gave the following on a shared machine
-under heavy load (load average above 40); wall times vary with the load.
-The regbus and regacc proofs were rerun alone with `make formal
-FORMAL_PROOFS="regbus regacc"` as the load fell, and rsp-sink took 10 s in
-an earlier run alone.
+### Formal proofs
+
+`make formal` (`doc/formal.rst`, run by `make ci`) gave the following on a
+lightly loaded machine. An undecided or failing proof is a FAIL line, and
+each proof stops at 600 s.
 
 | Proof | Mode | Depth | Engine | Time (s) | Result |
 |---|---|---|---|---|---|
-| fifo-d1, fifo-d3 | prove | induction | abc pdr | 3, 5 | PASS |
-| skid | prove | induction | abc pdr | 3 | PASS |
-| net-router | bmc | bounded to 12 cycles | abc bmc3 | 14 | PASS |
-| regbus | prove | induction | abc pdr | 670 (rerun: 110) | time-out at 600 s (rerun: PASS) |
-| regacc | prove | induction | abc pdr, two clocks | 615 (rerun: 35) | time-out at 600 s (rerun: PASS) |
-| rsp-sink | prove | k-induction, depth 3 | smtbmc yices | 599 (alone: 10) | PASS |
-| pfetch | bmc | bounded to 12 cycles | abc bmc3 | 35 | PASS |
-| collar-repair | prove | induction | abc pdr | 3 | PASS |
+| fifo-d1, fifo-d3 | prove | induction | abc pdr | 1, 2 | PASS |
+| skid | prove | induction | abc pdr | 1 | PASS |
+| net-router (2 of 8 outputs selectable) | bmc | bounded to 12 cycles | abc bmc3 | 4 | PASS |
+| regbus | prove | induction | abc pdr | 7 | PASS |
+| regacc (kd_tap and kd_tap_bridge, two free clocks) | prove | induction | abc pdr | 38 | PASS |
+| rsp-sink | prove | k-induction, depth 3 | smtbmc yices | 2 | PASS |
+| pfetch | bmc | bounded to 12 cycles | abc bmc3 | 9 | PASS |
+| collar-repair | prove | induction | abc pdr | 1 | PASS |
 
 ## Known issues
 
+- Tests that fail and are listed in `dv/known_issues.txt`, so CI reports them
+  as known failures: TESTLIST
+- The whole-quadrant memory bench simulates about 80 cycles a second. A
+  profile puts the cost in the RTL, not in the SRAM models: Verilator writes
+  its own copy of the collar code for each of the 128 collars, about 400 MB
+  of C++ compiled at `-O0`. The full-depth March of the 16,384×144 memory
+  (`mem_full_depth`) therefore runs only in `make test-mem-full`, outside
+  CI, and has not been run.
+- No layout has finished. The kd_net_router run was stopped in its first
+  detailed-routing pass, and the other runs were not started, so timing
+  after routing, hold and the router DRC count are not measured for any
+  block (see Layout under Measured results).
+- The kd_top netlist has not been run under a top-level test (`gls-top`).
+- Coverage was measured on the control-path unit suite only. `make ci` does
+  not run coverage, and the total figures and the hit counts of most cover
+  points are not measured.
+- `make ci` takes about an hour on 8 cores. The bench and mutant speed-ups
+  that would bring it near half an hour are not done.
+- The router and fetch proofs are bounded to 12 cycles. In 12 cycles the
+  fetch cannot have 16 bursts in flight, so the burst limit is not reached,
+  and the router proof shows order and framing but not that every selected
+  flit is delivered.
+- The REGACC proof assumes that the lock never clears once set. A lock that
+  rose in Capture-DR and cleared before Update-DR would let a second access
+  start while one is in flight. The lock clears only at power-on reset, so
+  this cannot happen in the block.
+- Mutant M057 (the reset value of `grouped_r` in the interconnect table)
+  survives and is in the CI subset, listed in `dv/known_issues.txt`. Every
+  run start clears the table and `grouped_r` before the first entry, so no
+  port of the engine sees the reset value, but the proof runs on the table
+  alone, which accepts entries without a clear, and ABC finds a difference
+  there in nine cycles. The test `reset_first` of the interconnect unit
+  bench (`make ict-ci ICT_TEST=reset_first`) reads the results in the first
+  cycles after reset and has not been run. M058 is proved equivalent by the
+  sequential proof. Rows M023 and M054 are waived with reasons in
+  `dv/mutants/waivers.tsv`.
+- The synthesis figures of kd_top and kd_scan_ep were measured on the
+  synchronous-reset RTL before the 512-word response FIFO, the repair
+  changes and the shared link receiver, and those of the router and the
+  collars before the change to synchronous reset.
 - The analyser's repair record depends on the order of the failing reads.
   The verdict and the spare count do not.
-- The whole-quadrant control tests `regacc_rw`, `regacc_overrun`,
-  `regacc_tlr`, `prog_load` and `reset_tap` still check that REGACC capture
-  bits 16:3 are zero. Bit 3 now reports busy, so they fail on their first
-  capture of an access in flight. They are listed in `dv/known_issues.txt`
-  until the tests follow the busy bit.
-- The whole-quadrant scan test `rsp_drop` still expects the 256-word
-  response FIFO (28 of 96 broadcast answers stored). With 512 words, 56 are
-  stored and 40 dropped. It is listed in `dv/known_issues.txt` until the test
-  follows the new depth.
 - On a processor abort or a fetch error, an inline SEND or NSYNC packet in
   progress is completed before the processor stops. Only lock withdraws it at
   once.
-- No layout has finished. Timing after routing, hold and the router DRC
-  count are not yet measured for any block (see Layout under Measured
-  results).
-- The kd_top netlist has not yet been run under a top-level test.
-- Rows of the mutant table survive and have no killing test yet:
-  M021 (the response sink's malformed-packet flag, whose BAD_COUNT no test
-  checks), M047 (a reset value in the analyser's bit list), and M057 (the
-  reset value of `grouped_r` in the interconnect table). M057 is in the CI
-  subset and is listed in `dv/known_issues.txt`, so CI reports it as a known
-  failure. Every run start clears the table and `grouped_r` before the first
-  entry, so no port of the engine sees the reset value, but the proof runs on
-  the table alone, which accepts entries without a clear, and ABC finds a
-  difference there in nine cycles. M058 (the reset value of `c1_level_r`) is
-  proved equivalent by the sequential proof. Rows M023 and M054 are waived
-  with reasons in `dv/mutants/waivers.tsv`.
-- The interconnect engine's unit
-  reference model was written by its designer; the whole-quadrant
-  interconnect tests use an independent model.
+- The interconnect engine's unit reference model was written by its
+  designer; the whole-quadrant interconnect tests use an independent model.
 
 ## Layout of the repository
 
