@@ -2,14 +2,14 @@
 # ict.mk : build and run the interconnect test engine bench
 # =============================================================================
 
-# make -f dv/unit/ict/ict.mk ict-ci [ICT_SEED=n] [ICT_TEST=name] (run from the repository root)
+# make -f dv/unit/ict/ict.mk ict-ci [ICT_SEED=n] [ICT_TESTS="names"] (run from the repository root)
 
 BUILD       ?= build
 ICT_BUILD   ?= $(BUILD)/ict
 ICT_OBJ     := $(ICT_BUILD)/obj
 ICT_BIN     := $(ICT_OBJ)/Vkd_ict_tb
 ICT_SEED    ?= 1
-ICT_TEST    ?= ci
+ICT_TESTS   ?= ci reset_first
 ICT_CASES   ?= 100
 ICT_PERF_SEED  ?= 2026
 ICT_PERF_CASES ?= 2000
@@ -33,14 +33,17 @@ $(ICT_BIN): $(ICT_RTL) $(ICT_TB) dv/unit/ict/kd_ict_tests.svh
 
 ict-build: $(ICT_BIN)
 
-# Directed tests and a seeded subset of the random cases, or one test by name
+# Directed tests and a seeded subset of the random cases, then the first
+# cycles after each reset
 ict-ci: $(ICT_BIN)
-	@$(ICT_BIN) +TEST=$(ICT_TEST) +SEED=$(ICT_SEED) +CASES=$(ICT_CASES) $(call kd_cov_run,ict-ci) > $(ICT_BUILD)/ci.log 2>&1; \
-	  grep -E "^(PASS|FAIL|ERROR)" $(ICT_BUILD)/ci.log | head -60; \
-	  if grep -qE "%Error|%Fatal" $(ICT_BUILD)/ci.log || ! grep -q "done, " $(ICT_BUILD)/ci.log; then \
-	    echo "FAIL ict-ci stopped: $$(grep -m1 -E '%Error|%Fatal' $(ICT_BUILD)/ci.log)"; fi; \
-	  ! grep -qE "^(FAIL|ERROR)|%Error|%Fatal" $(ICT_BUILD)/ci.log \
-	  && grep -q "done, " $(ICT_BUILD)/ci.log
+	@status=0; for t in $(ICT_TESTS); do \
+	  log=$(ICT_BUILD)/$$t.log; \
+	  $(ICT_BIN) +TEST=$$t +SEED=$(ICT_SEED) +CASES=$(ICT_CASES) $(call kd_cov_run,ict-$$t) > $$log 2>&1; \
+	  grep -E "^(PASS|FAIL|ERROR)" $$log | head -60; \
+	  if grep -qE "%Error|%Fatal" $$log || ! grep -q "done, " $$log; then \
+	    echo "FAIL ict-$$t stopped: $$(grep -m1 -E '%Error|%Fatal' $$log)"; status=1; fi; \
+	  if grep -qE "^(FAIL|ERROR)" $$log; then status=1; fi; \
+	done; exit $$status
 
 ict-test: ict-ci
 

@@ -257,8 +257,8 @@ each proof stops at 600 s.
   port of the engine sees the reset value, but the proof runs on the table
   alone, which accepts entries without a clear, and ABC finds a difference
   there in nine cycles. The test `reset_first` of the interconnect unit
-  bench (`make ict-ci ICT_TEST=reset_first`) reads the results in the first
-  cycles after reset and has not been run. M058 is proved equivalent by the
+  bench, run by `ict-ci`, reads the results in the first cycles after each
+  reset and passes. M058 is proved equivalent by the
   sequential proof. Rows M023 and M054 are waived with reasons in
   `dv/mutants/waivers.tsv`.
 - The synthesis figures of kd_top and kd_scan_ep were measured on the
