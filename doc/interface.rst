@@ -104,8 +104,9 @@ of ``kd_top`` (``o_pready``, ``o_arvalid``, ``o_rready``, ``o_net_valid`` and
 ``o_ring_ready``) are gated by the synchronizer output and fall as soon as
 reset asserts. So do ``o_d2d_test_en``, ``o_d2d_tx`` and
 ``o_d2d_remap_valid``, so the die-to-die lanes return to the mission path at
-once. Every other output takes its reset value at the first i_clk edge of
-reset.
+once. In ``kd_scan_ep`` the scan enable, shift enable, capture enable and
+scan-in outputs are gated by its own synchronizer output in the same way.
+Every other output takes its reset value at the first i_clk edge of reset.
 
 3. Top-level ports
 ==================

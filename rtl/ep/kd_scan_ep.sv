@@ -203,11 +203,13 @@ module kd_scan_ep
     .o_idle           (seq_idle)
   );
 
-  // Lock gate after the flops, see the lock section of the specification
-  assign o_scan_en  = scan_en_q && !i_lock;
-  assign o_shift_en = shift_en_q && !i_lock;
-  assign o_cap_en   = cap_en_q && !i_lock;
-  assign o_scan_in  = scan_in_q & {MAX_CHAINS{!i_lock}};
+  // Lock and reset gate after the flops. The reset flops act only at the
+  // next edge, so the synchronizer output keeps the core pins idle from the
+  // moment reset asserts.
+  assign o_scan_en  = scan_en_q && !i_lock && rst_n;
+  assign o_shift_en = shift_en_q && !i_lock && rst_n;
+  assign o_cap_en   = cap_en_q && !i_lock && rst_n;
+  assign o_scan_in  = scan_in_q & {MAX_CHAINS{!i_lock && rst_n}};
 
   // ===========================================================================
   // Compare and logs
