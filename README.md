@@ -139,7 +139,7 @@ target that produced it.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Root output cycles carrying payload, broadcast to 32 endpoints, 64 chains of 1,000 flops, AXI latency 200 ± 50 with random ready | at least 90% | 99.89% (99.32% including the CONFIG packet and first fetch latency) | `perf-net` |
-| March C- on 32 memories of 4,096×72, start write to done, analyser verdicts included | at most 41,060 cycles | 41,017 cycles to the interrupt | `perf-march` |
+| March C- on 32 memories of 4,096×72, start write to done, collar reports included | at most 41,060 cycles | 41,003 cycles to the interrupt | `perf-march` |
 | Interconnect diagnosis, 2,000 seeded cases on 512 lanes | at least 99% exact, vectors never above p + K + G | 100% exact, no bound violation | `perf-ict` |
 | Analyser against the NumPy exhaustive solver, 20,000 seeded maps, some with retired spares | no disagreement | 0 disagreements on seeds 1, 2 and 3 (1,660 to 1,739 maps with retired spares each) | `ra-check` |
 | Longest chain, L = 65,535 | passes | passes, 200,851 cycles | `scan-long` |
