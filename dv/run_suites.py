@@ -67,8 +67,9 @@ def main(argv):
         (log_dir / f"{suite}.log").write_text(out)
         return suite, out, code, time.time() - start
 
-    # Suites build their own simulators, so a few run side by side
-    workers = int(os.environ.get("SUITE_JOBS", max(1, (os.cpu_count() or 2) // 4)))
+    # Suites build their own simulators, so a few run side by side. A
+    # whole-quadrant build peaks near 4 GB, so four at once fit in 24 GB.
+    workers = int(os.environ.get("SUITE_JOBS", max(2, min(4, (os.cpu_count() or 2) // 2))))
 
     def results_of(stage):
         with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
