@@ -25,7 +25,7 @@ SCAN_DV    := dv/ref/kd_ref_pkg.sv dv/tb/kd_asm_pkg.sv dv/tb/kd_apb_bfm.sv \
               dv/tb_scan/kd_scan_tb.sv $(call kd_cov_src,$(COV_TOP_BINDS) kd_cov_ep.sv)
 SCAN_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
               -Wno-style -Wno-MULTIDRIVEN -O2 --x-assign unique --x-initial unique \
-              -MAKEFLAGS "OPT_SLOW=-O0 OPT_GLOBAL=-O0 OPT_FAST=-O1" \
+              -MAKEFLAGS "OPT_SLOW=-O0 OPT_GLOBAL=-O0 OPT_FAST=-O0" --output-groups 8 \
               -Irtl/top -Idv/tb_scan --top-module kd_scan_tb $(KD_VFLAGS) \
               $(addprefix -y ,$(sort $(dir $(wildcard rtl/*/*.sv))))
 

@@ -225,8 +225,6 @@ each proof stops at 600 s.
 
 ## Known issues
 
-- Tests that fail and are listed in `dv/known_issues.txt`, so CI reports them
-  as known failures: TESTLIST
 - The whole-quadrant memory bench simulates about 80 cycles a second. A
   profile puts the cost in the RTL, not in the SRAM models: Verilator writes
   its own copy of the collar code for each of the 128 collars, about 400 MB
@@ -241,8 +239,10 @@ each proof stops at 600 s.
 - Coverage was measured on the control-path unit suite only. `make ci` does
   not run coverage, and the total figures and the hit counts of most cover
   points are not measured.
-- `make ci` takes about an hour on 8 cores. The bench and mutant speed-ups
-  that would bring it near half an hour are not done.
+- A clean-clone `make ci` took 57 minutes on 8 cores before the formal
+  proofs and the new tests were added. Its time with them, four suites side
+  by side and the scan bench built at `-O0` was not measured, and the bench
+  and mutant speed-ups that would bring it near half an hour are not done.
 - The router and fetch proofs are bounded to 12 cycles. In 12 cycles the
   fetch cannot have 16 bursts in flight, so the burst limit is not reached,
   and the router proof shows order and framing but not that every selected
