@@ -179,7 +179,7 @@ controller), kd_ict, kd_net_hub, and kd_proc_top with its program SRAM.
 kd_net_router, kd_scan_ep and both collar sizes are laid out whole. The
 layout ran on the RTL in which every i_clk flop resets synchronously.
 
-The state of each run at the end of this session is given below. Only one
+The state of each run is given below. Only one
 layout was started, on a machine shared with other builds, and its detailed
 routing had not finished. Each run is made with
 `make pnr PNR_RUNS=<run>:<top>:<parameters>` as listed in `syn/pnr/pnr.mk`.
