@@ -5,11 +5,14 @@
 set clk_period 2604
 set tck_period 20833
 
-# External budget per port, as a fraction of the period
+# External budget per port. Maximum delays are a fraction of the period.
+# The minimum output delay is the hold time of the receiving flop and the
+# clock skew to it, which do not scale with the period, so it is a fixed
+# -40 ps on both clocks.
 set in_max_frac  0.20
 set in_min_frac  0.05
 set out_max_frac 0.20
-set out_min_frac -0.05
+set out_min_ps   -40
 
 # -----------------------------------------------------------------------------
 # Clocks
@@ -75,6 +78,6 @@ foreach clock {clk tck} period [list $clk_period $tck_period] {
   }
   if {[llength $ports_out($clock)]} {
     set_output_delay -max [expr {$out_max_frac * $period}] -clock $clock $ports_out($clock)
-    set_output_delay -min [expr {$out_min_frac * $period}] -clock $clock $ports_out($clock)
+    set_output_delay -min $out_min_ps -clock $clock $ports_out($clock)
   }
 }
