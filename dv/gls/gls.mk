@@ -25,12 +25,9 @@ GLS_FILES_kd_scan_ep    := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv dv/unit/far/tb
                            dv/unit/far/tb_far_core.sv dv/unit/far/tb_kd_scan_ep.sv
 GLS_ARGS_kd_scan_ep     :=
 
-# kd_top under one quadrant test
-GLS_TOP_TEST ?= proc_flow
-GLS_TOP_DV   := $(filter rtl/pkg/%,$(shell cat rtl/kd_top.f)) \
-                dv/ref/kd_ref_pkg.sv dv/tb/kd_asm_pkg.sv \
-                $(filter-out dv/tb/kd_asm_pkg.sv,$(sort $(wildcard dv/tb/*.sv))) \
-                dv/tests/ctl/kd_ctl_tb.sv
+# kd_top under JTAG, APB and processor traffic
+GLS_TOP_SRC  := rtl/pkg/kd_pkg.sv rtl/pkg/kd_proc_pkg.sv dv/tb/kd_asm_pkg.sv dv/tb/kd_apb_bfm.sv \
+                dv/gls/kd_gls_top.sv
 
 .PHONY: gls gls-xcheck gls-top gls-units
 gls: gls-xcheck gls-top gls-units
@@ -52,19 +49,21 @@ gls-xcheck:
 	done
 
 # -----------------------------------------------------------------------------
-# kd_top netlist under the control-path bench
+# kd_top netlist under a top-level test in Icarus
 # -----------------------------------------------------------------------------
+# Icarus, because Verilator spends over 25 minutes and 10 GB in its front end
+# on the flat netlist before it writes any C++.
 gls-top:
-	@mkdir -p $(GLS_DIR)/top
+	@mkdir -p $(GLS_DIR)
 	@if [ ! -f $(GLS_TOP_NET) ]; then echo "FAIL gls_top: no netlist, run make synth"; exit 0; fi; \
-	if ! $(VERILATOR) $(GLS_VFLAGS) -Idv/tests/ctl --top-module kd_ctl_tb -Mdir $(GLS_DIR)/top \
-	     $(GLS_TOP_DV) $(GLS_TOP_NET) $(GLS_MACROS) $(GLS_CELLS) > $(GLS_DIR)/top_build.log 2>&1; then \
-	  tail -20 $(GLS_DIR)/top_build.log; echo "FAIL gls_top: build"; exit 0; fi; \
+	if ! iverilog -g2012 -o $(GLS_DIR)/top.vvp -s kd_gls_top $(GLS_TOP_SRC) $(GLS_TOP_NET) \
+	     $(GLS_MACROS) $(GLS_CELLS) > $(GLS_DIR)/top_build.log 2>&1; then \
+	  grep -v "sorry: ifnone" $(GLS_DIR)/top_build.log | head -20; echo "FAIL gls_top: build"; exit 0; fi; \
 	for s in $(GLS_SEEDS); do \
-	  $(GLS_DIR)/top/Vkd_ctl_tb +test=$(GLS_TOP_TEST) +seed=$$s +verilator+seed+$$s \
-	    +verilator+rand+reset+2 > $(GLS_DIR)/top_$$s.log 2>&1; \
-	  grep -E '^(PASS|FAIL)' $(GLS_DIR)/top_$$s.log | tail -1 | sed 's/^\(PASS\|FAIL\) /\1 gls_top /' | grep . \
-	    || echo "FAIL gls_top $(GLS_TOP_TEST) seed=$$s no-result"; \
+	  vvp -n $(GLS_DIR)/top.vvp +seed=$$s > $(GLS_DIR)/top_$$s.log 2>&1; \
+	  grep -E "^ERROR" $(GLS_DIR)/top_$$s.log | head -10; \
+	  grep -E "^(PASS|FAIL)" $(GLS_DIR)/top_$$s.log | tail -1 | grep . \
+	    || echo "FAIL gls_top seed=$$s no-result"; \
 	done
 
 # -----------------------------------------------------------------------------
