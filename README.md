@@ -47,9 +47,10 @@ d2d lanes <------------------------->| interconnect engine, A2, 528 lanes, remap
 
 Every unit is in RTL and wired into `kd_top`. No output is held inactive.
 
-This is not yet release 1.0. A release also passes `make pnr`, coverage at
-its targets and a gate-level run of a top-level test, and none of these has
-been completed (see Known issues).
+This is not yet release 1.0. A release also passes `make pnr` and coverage
+at its targets, and neither has been completed. The kd_top netlist passes a
+top-level test at gate level, but the kd_scan_ep netlist fails its own unit
+bench (see Known issues).
 
 ## Build and test
 
@@ -195,16 +196,35 @@ routing had not finished. Each run is made with
 ### Gate-level simulation
 
 `make gls` simulates netlists from synthesis with the PDK's standard-cell
-models and the fakeram models in `dv/gls/`. The RAM models drive X on the
-read port in every cycle that follows no read. The runs made are listed in
-the following table.
+models and the fakeram models in `dv/gls/`, at zero delay (the specify
+blocks of the cells are not used). The RAM models drive X on the read port
+in every cycle that follows no read.
 
-| Test | Netlist | Result |
-|---|---|---|
-| `gls-units`, tb_kd_net_router, seed 1, router 1 | kd_net_router, synthesized by its layout run | PASS |
-| `gls-xcheck` in Icarus, seed 1, from X, every control output known in each of the 8,000 cycles after reset and the functional reset released | kd_top from `make synth` | PASS |
-| `gls-top`, control-path test `proc_flow` in Verilator | kd_top from `make synth` | Not run, the Verilator build ran out of memory on the shared machine |
-| `gls-units` for the other laid-out units | | Not run, no layout |
+The kd_top netlist runs in Icarus under the top-level test `kd_gls_top`. It
+starts from X and reset, reads IDCODE and the Capture-IR value over JTAG,
+waits for the fuse lifecycle read to unlock the quadrant and reads ID and
+INSTANCE over APB. IRQ_ENABLE is then written over each port and read over
+the other, and a processor program is loaded over APB and started. Its
+STATUS, registers and register-bus accesses are checked against values
+worked out from the specification. A watchdog stops the test at 40,000
+cycles.
+
+The control-path bench is not used at gate level. It holds four kd_top
+instances and needs Verilator, whose front end was stopped after 25 minutes
+on the flat netlist, at 10.6 GB and before it had written any C++. Its
+inline pass grows faster than the square of the cell count in one module
+(28 s for 10,000 inverters, 175 s for 20,000).
+
+The runs made on this revision are listed in the following table. Times are
+wall-clock on the shared machine while a layout was running.
+
+| Target | Test | Netlist | Seeds | Result | Time, memory |
+|---|---|---|---|---|---|
+| `gls-xcheck` (Icarus) | From X, every control output known in each of the 8,000 cycles after reset, and the functional reset released | kd_top from `make synth`, 168,670 cells | 1, 2 | PASS | 8 and 10 min per seed, 1.7 GB |
+| `gls-top` (Icarus) | `kd_gls_top`, 56 and 58 checks in 7,891 and 6,819 cycles | kd_top from `make synth`, 168,670 cells | 1, 2 | PASS | 9 and 7 min per seed, 1.7 GB |
+| `gls-units` (Verilator) | tb_kd_scan_ep | kd_scan_ep, 20,924 cells, synthesized by its layout run | 1, 2 | FAIL (see Known issues) | 10.5 min with both seeds, 1.0 GB |
+| `gls-units` (Verilator) | tb_kd_net_router, router 1 | kd_net_router, synthesized by its layout run | 1 | PASS on an earlier revision, not rerun | |
+| `gls-units` for the other laid-out units | | | | Not run, no layout netlist | |
 
 ### Formal proofs
 
@@ -235,7 +255,12 @@ each proof stops at 600 s.
   detailed-routing pass, and the other runs were not started, so timing
   after routing, hold and the router DRC count are not measured for any
   block (see Layout under Measured results).
-- The kd_top netlist has not been run under a top-level test (`gls-top`).
+- The kd_scan_ep netlist fails its unit bench at gate level (`gls-units`,
+  seeds 1 and 2), while the RTL passes the same seeds. Only the FIRST_PAT
+  and FIRST_LOC words of the answers differ. With seed 1 the first wrong
+  answer (tag 0x101, time 267000 in the log) carries FIRST_PAT 2 and
+  FIRST_LOC 0x80000000 where 0 is expected for both. The cause has not been
+  found.
 - Coverage was measured on the control-path unit suite only. `make ci` does
   not run coverage, and the total figures and the hit counts of most cover
   points are not measured.
