@@ -7,6 +7,8 @@
 GLS_DIR      := $(BUILD)/gls
 GLS_CELL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS     = $(foreach lib,AO INVBUF OA SEQ SIMPLE,$(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_$(lib)_RVT_TT_*.v))
+GLS_VCELLS    = $(foreach lib,AO INVBUF OA SIMPLE,$(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_$(lib)_RVT_TT_*.v)) \
+                dv/gls/kd_gls_asap7_seq.v
 GLS_MACROS   := dv/gls/fakeram7_2048x39.v dv/gls/fakeregfile_128x64.v
 GLS_SEEDS    ?= 1 2
 GLS_PNR_RES   = $(BUILD)/pnr/orfs/results/asap7
@@ -75,7 +77,7 @@ gls-units:
 	  net=$(GLS_PNR_RES)/$(u)/base/1_2_yosys.v; \
 	  if [ ! -f $$net ]; then echo "FAIL gls_$(u): no netlist, run make pnr PNR_RUNS=$(u)"; \
 	  elif ! $(VERILATOR) $(GLS_VFLAGS) --top-module $(GLS_BENCH_$(u)) -Mdir $(GLS_DIR)/$(u) \
-	       $(GLS_FILES_$(u)) $$net $(GLS_MACROS) $(GLS_CELLS) > $(GLS_DIR)/$(u)_build.log 2>&1; then \
+	       $(GLS_FILES_$(u)) $$net $(GLS_MACROS) $(GLS_VCELLS) > $(GLS_DIR)/$(u)_build.log 2>&1; then \
 	    tail -20 $(GLS_DIR)/$(u)_build.log; echo "FAIL gls_$(u): build"; \
 	  else for s in $(GLS_SEEDS); do \
 	    $(GLS_DIR)/$(u)/V$(GLS_BENCH_$(u)) +seed=$$s +verilator+seed+$$s $(GLS_ARGS_$(u)) \
