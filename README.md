@@ -48,9 +48,7 @@ d2d lanes <------------------------->| interconnect engine, A2, 528 lanes, remap
 Every unit is in RTL and wired into `kd_top`. No output is held inactive.
 
 This is not yet release 1.0. A release also passes `make pnr` and coverage
-at its targets, and neither has been completed. The kd_top netlist passes a
-top-level test at gate level, but the kd_scan_ep netlist fails its own unit
-bench (see Known issues).
+at its targets, and neither has been completed (see Known issues).
 
 ## Build and test
 
@@ -198,7 +196,10 @@ routing had not finished. Each run is made with
 `make gls` simulates netlists from synthesis with the PDK's standard-cell
 models and the fakeram models in `dv/gls/`, at zero delay (the specify
 blocks of the cells are not used). The RAM models drive X on the read port
-in every cycle that follows no read.
+in every cycle that follows no read. Verilator builds use the flop models in
+`dv/gls/kd_gls_asap7_seq.v` in place of the PDK's sequential cells, whose
+UDPs let a flop take a value written at the same clock edge under Verilator.
+Icarus simulates the PDK cells correctly and keeps them.
 
 The kd_top netlist runs in Icarus under the top-level test `kd_gls_top`. It
 starts from X and reset, reads IDCODE and the Capture-IR value over JTAG,
@@ -222,8 +223,8 @@ wall-clock on the shared machine while a layout was running.
 |---|---|---|---|---|---|
 | `gls-xcheck` (Icarus) | From X, every control output known in each of the 8,000 cycles after reset, and the functional reset released | kd_top from `make synth`, 168,670 cells | 1, 2 | PASS | 8 and 10 min per seed, 1.7 GB |
 | `gls-top` (Icarus) | `kd_gls_top`, 56 and 58 checks in 7,891 and 6,819 cycles | kd_top from `make synth`, 168,670 cells | 1, 2 | PASS | 9 and 7 min per seed, 1.7 GB |
-| `gls-units` (Verilator) | tb_kd_scan_ep | kd_scan_ep, 20,924 cells, synthesized by its layout run | 1, 2 | FAIL (see Known issues) | 10.5 min with both seeds, 1.0 GB |
-| `gls-units` (Verilator) | tb_kd_net_router, router 1 | kd_net_router, synthesized by its layout run | 1 | PASS on an earlier revision, not rerun | |
+| `gls-units` (Verilator) | tb_kd_scan_ep | kd_scan_ep, 20,924 cells, synthesized by its layout run | 1, 2 | PASS | 2 min with both seeds, 0.4 GB |
+| `gls-units` (Verilator) | tb_kd_net_router, router 1 | kd_net_router, synthesized by its layout run | 1 | PASS on an earlier revision with the PDK flop models, not rerun | |
 | `gls-units` for the other laid-out units | | | | Not run, no layout netlist | |
 
 ### Formal proofs
@@ -255,12 +256,6 @@ each proof stops at 600 s.
   detailed-routing pass, and the other runs were not started, so timing
   after routing, hold and the router DRC count are not measured for any
   block (see Layout under Measured results).
-- The kd_scan_ep netlist fails its unit bench at gate level (`gls-units`,
-  seeds 1 and 2), while the RTL passes the same seeds. Only the FIRST_PAT
-  and FIRST_LOC words of the answers differ. With seed 1 the first wrong
-  answer (tag 0x101, time 267000 in the log) carries FIRST_PAT 2 and
-  FIRST_LOC 0x80000000 where 0 is expected for both. The cause has not been
-  found.
 - Coverage was measured on the control-path unit suite only. `make ci` does
   not run coverage, and the total figures and the hit counts of most cover
   points are not measured.
