@@ -64,6 +64,9 @@ pfetch           ``kd_pfetch``         At most 16 bursts offered or in flight,
 collar-repair    ``kd_collar_repair``, A retired spare never matches an address
                  2 rows, 2 columns     (row enable low, column one-hot vector
                                        zero from the next cycle)
+ict-clear        ``kd_ict``, package   After every reset the sequencer clears the
+                 sizes (528 lanes,     faulty-lane table before it adds the first
+                 64 table entries)     entry
 ===============  ====================  ===========================================
 
 2.2 Assumptions
@@ -98,8 +101,51 @@ these:
 * rsp-sink: the response FIFO depth is the package value, because the depth
   is not a module parameter. The proof closes by induction, so the depth
   does not change its run time. The RAM read data is a free input.
+* ict-clear: none beyond the first reset. Reset, lock, the register bus and
+  the receive lanes are free afterwards, so a reset or an abort in the middle
+  of a run and a start right after reset are covered. Registers without a
+  reset start from any value. The proof needs the sequencer to be idle with
+  its compare stages empty while the clear is owed, and asserts that as well.
 
-3. Running
+3. Mutant proofs
+================
+
+A mutant that no test kills counts only if it is proved equivalent to the
+design (see the mutant runner in the project README). Most survivors are
+proved on their own module. A reset value that the module's driver always
+overwrites before it can be seen cannot be proved that way, because the
+module alone accepts inputs that its driver never produces. Such a row is
+listed with two proofs in ``dv/mutants/proofs.tsv``, and it counts only when
+both close:
+
+1. The driver proof, a SymbiYosys proof from section 2, shows that the real
+   design keeps an assumption on the module's inputs. It is run on the
+   original RTL and on the mutated copy.
+2. A miter harness compares every output of the module with those of the
+   mutated module under that assumption, and ABC ``dprove`` must report the
+   miter equivalent. The harness stops comparing from the first cycle that
+   breaks the assumption.
+
+Together the two parts show that no input of the whole design makes the
+mutant visible. Both copies in the miter start with all storage at zero, as
+in the runner's other sequential proofs.
+
+The rows proved this way are listed in the following table.
+
+======  ==================================  ============  ====================================
+Row     Mutation                            Driver proof  Assumption of the miter
+======  ==================================  ============  ====================================
+M057    ``kd_ict_table``, reset value of    ict-clear     After a reset, no entry is added
+        ``grouped_r`` 0 to 1                              before the first clear
+======  ==================================  ============  ====================================
+
+The M057 miter (``dv/mutants/kd_ict_table_miter.sv``) runs at the package
+sizes, 528 lanes and 64 table entries. On the shared machine the row's two
+proofs took about 4 minutes together. The same miter reports a difference
+in eight cycles for a mutant that sets ``grouped_r`` on a clear, and the
+driver proof fails when the sequencer's clear at start is removed.
+
+4. Running
 ==========
 
 ``make formal`` runs every proof with ``formal/run_formal.py`` and prints one

@@ -27,6 +27,7 @@ PROOFS = [
     ("rsp-sink",      "rsp_sink.sby",      None),
     ("pfetch",        "pfetch.sby",        None),
     ("collar-repair", "collar_repair.sby", None),
+    ("ict-clear",     "ict_clear.sby",     None),
 ]
 
 

@@ -12,8 +12,12 @@ then checked for equivalence: the mutated module and the original are
 elaborated by Yosys (read_slang) and compared with equiv_make, equiv_simple
 and equiv_induct over four cycles. When that does not close, a miter of the
 two, both starting from the all-zero state, goes to ABC's dprove (latch
-correspondence with two-frame induction). Only a complete proof counts. Rows
-listed in waivers.tsv are reported as waived survivors with their reason."""
+correspondence with two-frame induction). A row listed in proofs.tsv is
+proved instead against its driver: a SymbiYosys proof that the design keeps
+an assumption on the module's inputs, on the original and on the copy, and
+dprove of a miter harness that compares the module with the mutant under that
+assumption. Only a complete proof counts. Rows listed in waivers.tsv are
+reported as waived survivors with their reason."""
 import concurrent.futures
 import os
 import re
@@ -26,7 +30,9 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+PROOFS = ROOT / "dv" / "mutants" / "proofs.tsv"
 WORK = ROOT / "build" / "mutants"
+PROOF_ROWS = {}
 TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "900"))
 
 
@@ -44,6 +50,16 @@ def load_waivers():
                 mutant_id, reason = line.split("\t", 1)
                 waived[mutant_id] = reason
     return waived
+
+
+def load_proofs():
+    proofs = {}
+    if PROOFS.exists():
+        for line in PROOFS.read_text().splitlines()[1:]:
+            if line.strip():
+                mutant_id, driver, harness = line.split("\t")
+                proofs[mutant_id] = (driver, harness)
+    return proofs
 
 
 def module_of(path):
@@ -116,7 +132,13 @@ design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
 miter -equiv -flatten gold gate miter
 hierarchy -top miter
-memory_map; opt -fast
+"""
+    return dprove(script, copy)
+
+
+def dprove(script, copy):
+    """Maps the loaded miter to an AIG and proves its output constant zero."""
+    script += f"""memory_map; opt -fast
 techmap; opt -fast
 dffunmap
 async2sync
@@ -143,6 +165,44 @@ write_aiger {copy}/miter.aig
     return proc.returncode == 0 and "Networks are equivalent" in proc.stdout
 
 
+def driver_proof(tree, name, build):
+    """One SymbiYosys proof of run_formal.py, run on the RTL of one tree."""
+    try:
+        proc = subprocess.run([sys.executable, str(tree / "formal" / "run_formal.py"), "--build",
+                               str(build), name], stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True, timeout=1200)
+    except subprocess.TimeoutExpired:
+        return False
+    return proc.returncode == 0 and bool(re.search(rf"^PASS {re.escape(name)}$", proc.stdout, re.M))
+
+
+def prove_in_context(row, copy, driver, harness):
+    """Equivalence under the inputs that the module's driver can produce.
+
+    The driver proof shows, in the original and in the mutated design, that
+    the driver keeps the assumption of the harness. The harness compares
+    every output of the module with the mutant's, renamed <module>_gate, and
+    is silent once the assumption breaks. Both parts must close."""
+    for tree, tag in ((ROOT, "gold"), (copy, "gate")):
+        if not driver_proof(tree, driver, copy / f"formal-{tag}"):
+            return False
+    top = module_of(ROOT / row["file"])
+    gate = copy / f"{top}_gate.sv"
+    text = (copy / row["file"]).read_text()
+    gate.write_text(re.sub(rf"^module\s+{top}\b", f"module {top}_gate", text, count=1, flags=re.M))
+    flist = next((f for f in sorted((ROOT / "rtl").glob("*.f"))
+                  if row["file"] in f.read_text().split()), None)
+    if flist is None:
+        return False
+    files = " ".join(str(ROOT / f) for f in flist.read_text().split())
+    miter = module_of(ROOT / harness)
+    script = f"""read_slang -D SYNTHESIS {files} {gate} {ROOT / harness} --top {miter}
+hierarchy -top {miter}
+proc; flatten; opt_clean
+"""
+    return dprove(script, copy)
+
+
 def run_one(row):
     copy = WORK / row["id"]
     if copy.exists():
@@ -159,6 +219,7 @@ def run_one(row):
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
+        shutil.rmtree(copy, ignore_errors=True)
         return row, "line-gone", ""
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
@@ -180,6 +241,8 @@ def run_one(row):
     elif proc.returncode != 0 or not results:
         # The suite stopped before any test ran: a build error is no kill
         verdict = "not-built"
+    elif row["id"] in PROOF_ROWS:
+        verdict = "equivalent" if prove_in_context(row, copy, *PROOF_ROWS[row["id"]]) else "survived"
     elif prove_equivalent(row, copy):
         verdict = "equivalent"
     else:
@@ -207,23 +270,22 @@ def main(argv):
     if args:
         rows = [r for r in rows if r["unit"] in args or r["id"] in args]
     waived = load_waivers()
+    PROOF_ROWS.update(load_proofs())
     WORK.mkdir(parents=True, exist_ok=True)
     jobs = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, verdict, _ in pool.map(run_one, rows):
             results.append((row, verdict))
+            where = f"{row['unit']} {row['file']}:{row['line']}"
             if verdict == "killed":
-                print(f"PASS mutant-{row['id']} killed ({row['unit']} {row['file']}:{row['line']})",
-                      flush=True)
+                print(f"PASS mutant-{row['id']} killed ({where})", flush=True)
             elif verdict == "equivalent":
-                print(f"PASS mutant-{row['id']} survived, proved equivalent "
-                      f"({row['unit']} {row['file']}:{row['line']})", flush=True)
+                print(f"PASS mutant-{row['id']} survived, proved equivalent ({where})", flush=True)
             elif verdict == "survived" and row["id"] in waived:
                 print(f"PASS mutant-{row['id']} survived, waived: {waived[row['id']]}", flush=True)
             else:
-                print(f"FAIL mutant-{row['id']} {verdict} ({row['unit']} {row['file']}:{row['line']} "
-                      f"{row['operator']})", flush=True)
+                print(f"FAIL mutant-{row['id']} {verdict} ({where}, {row['operator']})", flush=True)
     killed = sum(1 for _, v in results if v == "killed")
     print(f"mutants: {killed} of {len(results)} killed")
     return 0

@@ -63,10 +63,14 @@ It runs lint (Verilator `-Wall`, slang, Verible), elaboration (Yosys
 `read_slang`, no latch, loop, undriven or multiply driven net), the
 SymbiYosys proofs, every test suite and 32 of the mutants, and ends with the
 line `N passed, N failed`. A
-mutant is killed by a failing test or the cycle watchdog; a survivor counts
+mutant is killed by a failing test or the cycle watchdog. A survivor counts
 only if Yosys proves it equivalent (`equiv_induct`, or ABC `dprove` on a miter
-of the two designs when that does not close), and `dv/mutants/waivers.tsv`
-lists the waived rows with their reasons.
+of the two designs when that does not close). A row listed in
+`dv/mutants/proofs.tsv` is proved instead in two parts: a SymbiYosys proof
+that the real design keeps an assumption on the module's inputs, and ABC
+`dprove` of the module against the mutant under that assumption
+(`doc/formal.rst`, section 3). `dv/mutants/waivers.tsv` lists the waived rows
+with their reasons.
 `.ci/run` installs what is missing and runs it. The tools are Verilator 5,
 Yosys with `read_slang`, slang, Verible, Python 3 with NumPy, and OpenOCD.
 
@@ -88,7 +92,7 @@ The main make targets are listed in the following table.
 | `pnr`, `pnr-report` | ASAP7 layout by the OpenROAD flow, and its figures, outside CI |
 | `gls` | Gate-level simulation of the synthesized netlists, outside CI |
 | `model` | Murphi models of the REGACC crossing and the root ordering, outside CI |
-| `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch and collar repair (`doc/formal.rst`); run by `make ci` |
+| `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch, collar repair and the interconnect table clear (`doc/formal.rst`); run by `make ci` |
 
 ## Coverage
 
@@ -222,6 +226,7 @@ each proof stops at 600 s.
 | rsp-sink | prove | k-induction, depth 3 | smtbmc yices | 2 | PASS |
 | pfetch | bmc | bounded to 12 cycles | abc bmc3 | 9 | PASS |
 | collar-repair | prove | induction | abc pdr | 1 | PASS |
+| ict-clear (kd_ict at package sizes) | prove | induction | abc pdr | 28 (loaded machine) | PASS |
 
 ## Known issues
 
@@ -251,16 +256,8 @@ each proof stops at 600 s.
   rose in Capture-DR and cleared before Update-DR would let a second access
   start while one is in flight. The lock clears only at power-on reset, so
   this cannot happen in the block.
-- Mutant M057 (the reset value of `grouped_r` in the interconnect table)
-  survives and is in the CI subset, listed in `dv/known_issues.txt`. Every
-  run start clears the table and `grouped_r` before the first entry, so no
-  port of the engine sees the reset value, but the proof runs on the table
-  alone, which accepts entries without a clear, and ABC finds a difference
-  there in nine cycles. The test `reset_first` of the interconnect unit
-  bench, run by `ict-ci`, reads the results in the first cycles after each
-  reset and passes. M058 is proved equivalent by the
-  sequential proof. Rows M023 and M054 are waived with reasons in
-  `dv/mutants/waivers.tsv`.
+- Rows M023 and M054 of the mutant table survive and are waived with
+  reasons in `dv/mutants/waivers.tsv`.
 - The synthesis figures of kd_top and kd_scan_ep were measured on the
   synchronous-reset RTL before the 512-word response FIFO, the repair
   changes and the shared link receiver, and those of the router and the
