@@ -5,7 +5,10 @@
 """Every row of mutants.tsv is a deliberate test bug. Each is applied to a copy
 of the repository under build/mutants/<id>/ and the row's suite, the one
 bench that targets it, is run there with the row's make variables and an
-unoptimized C++ build. A FAIL line from the tests (a check or the
+unoptimized C++ build. The make variables of a CI row select the test that
+kills it where the suite can select one. The C++ objects that do not change
+with the mutation are compiled once per bench and shared through
+objcache.py, and the first row of every bench is started first. A FAIL line from the tests (a check or the
 cycle watchdog) kills the mutant. A build error is no kill: such a row is
 reported as not built. A wall-clock time-out is no kill either. A survivor is
 then checked for equivalence: the mutated module and the original are
@@ -25,6 +28,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -32,6 +36,8 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 PROOFS = ROOT / "dv" / "mutants" / "proofs.tsv"
 WORK = ROOT / "build" / "mutants"
+CACHE = WORK / "objcache"
+OBJCACHE = ROOT / "dv" / "mutants" / "objcache.py"
 PROOF_ROWS = {}
 TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "900"))
 
@@ -204,6 +210,12 @@ proc; flatten; opt_clean
 
 
 def run_one(row):
+    start = time.time()
+    row, verdict, out = run_row(row)
+    return row, verdict, time.time() - start
+
+
+def run_row(row):
     copy = WORK / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -224,13 +236,15 @@ def run_one(row):
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    # Unoptimized C++: the build, not the short targeted test, is the cost
+    # Unoptimized C++: the build, not the short targeted test, is the cost.
+    # Objects whose inputs another copy has compiled come from the cache.
     args = ["make", "--no-print-directory", "-C", str(copy), row["suite"], "BUILD=build", "JOBS=1",
             "LIGHT=1", "COVERAGE=0"]
     args += shlex.split(row["target_args"])
+    env = dict(os.environ, OBJCACHE=f"{sys.executable} {OBJCACHE}", KD_OBJCACHE_DIR=str(CACHE))
     try:
         proc = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                              timeout=TIMEOUT)
+                              timeout=TIMEOUT, env=env)
     except subprocess.TimeoutExpired:
         return row, "timeout", ""
     out = proc.stdout
@@ -272,12 +286,20 @@ def main(argv):
     waived = load_waivers()
     PROOF_ROWS.update(load_proofs())
     WORK.mkdir(parents=True, exist_ok=True)
+    shutil.rmtree(CACHE, ignore_errors=True)
     jobs = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
+    # First rows of every bench go first, so later rows of a bench find its
+    # unchanged objects in the cache
+    rank = {}
+    for r in rows:
+        rank[r["id"]] = sum(1 for other in rows[:rows.index(r)] if other["suite"] == r["suite"])
+    rows = sorted(rows, key=lambda r: rank[r["id"]])
     results = []
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, verdict, _ in pool.map(run_one, rows):
+        for row, verdict, seconds in pool.map(run_one, rows):
             results.append((row, verdict))
-            where = f"{row['unit']} {row['file']}:{row['line']}"
+            where = f"{row['unit']} {row['file']}:{row['line']}, {seconds:.0f} s"
             if verdict == "killed":
                 print(f"PASS mutant-{row['id']} killed ({where})", flush=True)
             elif verdict == "equivalent":
@@ -287,7 +309,7 @@ def main(argv):
             else:
                 print(f"FAIL mutant-{row['id']} {verdict} ({where}, {row['operator']})", flush=True)
     killed = sum(1 for _, v in results if v == "killed")
-    print(f"mutants: {killed} of {len(results)} killed")
+    print(f"mutants: {killed} of {len(results)} killed, {time.time() - start:.0f} s with {jobs} jobs")
     return 0
 
 

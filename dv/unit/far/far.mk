@@ -16,6 +16,7 @@ FAR_RT_RTL  := rtl/net/kd_net_router.sv
 FAR_TB_PKG  := dv/unit/far/tb_far_pkg.sv
 
 FAR_ROUTER_BIN := $(FAR_BUILD)/router/Vtb_kd_net_router
+FAR_ROUTER_IDS ?= 0 1 2 3
 FAR_EP_BIN     := $(FAR_BUILD)/ep/Vtb_kd_scan_ep
 
 .PHONY: test-far test-router test-ep
@@ -23,7 +24,7 @@ FAR_EP_BIN     := $(FAR_BUILD)/ep/Vtb_kd_scan_ep
 test-far: test-router test-ep
 
 test-router: $(FAR_ROUTER_BIN)
-	@for s in $(FAR_SEEDS); do for id in 0 1 2 3; do \
+	@for s in $(FAR_SEEDS); do for id in $(FAR_ROUTER_IDS); do \
 	  $(FAR_ROUTER_BIN) +seed=$$s +router_id=$$id +verilator+seed+$$s \
 	    $(call kd_cov_run,far-router-$$s-$$id) > $(FAR_BUILD)/router_$${s}_$$id.log 2>&1; \
 	  if grep -q "^PASS" $(FAR_BUILD)/router_$${s}_$$id.log; then echo "PASS router seed=$$s id=$$id"; \

@@ -62,15 +62,17 @@ make ci
 It runs lint (Verilator `-Wall`, slang, Verible), elaboration (Yosys
 `read_slang`, no latch, loop, undriven or multiply driven net), the
 SymbiYosys proofs, every test suite and 32 of the mutants, and ends with the
-line `N passed, N failed`. A
-mutant is killed by a failing test or the cycle watchdog. A survivor counts
-only if Yosys proves it equivalent (`equiv_induct`, or ABC `dprove` on a miter
-of the two designs when that does not close). A row listed in
-`dv/mutants/proofs.tsv` is proved instead in two parts: a SymbiYosys proof
-that the real design keeps an assumption on the module's inputs, and ABC
-`dprove` of the module against the mutant under that assumption
-(`doc/formal.rst`, section 3). `dv/mutants/waivers.tsv` lists the waived rows
-with their reasons.
+line `N passed, N failed`. A mutant is killed by a failing test or the cycle
+watchdog. The make variables of each CI row select the test that kills it
+where its suite can select one, and the C++ objects that a mutation leaves
+unchanged are compiled once per bench and shared by the copies
+(`dv/mutants/objcache.py`). A survivor counts only if Yosys proves it
+equivalent (`equiv_induct`, or ABC `dprove` on a miter of the two designs
+when that does not close). A row listed in `dv/mutants/proofs.tsv` is proved
+instead in two parts: a SymbiYosys proof that the real design keeps an
+assumption on the module's inputs, and ABC `dprove` of the module against
+the mutant under that assumption (`doc/formal.rst`, section 3).
+`dv/mutants/waivers.tsv` lists the waived rows with their reasons.
 `.ci/run` installs what is missing and runs it. The tools are Verilator 5,
 Yosys with `read_slang`, slang, Verible, Python 3 with NumPy, and OpenOCD.
 
