@@ -646,6 +646,20 @@ module kd_ict_seq
     (state_r == S_FS_WAIT) |-> (i_cfg.settle >= ICT_SETTLE_W'(ICT_SETTLE_MIN)));
   a_vectors_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     vectors_r <= ICT_VEC_W'(ICT_VEC_MAX));
+
+  // Table clear owed since reset
+  logic clear_owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_owed_r <= 1'b1;
+    end else if (tb_clear) begin
+      clear_owed_r <= 1'b0;
+    end
+  end
+
+  a_clear_first : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (clear_owed_r && !tb_clear) |-> !add_valid);
 `endif
 
 endmodule
