@@ -14,6 +14,12 @@ ICT_CASES   ?= 100
 ICT_PERF_SEED  ?= 2026
 ICT_PERF_CASES ?= 2000
 
+# The bench's initial process compiles to one C++ function of about 8 MB,
+# which gcc takes many minutes to optimize. Unoptimized, the bench builds in
+# about 2 minutes and the CI cases run in about 25 s. For long perf-ict runs
+# build it with ICT_OPT=-Os in a BUILD of its own.
+ICT_OPT     ?= -O0
+
 ICT_RTL := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ict_pkg.sv \
            rtl/common/kd_sync.sv rtl/common/kd_ram_1r1w.sv \
            rtl/ict/kd_ict_codegen.sv rtl/ict/kd_ict_lanes.sv rtl/ict/kd_ict_table.sv \
@@ -27,6 +33,7 @@ $(ICT_BIN): $(ICT_RTL) $(ICT_TB) dv/unit/ict/kd_ict_tests.svh
 	mkdir -p $(ICT_OBJ)
 	verilator --binary --timing --assert -j 2 --timescale 1ns/1ps \
 	  -Wno-fatal -Wno-lint -Wno-style -Idv/unit/ict $(KD_VFLAGS) \
+	  -MAKEFLAGS "OPT_FAST=$(ICT_OPT) OPT_SLOW=$(ICT_OPT) OPT_GLOBAL=$(ICT_OPT)" \
 	  --top-module kd_ict_tb --Mdir $(ICT_OBJ) -o Vkd_ict_tb \
 	  $(ICT_RTL) $(ICT_TB) > $(ICT_BUILD)/build.log 2>&1 \
 	  || (tail -40 $(ICT_BUILD)/build.log; exit 1)
