@@ -228,7 +228,25 @@ each proof stops at 600 s.
 | rsp-sink | prove | k-induction, depth 3 | smtbmc yices | 2 | PASS |
 | pfetch | bmc | bounded to 12 cycles | abc bmc3 | 9 | PASS |
 | collar-repair | prove | induction | abc pdr | 1 | PASS |
-| ict-clear (kd_ict at package sizes) | prove | induction | abc pdr | 28 (loaded machine) | PASS |
+| ict-clear (kd_ict at package sizes) | prove | induction | abc pdr | 28 to 47 (loaded machine) | PASS |
+
+### Suite times
+
+The mutant and interconnect suites were timed before and after their
+speed-ups on the shared machine, which was also running a layout and other
+builds, so the times are higher than those of the last CI run. The mutant
+runs used two jobs, to keep to two simulations at a time.
+
+| Suite | Last CI run | Before, loaded machine | After, loaded machine |
+|---|---|---|---|
+| `mutants-ci` | 1,071 s | Stopped after 38 minutes with 20 of 32 rows done, two of them (M033, M035) over the 900 s limit of a row, then 10 minutes for 12 of the other rows | 1,130 s, all 32 rows pass |
+| `ict-ci` | 475 s | 1,274 s for the optimized build alone, then 3 s for the CI cases | 91 s for build and run |
+
+Every row has the verdict that the earlier runner gave it, except M033 and
+M035, which are now killed within their time, and M057, which is now proved
+equivalent. The earlier run of M036 was stopped after two of its tests had
+failed and before its verdict. `test-ict-top` and `test-top-ctl` were not
+changed, and a whole `make ci` was not run after these changes.
 
 ## Known issues
 
@@ -247,9 +265,10 @@ each proof stops at 600 s.
   not run coverage, and the total figures and the hit counts of most cover
   points are not measured.
 - A clean-clone `make ci` took 57 minutes on 8 cores before the formal
-  proofs and the new tests were added. Its time with them, four suites side
-  by side and the scan bench built at `-O0` was not measured, and the bench
-  and mutant speed-ups that would bring it near half an hour are not done.
+  proofs and the new tests were added. Its time with them and with the
+  speed-ups of the mutant, interconnect and scan suites (see Suite times
+  under Measured results) was not measured. The whole-quadrant suites
+  `test-ict-top` and `test-top-ctl` were not made faster.
 - The router and fetch proofs are bounded to 12 cycles. In 12 cycles the
   fetch cannot have 16 bursts in flight, so the burst limit is not reached,
   and the router proof shows order and framing but not that every selected
