@@ -5,15 +5,22 @@
 """Every row of mutants.tsv is a deliberate test bug. Each is applied to a copy
 of the repository under build/mutants/<id>/ and the row's suite, the one
 bench that targets it, is run there with the row's make variables and an
-unoptimized C++ build. A FAIL line from the tests (a check or the
+unoptimized C++ build. The make variables of a CI row select the test that
+kills it where the suite can select one. The C++ objects that do not change
+with the mutation are compiled once per bench and shared through
+objcache.py, and the first row of every bench is started first. A FAIL line from the tests (a check or the
 cycle watchdog) kills the mutant. A build error is no kill: such a row is
 reported as not built. A wall-clock time-out is no kill either. A survivor is
 then checked for equivalence: the mutated module and the original are
 elaborated by Yosys (read_slang) and compared with equiv_make, equiv_simple
 and equiv_induct over four cycles. When that does not close, a miter of the
 two, both starting from the all-zero state, goes to ABC's dprove (latch
-correspondence with two-frame induction). Only a complete proof counts. Rows
-listed in waivers.tsv are reported as waived survivors with their reason."""
+correspondence with two-frame induction). A row listed in proofs.tsv is
+proved instead against its driver: a SymbiYosys proof that the design keeps
+an assumption on the module's inputs, on the original and on the copy, and
+dprove of a miter harness that compares the module with the mutant under that
+assumption. Only a complete proof counts. Rows listed in waivers.tsv are
+reported as waived survivors with their reason."""
 import concurrent.futures
 import os
 import re
@@ -21,12 +28,17 @@ import shlex
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+PROOFS = ROOT / "dv" / "mutants" / "proofs.tsv"
 WORK = ROOT / "build" / "mutants"
+CACHE = WORK / "objcache"
+OBJCACHE = ROOT / "dv" / "mutants" / "objcache.py"
+PROOF_ROWS = {}
 TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "900"))
 
 
@@ -44,6 +56,16 @@ def load_waivers():
                 mutant_id, reason = line.split("\t", 1)
                 waived[mutant_id] = reason
     return waived
+
+
+def load_proofs():
+    proofs = {}
+    if PROOFS.exists():
+        for line in PROOFS.read_text().splitlines()[1:]:
+            if line.strip():
+                mutant_id, driver, harness = line.split("\t")
+                proofs[mutant_id] = (driver, harness)
+    return proofs
 
 
 def module_of(path):
@@ -116,7 +138,13 @@ design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
 miter -equiv -flatten gold gate miter
 hierarchy -top miter
-memory_map; opt -fast
+"""
+    return dprove(script, copy)
+
+
+def dprove(script, copy):
+    """Maps the loaded miter to an AIG and proves its output constant zero."""
+    script += f"""memory_map; opt -fast
 techmap; opt -fast
 dffunmap
 async2sync
@@ -143,7 +171,51 @@ write_aiger {copy}/miter.aig
     return proc.returncode == 0 and "Networks are equivalent" in proc.stdout
 
 
+def driver_proof(tree, name, build):
+    """One SymbiYosys proof of run_formal.py, run on the RTL of one tree."""
+    try:
+        proc = subprocess.run([sys.executable, str(tree / "formal" / "run_formal.py"), "--build",
+                               str(build), name], stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True, timeout=1200)
+    except subprocess.TimeoutExpired:
+        return False
+    return proc.returncode == 0 and bool(re.search(rf"^PASS {re.escape(name)}$", proc.stdout, re.M))
+
+
+def prove_in_context(row, copy, driver, harness):
+    """Equivalence under the inputs that the module's driver can produce.
+
+    The driver proof shows, in the original and in the mutated design, that
+    the driver keeps the assumption of the harness. The harness compares
+    every output of the module with the mutant's, renamed <module>_gate, and
+    is silent once the assumption breaks. Both parts must close."""
+    for tree, tag in ((ROOT, "gold"), (copy, "gate")):
+        if not driver_proof(tree, driver, copy / f"formal-{tag}"):
+            return False
+    top = module_of(ROOT / row["file"])
+    gate = copy / f"{top}_gate.sv"
+    text = (copy / row["file"]).read_text()
+    gate.write_text(re.sub(rf"^module\s+{top}\b", f"module {top}_gate", text, count=1, flags=re.M))
+    flist = next((f for f in sorted((ROOT / "rtl").glob("*.f"))
+                  if row["file"] in f.read_text().split()), None)
+    if flist is None:
+        return False
+    files = " ".join(str(ROOT / f) for f in flist.read_text().split())
+    miter = module_of(ROOT / harness)
+    script = f"""read_slang -D SYNTHESIS {files} {gate} {ROOT / harness} --top {miter}
+hierarchy -top {miter}
+proc; flatten; opt_clean
+"""
+    return dprove(script, copy)
+
+
 def run_one(row):
+    start = time.time()
+    row, verdict, out = run_row(row)
+    return row, verdict, time.time() - start
+
+
+def run_row(row):
     copy = WORK / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -159,17 +231,20 @@ def run_one(row):
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
+        shutil.rmtree(copy, ignore_errors=True)
         return row, "line-gone", ""
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    # Unoptimized C++: the build, not the short targeted test, is the cost
+    # Unoptimized C++: the build, not the short targeted test, is the cost.
+    # Objects whose inputs another copy has compiled come from the cache.
     args = ["make", "--no-print-directory", "-C", str(copy), row["suite"], "BUILD=build", "JOBS=1",
             "LIGHT=1", "COVERAGE=0"]
     args += shlex.split(row["target_args"])
+    env = dict(os.environ, OBJCACHE=f"{sys.executable} {OBJCACHE}", KD_OBJCACHE_DIR=str(CACHE))
     try:
         proc = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                              timeout=TIMEOUT)
+                              timeout=TIMEOUT, env=env)
     except subprocess.TimeoutExpired:
         return row, "timeout", ""
     out = proc.stdout
@@ -180,6 +255,8 @@ def run_one(row):
     elif proc.returncode != 0 or not results:
         # The suite stopped before any test ran: a build error is no kill
         verdict = "not-built"
+    elif row["id"] in PROOF_ROWS:
+        verdict = "equivalent" if prove_in_context(row, copy, *PROOF_ROWS[row["id"]]) else "survived"
     elif prove_equivalent(row, copy):
         verdict = "equivalent"
     else:
@@ -207,25 +284,32 @@ def main(argv):
     if args:
         rows = [r for r in rows if r["unit"] in args or r["id"] in args]
     waived = load_waivers()
+    PROOF_ROWS.update(load_proofs())
     WORK.mkdir(parents=True, exist_ok=True)
+    shutil.rmtree(CACHE, ignore_errors=True)
     jobs = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
+    # First rows of every bench go first, so later rows of a bench find its
+    # unchanged objects in the cache
+    rank = {}
+    for r in rows:
+        rank[r["id"]] = sum(1 for other in rows[:rows.index(r)] if other["suite"] == r["suite"])
+    rows = sorted(rows, key=lambda r: rank[r["id"]])
     results = []
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, verdict, _ in pool.map(run_one, rows):
+        for row, verdict, seconds in pool.map(run_one, rows):
             results.append((row, verdict))
+            where = f"{row['unit']} {row['file']}:{row['line']}, {seconds:.0f} s"
             if verdict == "killed":
-                print(f"PASS mutant-{row['id']} killed ({row['unit']} {row['file']}:{row['line']})",
-                      flush=True)
+                print(f"PASS mutant-{row['id']} killed ({where})", flush=True)
             elif verdict == "equivalent":
-                print(f"PASS mutant-{row['id']} survived, proved equivalent "
-                      f"({row['unit']} {row['file']}:{row['line']})", flush=True)
+                print(f"PASS mutant-{row['id']} survived, proved equivalent ({where})", flush=True)
             elif verdict == "survived" and row["id"] in waived:
                 print(f"PASS mutant-{row['id']} survived, waived: {waived[row['id']]}", flush=True)
             else:
-                print(f"FAIL mutant-{row['id']} {verdict} ({row['unit']} {row['file']}:{row['line']} "
-                      f"{row['operator']})", flush=True)
+                print(f"FAIL mutant-{row['id']} {verdict} ({where}, {row['operator']})", flush=True)
     killed = sum(1 for _, v in results if v == "killed")
-    print(f"mutants: {killed} of {len(results)} killed")
+    print(f"mutants: {killed} of {len(results)} killed, {time.time() - start:.0f} s with {jobs} jobs")
     return 0
 
 

@@ -61,11 +61,17 @@ make ci
 It runs lint (Verilator `-Wall`, slang, Verible), elaboration (Yosys
 `read_slang`, no latch, loop, undriven or multiply driven net), the
 SymbiYosys proofs, every test suite and 32 of the mutants, and ends with the
-line `N passed, N failed`. A
-mutant is killed by a failing test or the cycle watchdog; a survivor counts
-only if Yosys proves it equivalent (`equiv_induct`, or ABC `dprove` on a miter
-of the two designs when that does not close), and `dv/mutants/waivers.tsv`
-lists the waived rows with their reasons.
+line `N passed, N failed`. A mutant is killed by a failing test or the cycle
+watchdog. The make variables of each CI row select the test that kills it
+where its suite can select one, and the C++ objects that a mutation leaves
+unchanged are compiled once per bench and shared by the copies
+(`dv/mutants/objcache.py`). A survivor counts only if Yosys proves it
+equivalent (`equiv_induct`, or ABC `dprove` on a miter of the two designs
+when that does not close). A row listed in `dv/mutants/proofs.tsv` is proved
+instead in two parts: a SymbiYosys proof that the real design keeps an
+assumption on the module's inputs, and ABC `dprove` of the module against
+the mutant under that assumption (`doc/formal.rst`, section 3).
+`dv/mutants/waivers.tsv` lists the waived rows with their reasons.
 `.ci/run` installs what is missing and runs it. The tools are Verilator 5,
 Yosys with `read_slang`, slang, Verible, Python 3 with NumPy, and OpenOCD.
 
@@ -87,7 +93,7 @@ The main make targets are listed in the following table.
 | `pnr`, `pnr-report` | ASAP7 layout by the OpenROAD flow, and its figures, outside CI |
 | `gls` | Gate-level simulation of the synthesized netlists, outside CI |
 | `model` | Murphi models of the REGACC crossing and the root ordering, outside CI |
-| `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch and collar repair (`doc/formal.rst`); run by `make ci` |
+| `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch, collar repair and the interconnect table clear (`doc/formal.rst`); run by `make ci` |
 
 ## Coverage
 
@@ -243,6 +249,25 @@ each proof stops at 600 s.
 | rsp-sink | prove | k-induction, depth 3 | smtbmc yices | 2 | PASS |
 | pfetch | bmc | bounded to 12 cycles | abc bmc3 | 9 | PASS |
 | collar-repair | prove | induction | abc pdr | 1 | PASS |
+| ict-clear (kd_ict at package sizes) | prove | induction | abc pdr | 28 to 47 (loaded machine) | PASS |
+
+### Suite times
+
+The mutant and interconnect suites were timed before and after their
+speed-ups on the shared machine, which was also running a layout and other
+builds, so the times are higher than those of the last CI run. The mutant
+runs used two jobs, to keep to two simulations at a time.
+
+| Suite | Last CI run | Before, loaded machine | After, loaded machine |
+|---|---|---|---|
+| `mutants-ci` | 1,071 s | Stopped after 38 minutes with 20 of 32 rows done, two of them (M033, M035) over the 900 s limit of a row, then 10 minutes for 12 of the other rows | 1,130 s, all 32 rows pass |
+| `ict-ci` | 475 s | 1,274 s for the optimized build alone, then 3 s for the CI cases | 91 s for build and run |
+
+Every row has the verdict that the earlier runner gave it, except M033 and
+M035, which are now killed within their time, and M057, which is now proved
+equivalent. The earlier run of M036 was stopped after two of its tests had
+failed and before its verdict. `test-ict-top` and `test-top-ctl` were not
+changed, and a whole `make ci` was not run after these changes.
 
 ## Known issues
 
@@ -260,9 +285,10 @@ each proof stops at 600 s.
   not run coverage, and the total figures and the hit counts of most cover
   points are not measured.
 - A clean-clone `make ci` took 57 minutes on 8 cores before the formal
-  proofs and the new tests were added. Its time with them, four suites side
-  by side and the scan bench built at `-O0` was not measured, and the bench
-  and mutant speed-ups that would bring it near half an hour are not done.
+  proofs and the new tests were added. Its time with them and with the
+  speed-ups of the mutant, interconnect and scan suites (see Suite times
+  under Measured results) was not measured. The whole-quadrant suites
+  `test-ict-top` and `test-top-ctl` were not made faster.
 - The router and fetch proofs are bounded to 12 cycles. In 12 cycles the
   fetch cannot have 16 bursts in flight, so the burst limit is not reached,
   and the router proof shows order and framing but not that every selected
@@ -271,16 +297,8 @@ each proof stops at 600 s.
   rose in Capture-DR and cleared before Update-DR would let a second access
   start while one is in flight. The lock clears only at power-on reset, so
   this cannot happen in the block.
-- Mutant M057 (the reset value of `grouped_r` in the interconnect table)
-  survives and is in the CI subset, listed in `dv/known_issues.txt`. Every
-  run start clears the table and `grouped_r` before the first entry, so no
-  port of the engine sees the reset value, but the proof runs on the table
-  alone, which accepts entries without a clear, and ABC finds a difference
-  there in nine cycles. The test `reset_first` of the interconnect unit
-  bench, run by `ict-ci`, reads the results in the first cycles after each
-  reset and passes. M058 is proved equivalent by the
-  sequential proof. Rows M023 and M054 are waived with reasons in
-  `dv/mutants/waivers.tsv`.
+- Rows M023 and M054 of the mutant table survive and are waived with
+  reasons in `dv/mutants/waivers.tsv`.
 - The synthesis figures of kd_top and kd_scan_ep were measured on the
   synchronous-reset RTL before the 512-word response FIFO, the repair
   changes and the shared link receiver, and those of the router and the
