@@ -29,7 +29,7 @@ SUITE_DATA = {
     "test-mbist":   ["mbist-"],
     "test-far":     ["far-router-", "far-ep-"],
     "test-hub":     ["hub-"],
-    "ict-ci":       ["ict-ci"],
+    "ict-ci":       ["ict-ci", "ict-reset_first", "ict-perf-ci"],
     "perf-ict":     ["perf-ict"],
     "test-top-ctl": ["top-ctl-"],
     "test-lock":    ["lock-"],
@@ -110,6 +110,7 @@ def expected_cover_points():
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
+    parser.add_argument("--unhit", action="store_true", help="list every point never hit")
     parser.add_argument("suites", nargs="+")
     args = parser.parse_args()
     build = ROOT / args.build if not Path(args.build).is_absolute() else Path(args.build)
@@ -165,7 +166,8 @@ def main():
             key = (fields["f"], int(fields["l"]), fields.get("n", ""), kind, fields.get("o", ""))
             points[key] += count
         elif kind == "user":
-            module = fields.get("page", "").split("/", 1)[-1]
+            # A parameterized module's page carries its parameters after "__"
+            module = fields.get("page", "").split("/", 1)[-1].split("__", 1)[0]
             user[f"{module}.{fields.get('o', '')}"] += count
         elif kind == "covergroup":
             user[fields.get("h", "")] += count
@@ -223,6 +225,13 @@ def main():
             figure = 100.0 * hit / total
             ok &= result(figure >= TARGET, f"cov-{label}-{unit}",
                          f"{figure:.1f}% ({hit}/{total}, target {TARGET:.0f}%)")
+
+    # Points never hit, by file and line
+    if args.unhit:
+        for (path, line, _, kind, arm), count in sorted(kept.items()):
+            if count == 0:
+                text = sources[path][line - 1].strip() if 0 < line <= len(sources[path]) else ""
+                print(f"unhit {path}:{line} {kind} {arm}: {text}")
 
     # Cover points
     for name in expected_cover_points():
