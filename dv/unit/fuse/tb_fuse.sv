@@ -196,20 +196,26 @@ module tb_fuse;
   // ---------------------------------------------------------------------------
   // Register access
   // ---------------------------------------------------------------------------
-  task automatic reg_access(input bit write, input logic [7:0] offset, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output bit error);
+  task automatic reg_access_strb(input bit write, input logic [7:0] offset,
+                                 input logic [31:0] wdata, input logic [3:0] wstrb,
+                                 output logic [31:0] rdata, output bit error);
     @(posedge clk);
     reg_valid         <= 1'b1;
     reg_req.master    <= MASTER_APB;
     reg_req.write     <= write;
     reg_req.addr      <= {BLOCK_FUSE, offset};
     reg_req.wdata     <= wdata;
-    reg_req.wstrb     <= '1;
+    reg_req.wstrb     <= wstrb;
     @(posedge clk);
     reg_valid <= 1'b0;
     while (!reg_rsp_valid) @(posedge clk);
     rdata = reg_rsp.rdata;
     error = reg_rsp.error;
+  endtask
+
+  task automatic reg_access(input bit write, input logic [7:0] offset, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit error);
+    reg_access_strb(write, offset, wdata, 4'hF, rdata, error);
   endtask
 
   task automatic reg_read(input logic [7:0] offset, output logic [31:0] rdata);
@@ -320,6 +326,20 @@ module tb_fuse;
                                        input int unsigned target);
     return '{mem_id: mem_id, is_col: is_col, index: index, retired: retired, target: target};
   endfunction
+
+  task automatic expect_reg(input logic [7:0] offset, input logic [31:0] expected,
+                            input string name);
+    logic [31:0] value;
+    reg_read(offset, value);
+    check(value == expected, $sformatf("%s reads 0x%08h, expected 0x%08h", name, value, expected));
+  endtask
+
+  task automatic expect_write_error(input logic [7:0] offset, input string name);
+    logic [31:0] value;
+    bit          error;
+    reg_access(1'b1, offset, 32'hFFFF_FFFF, value, error);
+    check(error, $sformatf("write to %s answers error", name));
+  endtask
 
   // ---------------------------------------------------------------------------
   // Tests
@@ -513,6 +533,114 @@ module tb_fuse;
     end
   endtask
 
+  // Register map: reset values, refusals during boot, byte strobes, read-only
+  // and unmapped offsets, the clear command and the defaults after reset
+  task automatic test_regs();
+    ref_entry_t  a[$];
+    logic [31:0] value;
+    logic [31:0] status;
+    bit          error;
+    int unsigned start;
+    int unsigned boot_cycles;
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    a = '{entry(3, 0, 0, 0, 17), entry(9, 1, 0, 0, 40), entry(64, 0, 1, 0, 300)};
+    fuse_append(a, 1'b0);
+    expect_clear();
+    expect_apply(a);
+    do_reset();
+    start = cycle;
+
+    // Refused while the boot runs
+    reg_access(1'b1, FUSE_T_READ, 32'h9, value, error);
+    check(error, "T_READ write during boot answers error");
+    reg_access(1'b1, FUSE_T_PULSE, 32'h99, value, error);
+    check(error, "T_PULSE write during boot answers error");
+    reg_access(1'b1, FUSE_T_RECOVER, 32'h19, value, error);
+    check(error, "T_RECOVER write during boot answers error");
+    reg_access(1'b0, FUSE_ARRAY_DATA, '0, value, error);
+    check(error, "ARRAY_DATA read during boot answers error");
+    reg_read(FUSE_STATUS, status);
+    check(status[ST_BOOT_BUSY_BIT], "boot still busy after the refused accesses");
+    while (!boot_done) @(posedge clk);
+    boot_cycles = cycle - start;
+    repeat (3) @(posedge clk);
+    compare_spares("boot");
+
+    // Values after boot
+    expect_reg(FUSE_CTRL, '0, "CTRL");
+    expect_reg(FUSE_T_READ, 32'(T_READ_DEFAULT), "T_READ");
+    expect_reg(FUSE_T_PULSE, 32'(T_PULSE_DEFAULT), "T_PULSE");
+    expect_reg(FUSE_T_RECOVER, 32'(T_RECOVER_DEFAULT), "T_RECOVER");
+    expect_reg(FUSE_ARRAY_ADDR, '0, "ARRAY_ADDR");
+    expect_reg(FUSE_PROG_BITS, '0, "PROG_BITS");
+    expect_reg(FUSE_NEXT_FREE, next_word, "NEXT_FREE");
+    expect_reg(FUSE_BLOCKS, 32'h0000_0101, "BLOCKS");
+    expect_reg(FUSE_LIFECYCLE, 32'h7, "LIFECYCLE");
+    reg_read(FUSE_BOOT_CYCLES, value);
+    check((value + 2 >= boot_cycles) && (value <= boot_cycles + 2),
+          $sformatf("BOOT_CYCLES %0d, boot seen to take %0d", value, boot_cycles));
+
+    // Byte strobes
+    reg_access_strb(1'b1, FUSE_T_PULSE, 32'h0000_1234, 4'b0001, value, error);
+    check(!error, "T_PULSE low byte write");
+    expect_reg(FUSE_T_PULSE, 32'h0000_0034, "T_PULSE after its low byte");
+    reg_access_strb(1'b1, FUSE_T_PULSE, 32'h0000_AB00, 4'b0010, value, error);
+    expect_reg(FUSE_T_PULSE, 32'h0000_AB34, "T_PULSE after its high byte");
+    reg_access_strb(1'b1, FUSE_T_RECOVER, 32'h0000_5678, 4'b0010, value, error);
+    check(!error, "T_RECOVER high byte write");
+    expect_reg(FUSE_T_RECOVER, 32'h0000_5608, "T_RECOVER after its high byte");
+    reg_access_strb(1'b1, FUSE_T_RECOVER, 32'h0000_0077, 4'b0001, value, error);
+    expect_reg(FUSE_T_RECOVER, 32'h0000_5677, "T_RECOVER after its low byte");
+    reg_access_strb(1'b1, FUSE_T_READ, 32'h0000_0700, 4'b0010, value, error);
+    expect_reg(FUSE_T_READ, 32'(T_READ_DEFAULT), "T_READ after a strobe outside its field");
+    reg_access_strb(1'b1, FUSE_T_READ, 32'h0000_0007, 4'b0001, value, error);
+    check(!error, "T_READ write");
+    expect_reg(FUSE_T_READ, 32'h7, "T_READ");
+
+    // Read-only and unmapped offsets
+    expect_write_error(FUSE_STATUS, "STATUS");
+    expect_write_error(FUSE_BOOT_CYCLES, "BOOT_CYCLES");
+    expect_write_error(FUSE_BLOCKS, "BLOCKS");
+    expect_write_error(FUSE_NEXT_FREE, "NEXT_FREE");
+    expect_write_error(FUSE_ARRAY_DATA, "ARRAY_DATA");
+    expect_write_error(FUSE_LIFECYCLE, "LIFECYCLE");
+    expect_write_error(FUSE_PROG_BITS, "PROG_BITS");
+    expect_write_error(8'h30, "offset 0x30");
+    expect_write_error(8'h15, "misaligned offset 0x15");
+    reg_access(1'b0, 8'h30, '0, value, error);
+    check(error, "read of offset 0x30 answers error");
+    reg_access(1'b0, 8'hFC, '0, value, error);
+    check(error, "read of offset 0xFC answers error");
+    expect_reg(FUSE_NEXT_FREE, next_word, "NEXT_FREE after the refused writes");
+    expect_reg(FUSE_BLOCKS, 32'h0000_0101, "BLOCKS after the refused writes");
+
+    // A CTRL write with no command bit changes nothing
+    reg_read(FUSE_STATUS, status);
+    reg_access(1'b1, FUSE_CTRL, 32'h0, value, error);
+    expect_reg(FUSE_STATUS, status, "STATUS after an empty CTRL write");
+
+    // Nothing to program, then the clear command
+    reg_access(1'b1, FUSE_CTRL, 32'h1, value, error);
+    wait_program(status);
+    check(status[ST_PROG_DONE_BIT] && (status[ST_PROG_CODE_LSB +: 4] == PROG_NOTHING),
+          $sformatf("program with nothing to write, status 0x%08h", status));
+    reg_access(1'b1, FUSE_CTRL, 32'h1 << CTRL_CLEAR_BIT, value, error);
+    check(!error, "clear command accepted");
+    reg_read(FUSE_STATUS, status);
+    check(!status[ST_PROG_DONE_BIT] && !status[ST_PROG_ERROR_BIT]
+          && (status[ST_PROG_CODE_LSB +: 4] == PROG_OK),
+          $sformatf("status after clear 0x%08h", status));
+
+    // Functional reset restores the timing defaults
+    clear_spares();
+    do_reset();
+    wait_boot();
+    expect_reg(FUSE_T_READ, 32'(T_READ_DEFAULT), "T_READ after reset");
+    expect_reg(FUSE_T_PULSE, 32'(T_PULSE_DEFAULT), "T_PULSE after reset");
+    expect_reg(FUSE_T_RECOVER, 32'(T_RECOVER_DEFAULT), "T_RECOVER after reset");
+  endtask
+
   initial begin
     string test;
     reg_valid = 1'b0;
@@ -533,6 +661,7 @@ module tb_fuse;
       "program":       test_program();
       "lc_lock":       test_lc_lock_and_window();
       "lc_lock_fail":  test_lc_lock_fail();
+      "regs":          test_regs();
       default: begin
         $display("FAIL %s: unknown test", test);
         $fatal(1);
