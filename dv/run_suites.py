@@ -8,7 +8,8 @@ line, prints no result at all or runs out of time counts as one failure.
 Suites joined by "+" share a simulator and run
 one after another. An argument VAR=value is passed to make for every suite
 after it up to "--then". The suites after "--then" start once all before it
-have ended.
+have ended. "--show NAME" prints the whole output of suite NAME, not just
+its count, so reports such as the proofs and the coverage reach the log.
 Names listed in dv/known_issues.txt are reported as known failures and are
 not counted as failures; every one of them is listed in the README."""
 import concurrent.futures
@@ -36,9 +37,12 @@ def known_issues():
 
 def main(argv):
     timeout = 3600
-    stages, make_args = [[]], []
-    for arg in argv[1:]:
-        if arg == "--then":
+    stages, make_args, shown = [[]], [], set()
+    args = iter(argv[1:])
+    for arg in args:
+        if arg == "--show":
+            shown.add(next(args))
+        elif arg == "--then":
             stages.append([])
             make_args = []
         elif "=" in arg:
@@ -77,6 +81,10 @@ def main(argv):
                 yield from group
 
     for suite, out, code, seconds in (r for stage in stages for r in results_of(stage)):
+        if suite in shown:
+            print(f"---- {suite}")
+            print(out.rstrip())
+            print(f"---- end of {suite}", flush=True)
         results = [RESULT.match(line) for line in out.splitlines()]
         results = [m for m in results if m]
         for m in results:
