@@ -6,7 +6,7 @@ package tb_far_pkg;
 
   import kd_pkg::*;
 
-  localparam int MAXL = 1024;
+  localparam int MAXL = 65535;
 
   typedef bit [MAX_CHAINS-1:0] slice_t;
 

@@ -1064,6 +1064,10 @@ module tb_kd_scan_ep;
         end
       end
     end
+    if (quick == 0) begin
+      // Longest chain the endpoint accepts
+      run_config(2, 65535, 1);
+    end
     phase_format();
     phase_framing();
     phase_abort();
