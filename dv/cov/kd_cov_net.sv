@@ -12,7 +12,8 @@ module kd_cov_net
   input  pkt_req_t  i_req
 );
 
-  logic  fetched;
+  logic        fetched;
+  logic [2:0]  dest_source;
 
   covergroup cg_net_req;
     cp_source: coverpoint fetched {
@@ -31,13 +32,23 @@ module kd_cov_net
       bins capture_pkt = {PSEL_CAPTURE};
       bins read_pkt    = {PSEL_READ};
     }
-    x_dest_source: cross cp_dest, cp_source;
+    // Fetch stops at a DEST_MASK descriptor, so a fetched packet never has it
+    cp_dest_source: coverpoint dest_source {
+      bins unicast_inline    = {3'b0_00};
+      bins group_inline      = {3'b0_01};
+      bins broadcast_inline  = {3'b0_10};
+      bins mask_inline       = {3'b0_11};
+      bins unicast_fetched   = {3'b1_00};
+      bins group_fetched     = {3'b1_01};
+      bins broadcast_fetched = {3'b1_10};
+    }
     x_type_source: cross cp_type, cp_source;
   endgroup
 
   cg_net_req cg_net_req_inst = new();
 
-  assign fetched = i_take_fetch;
+  assign fetched     = i_take_fetch;
+  assign dest_source = {fetched, i_req.spec.dest_mode};
 
   always @(posedge i_clk) begin
     if (i_rst_n && (i_take_fetch || i_take_inline)) begin

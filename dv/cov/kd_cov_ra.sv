@@ -19,6 +19,17 @@ module kd_cov_ra
   input  logic  i_spare_taken
 );
 
+  logic  retired_r;
+
+  // Retired spares of the run in progress
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retired_r <= 1'b0;
+    end else if (i_clear) begin
+      retired_r <= i_spare_taken;
+    end
+  end
+
   c_ra_no_fail: cover property (@(posedge i_clk) disable iff (!i_rst_n)
     $rose(i_done) && !i_unrepairable && !i_any_spare);
   c_ra_must_repair_row: cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -33,6 +44,8 @@ module kd_cov_ra
     i_table_full);
   c_ra_spare_not_free: cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_clear && i_spare_taken);
+  c_ra_retired_spare_repair: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    $rose(i_done) && retired_r && !i_unrepairable && i_any_spare);
 
 endmodule
 
