@@ -28,6 +28,10 @@ module kd_cov_ict
       bins wired_or  = {DOM_WIRED_OR};
       bins wired_and = {DOM_WIRED_AND};
     }
+    cp_open: coverpoint i_cfg.open_value {
+      bins reads_0 = {1'b0};
+      bins reads_1 = {1'b1};
+    }
   endgroup
 
   cg_ict_start cg_ict_start_inst = new();
@@ -70,8 +74,9 @@ module kd_cov_ict
     i_result.done && !done_r && i_result.too_many);
   c_ict_unrepairable: cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_result.done && !done_r && i_result.unrepairable);
+  // An abort sets aborted without done
   c_ict_aborted: cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_result.done && !done_r && i_result.aborted);
+    $rose(i_result.aborted));
 
 endmodule
 

@@ -13,6 +13,7 @@ ICT_TESTS   ?= ci reset_first
 ICT_CASES   ?= 100
 ICT_PERF_SEED  ?= 2026
 ICT_PERF_CASES ?= 2000
+ICT_PERF_CI_CASES ?= 200
 
 ICT_RTL := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ict_pkg.sv \
            rtl/common/kd_sync.sv rtl/common/kd_ram_1r1w.sv \
@@ -33,8 +34,8 @@ $(ICT_BIN): $(ICT_RTL) $(ICT_TB) dv/unit/ict/kd_ict_tests.svh
 
 ict-build: $(ICT_BIN)
 
-# Directed tests and a seeded subset of the random cases, then the first
-# cycles after each reset
+# Directed tests and a seeded subset of the random cases, the first cycles
+# after each reset, then the first cases of the diagnosis target run
 ict-ci: $(ICT_BIN)
 	@status=0; for t in $(ICT_TESTS); do \
 	  log=$(ICT_BUILD)/$$t.log; \
@@ -43,7 +44,16 @@ ict-ci: $(ICT_BIN)
 	  if grep -qE "%Error|%Fatal" $$log || ! grep -q "done, " $$log; then \
 	    echo "FAIL ict-$$t stopped: $$(grep -m1 -E '%Error|%Fatal' $$log)"; status=1; fi; \
 	  if grep -qE "^(FAIL|ERROR)" $$log; then status=1; fi; \
-	done; exit $$status
+	done; \
+	log=$(ICT_BUILD)/perf_ci.log; \
+	$(ICT_BIN) +TEST=perf +SEED=$(ICT_PERF_SEED) +CASES=$(ICT_PERF_CI_CASES) \
+	  $(call kd_cov_run,ict-perf-ci) > $$log 2>&1; \
+	grep -E "^perf-ict: [0-9]+ cases|above" $$log; \
+	if grep -qE "^(FAIL|ERROR)|%Error|%Fatal" $$log || ! grep -q "done, " $$log; then \
+	  grep -m3 -E "^(FAIL|ERROR)|%Error|%Fatal" $$log; \
+	  echo "FAIL ict-perf-subset seed=$(ICT_PERF_SEED) cases=$(ICT_PERF_CI_CASES)"; status=1; \
+	else echo "PASS ict-perf-subset seed=$(ICT_PERF_SEED) cases=$(ICT_PERF_CI_CASES)"; fi; \
+	exit $$status
 
 ict-test: ict-ci
 

@@ -86,8 +86,16 @@
       run_and_check(f, 2, 0, 1'b1, 1'b1, 3, "N=2 short", r);
       check(r.nshort == 1, "N=2 short: one short");
       check_lanes(r, "N=2 short", 0, 2);
+
+      // A short whose other member is open leaves lane 20 with a response of its own
+      f.clear();
+      f.add_short('{20, 21});
+      f.add_open(21);
+      run_and_check(f, 64, 0, 1'b0, 1'b0, 3, "short with an open member", r);
+      check(r.nuncl == 1, "short with an open member: one unclassified net");
+      check_lanes(r, "short with an open member", 16, 16);
     end
-    $display("directed: %0d corner runs", case_id + 2);
+    $display("directed: %0d corner runs", case_id + 3);
   endtask
 
   // ---------------------------------------------------------------------------
