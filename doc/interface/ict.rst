@@ -381,8 +381,9 @@ An untested lane is driven to the non-dominant value by the engine, so it
 reads that value unless it is open or in a short. A reference model written
 from this section computes codes, responses, the second set, the
 classification and the remap, and the bench compares every register result
-and remap output with it. ``make ict-ci`` runs the directed tests and 100
-seeded random cases. ``make perf-ict`` runs 2,000 seeded cases of up to four
+and remap output with it. ``make ict-ci`` runs the directed tests, 100
+seeded random cases and the first 200 cases of ``make perf-ict``, which must
+meet the same targets. ``make perf-ict`` runs 2,000 seeded cases of up to four
 shorts of 2 to 4 lanes and up to four opens on disjoint lanes, on 512
 functional lanes, and prints the diagnosis rate and the vector counts. Each
 case draws its dominance and open value from its seed and uses ``SETTLE``
@@ -403,6 +404,8 @@ Mean run, start to done                            2,151 cycles  None
 The figures come from ``make perf-ict`` (seed 2026). ``make ict-ci`` runs
 the thesis example (12 vectors, every drive and response bit equal to the
 example), the register map and its errors, 18 corner runs (``N`` of 2 and
-512, ``S`` of 0 and 16, both dominances, both open values), faults on
-spares, unrepairable and too-many runs, lock and software aborts, a
-functional reset in mid-run and 100 random configurations.
+512, ``S`` of 0 and 16, both dominances, both open values), a short whose
+other member is open (one unclassified net), faults on spares, unrepairable
+and too-many runs, lock and software aborts, a functional reset in mid-run,
+100 random configurations and the first 200 target cases (200 of 200
+diagnosed exactly, none above ``p+K+G``).
