@@ -41,7 +41,11 @@ def main(argv):
     args = iter(argv[1:])
     for arg in args:
         if arg == "--show":
-            shown.add(next(args))
+            name = next(args, None)
+            if name is None:
+                print("FAIL run-suites --show needs a suite name")
+                return 1
+            shown.add(name)
         elif arg == "--then":
             stages.append([])
             make_args = []
