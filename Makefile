@@ -27,17 +27,19 @@ TEST_SUITES ?= ctl-test test-proc test-fuse test-ra test-mbist test-far test-hub
 .PHONY: all lint elab test coverage cov-report ci mutants mutants-ci formal synth clean
 all: lint elab test
 
-# CI: every check as one suite, ending with the pass/fail summary. With
-# CI_COVERAGE=1 the suites are built once with coverage and their results
-# count as the test run.
-CI_COVERAGE ?= 0
+# CI: every check as one suite, ending with the pass/fail summary. The
+# suites are built once with coverage and their results count as the test
+# run, which costs less than building them twice. CI_COVERAGE=0 runs them
+# without coverage.
+CI_COVERAGE ?= 1
 
 ci:
 ifeq ($(CI_COVERAGE),1)
-	@$(PYTHON) dv/run_suites.py lint elab formal COVERAGE=1 BUILD=$(COV_BUILD) $(TEST_SUITES) \
-	  --then cov-report mutants-ci
+	@rm -rf $(COV_BUILD)/dat
+	@$(PYTHON) dv/run_suites.py --show formal --show cov-report lint elab formal \
+	  COVERAGE=1 BUILD=$(COV_BUILD) $(TEST_SUITES) --then cov-report mutants-ci
 else
-	@$(PYTHON) dv/run_suites.py lint elab formal $(TEST_SUITES) mutants-ci
+	@$(PYTHON) dv/run_suites.py --show formal lint elab formal $(TEST_SUITES) mutants-ci
 endif
 
 # -----------------------------------------------------------------------------
@@ -110,9 +112,12 @@ ifeq ($(COVERAGE),1)
 $(shell mkdir -p $(BUILD)/dat)
 endif
 
+# Data files of an earlier run are removed first, as they would be merged
 coverage:
+	@rm -rf $(COV_BUILD)/dat
 	@mkdir -p $(COV_BUILD)/dat
-	@$(PYTHON) dv/run_suites.py COVERAGE=1 BUILD=$(COV_BUILD) $(TEST_SUITES) --then cov-report
+	@$(PYTHON) dv/run_suites.py --show cov-report COVERAGE=1 BUILD=$(COV_BUILD) $(TEST_SUITES) \
+	  --then cov-report
 
 cov-report:
 	@$(PYTHON) dv/cov/cov_report.py --build $(COV_BUILD) $(subst +, ,$(TEST_SUITES))
