@@ -485,6 +485,11 @@ march_a             March A in ``MMODE_MARCH``, checkerboard, fused spares with
                     faults inside, injected SET_SPARE and READBACK, geometry
                     words
 march_y             March Y over 16,384 words, row stripe
+march_col           Inverted March C- over 1,024 words with any-order
+                    elements that write and read ones, one run on each of the
+                    four backgrounds (seeds 16 to 19)
+march_col_runs      The same March on the four backgrounds one after another
+                    in one process
 repair              ``MMODE_REPAIR`` with a clean retest that checks the soft
                     repair, then a fault inside the chosen spare row and the
                     chosen spare column, retirement, joint analysis of the

@@ -598,6 +598,64 @@ module kd_mbist_tb;
     check_log(exp, first);
   endtask
 
+  // Inverted March C- with any-order elements that write and read ones, on
+  // the background given by the seed
+  task automatic test_march_col();
+    elem_t el[$];
+    log_t exp[$];
+    int first[$];
+    longint cycles;
+
+    add_fault(0, cell_fault(F_SA0, mk_cell(CELL_MAIN, 5, 0)));
+    add_fault(1, cell_fault(F_TF_UP, mk_cell(CELL_MAIN, 1000, 70)));
+    add_fault(2, coupling(F_CF_INV, mk_cell(CELL_MAIN, 300, 9), mk_cell(CELL_MAIN, 700, 9), 1, 0));
+    add_fault(3, addr_fault(F_AF_NONE, 77, 0));
+
+    el = {};
+    el.push_back(mk_elem(ORDER_EITHER, 1, MOP_W1));
+    el.push_back(mk_elem(ORDER_UP, 2, MOP_R1, MOP_W0));
+    el.push_back(mk_elem(ORDER_UP, 2, MOP_R0, MOP_W1));
+    el.push_back(mk_elem(ORDER_DOWN, 2, MOP_R1, MOP_W0));
+    el.push_back(mk_elem(ORDER_DOWN, 2, MOP_R0, MOP_W1));
+    el.push_back(mk_elem(ORDER_EITHER, 2, MOP_R1, MOP_W0));
+    el.push_back(mk_elem(ORDER_EITHER, 1, MOP_R0));
+    load_alg(el);
+    run(MMODE_MARCH, 1024, background_e'(seed % 4), 1, cycles);
+    ref_pass(el, 1024, seed % 4, 0, exp, first);
+    check_done(exp.size() != 0, $sformatf("inverted March C- on background %0d", seed % 4));
+    check_log(exp, first);
+  endtask
+
+  // The same March on the four backgrounds one after another, in one process
+  task automatic test_march_col_runs();
+    elem_t el[$];
+    log_t exp[$];
+    int first[$];
+    longint cycles;
+
+    add_fault(0, cell_fault(F_SA0, mk_cell(CELL_MAIN, 5, 0)));
+    add_fault(1, cell_fault(F_TF_UP, mk_cell(CELL_MAIN, 1000, 70)));
+    add_fault(2, coupling(F_CF_INV, mk_cell(CELL_MAIN, 300, 9), mk_cell(CELL_MAIN, 700, 9), 1, 0));
+    add_fault(3, addr_fault(F_AF_NONE, 77, 0));
+
+    el = {};
+    el.push_back(mk_elem(ORDER_EITHER, 1, MOP_W1));
+    el.push_back(mk_elem(ORDER_UP, 2, MOP_R1, MOP_W0));
+    el.push_back(mk_elem(ORDER_UP, 2, MOP_R0, MOP_W1));
+    el.push_back(mk_elem(ORDER_DOWN, 2, MOP_R1, MOP_W0));
+    el.push_back(mk_elem(ORDER_DOWN, 2, MOP_R0, MOP_W1));
+    el.push_back(mk_elem(ORDER_EITHER, 2, MOP_R1, MOP_W0));
+    el.push_back(mk_elem(ORDER_EITHER, 1, MOP_R0));
+    load_alg(el);
+    for (int b = 0; b < 4; b++) begin
+      run(MMODE_MARCH, 1024, background_e'(b), 1, cycles);
+      exp = {};
+      ref_pass(el, 1024, b, 0, exp, first);
+      check_done(exp.size() != 0, $sformatf("inverted March C- on background %0d", b));
+      check_log(exp, first);
+    end
+  endtask
+
   task automatic test_random();
     elem_t el[$];
     log_t exp[$];
@@ -1315,6 +1373,8 @@ module kd_mbist_tb;
       "marchc":  test_marchc();
       "march_a": test_march_a();
       "march_y": test_march_y();
+      "march_col": test_march_col();
+      "march_col_runs": test_march_col_runs();
       "random":  test_random();
       "repair":  test_repair();
       "final_pass": test_final_pass();

@@ -18,7 +18,8 @@ MBIST_FLAGS := --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-sty
                --x-assign unique --x-initial unique $(KD_VFLAGS)
 
 # Test name and seed pairs
-MBIST_TESTS ?= marchc:1 march_a:2 march_y:3 repair:4 final_pass:9 spare_joint:10 \
+MBIST_TESTS ?= marchc:1 march_a:2 march_y:3 march_col:16 march_col:17 march_col:18 \
+               march_col:19 march_col_runs:20 repair:4 final_pass:9 spare_joint:10 \
                unrep_joint:11 clear_soft_retire:12 verdict_late:13 lock:5 regs:6 reset:7 \
                random:101 random:102 random:103 random:104 random:105 random:106 \
                random:107 random:108
