@@ -61,8 +61,11 @@ make ci
 
 It runs lint (Verilator `-Wall`, slang, Verible), elaboration (Yosys
 `read_slang`, no latch, loop, undriven or multiply driven net), the
-SymbiYosys proofs, every test suite and 32 of the mutants, and ends with the
-line `N passed, N failed`. A
+SymbiYosys proofs, every test suite built with coverage, the coverage report
+and 32 of the mutants, and ends with the line `N passed, N failed`. The
+proof results and the whole coverage report are printed in the log, and
+each suite's output is kept in `build/logs/`. `make ci CI_COVERAGE=0` runs
+the suites without coverage and skips the report. A
 mutant is killed by a failing test or the cycle watchdog; a survivor counts
 only if Yosys proves it equivalent (`equiv_induct`, or ABC `dprove` on a miter
 of the two designs when that does not close), and `dv/mutants/waivers.tsv`
@@ -81,9 +84,9 @@ The main make targets are listed in the following table.
 | `openocd` | OpenOCD over remote_bitbang to four chained quadrants |
 | `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, eight per unit |
 | `mutants-ci` | Two control and two data rows of every unit, 32 in all; run by `make ci` |
-| `coverage` | All suites of `test` built with coverage, then the coverage report |
+| `coverage` | All suites of `test` built with coverage, then the coverage report; run by `make ci` |
 | `perf-net`, `perf-march` | Network utilization and March C- timing, also run by `make test` |
-| `perf-ict`, `ra-check`, `scan-long` | Long statistical and performance runs, outside CI (seeded subsets of the first two run in `ict-ci` and `test-ra`) |
+| `perf-ict`, `ra-check`, `scan-long` | Long statistical and performance runs, outside CI (seeded subsets of the first two, 200 cases and 1,000 maps, run in `ict-ci` and `test-ra`) |
 | `synth` | ASAP7 synthesis and slow-corner timing, outside CI |
 | `pnr`, `pnr-report` | ASAP7 layout by the OpenROAD flow, and its figures, outside CI |
 | `gls` | Gate-level simulation of the synthesized netlists, outside CI |
@@ -97,16 +100,22 @@ coverage, which also counts both arms of every branch, and `--coverage-user`
 for the cover points. It runs them, merges the data files with
 `verilator_coverage` into `build/cov/coverage.dat` and checks the result with
 `dv/cov/cov_report.py`. The suites print their usual PASS and FAIL lines, so
-`make ci CI_COVERAGE=1` uses this run as the test run and the tests are built
-only once. Coverage is switched off in testbench code by `dv/cov/kd_cov.vlt`.
+`make ci` uses this run as the test run and the tests are built only once.
+Coverage is switched off in testbench code by `dv/cov/kd_cov.vlt`.
+`make cov-report` reads the data files already made, and
+`python3 dv/cov/cov_report.py --build build/cov --unhit <suites>` also lists
+every point never hit.
 
 The report prints one PASS or FAIL line for the line and for the branch
 coverage of every `rtl/` subfolder and of the total, against a target of 90%,
-and one line per cover point with its hit count. A missing data file, unit or
-cover point, an unparsed line of the merged data and an exclusion that matches
-nothing are failures. Every exclusion is a line of `dv/cov/exclusions.txt`
-with its reason. The OpenOCD session carries no coverage data because its
-script starts the simulator with no data-file argument.
+and one line per cover point with its name and hit count. A missing data file,
+unit or cover point, a cover point never hit, an unparsed line of the merged
+data and an exclusion that matches nothing are failures. Every exclusion is a
+line of `dv/cov/exclusions.txt` with its reason. The 16 rules there exclude 16
+points, each the default arm of a case statement over a state or select that
+names every value the register can take. The OpenOCD session carries no
+coverage data because its script starts the simulator with no data-file
+argument.
 
 The cover points are modules in `dv/cov/` bound into the RTL, so no bench
 carries coverage code. They are listed in the following table.
@@ -115,21 +124,103 @@ carries coverage code. They are listed in the following table.
 |---|---|---|
 | `kd_cov_tap.sv` | `kd_tap` | Every instruction and an undefined code, locked and unlocked, at Capture-DR |
 | `kd_cov_top.sv` | `kd_top` | Functional reset, power-on reset, TRST and Test-Logic-Reset, each alone during traffic |
-| `kd_cov_net.sv` | `kd_net_root` | Every packet type and destination mode, fetched and inline |
+| `kd_cov_net.sv` | `kd_net_root` | Every packet type, fetched and inline, and every destination mode inline and every one but `DEST_MASK` fetched (fetch stops at a `DEST_MASK` descriptor) |
 | `kd_cov_rsp.sv` | `kd_rsp_sink` | A response packet |
 | `kd_cov_ep.sv` | `kd_scan_ep_parse` | Chain count E of 1, 2, 31, 32, 33, 63 and 64, chain length L of 1, 31, 32, 33, 1,000 and 65,535, at the start of a SHIFT |
 | `kd_cov_march.sv` | `kd_mbist_ctrl` | Address order by operation by background of every March operation |
 | `kd_cov_collar.sv` | `kd_mem_collar` | Read latency 1 to 3 and every depth, width and spare class |
 | `kd_cov_collar_repair.sv` | `kd_collar_repair` | A spare row and a spare column retired |
-| `kd_cov_ra.sv` | `kd_ra` | No fail, must-repair row, must-repair column, final allocation, unrepairable, table overflow, a spare not free at the start |
-| `kd_cov_ict.sv` | `kd_ict` | N of 2 and 512, S of 0 and 16, both dominances, a pass, a short under each dominance, an open, a short with an open, an unclassified net, G = 1, too many faults, unrepairable, abort |
+| `kd_cov_ra.sv` | `kd_ra` | No fail, must-repair row, must-repair column, final allocation, unrepairable, table overflow, a spare not free at the start, a repair found with a retired spare |
+| `kd_cov_ict.sv` | `kd_ict` | N of 2 and 512, S of 0 and 16, both dominances, both open levels, a pass, a short under each dominance, an open, a short with an open, an unclassified net, G = 1, too many faults, unrepairable, abort |
 
-Only the control-path unit suite (`ctl-test`) has been run with coverage so
-far. It gave 96.0% of lines (72 of 75) and 100% of branches (96 of 96) over
-`rtl/tap`, `rtl/regbus` and `rtl/common`, and hit all 29 TAP cover points. The other suites
-were not run with coverage, so the total figures, the figures of the other
-units and the hit counts of the other cover points are not yet measured, and
-`make ci` still runs the suites without coverage by default.
+### Measured coverage
+
+The figures below come from the data of every suite of `make test` except
+`test-mem` and `openocd`. Each suite was run on its own with
+`make COVERAGE=1 BUILD=build/cov <suite>`, and the data were merged with
+`make cov-report`. The memory bench simulates about 30 cycles a second with
+coverage, so its 13 tests had not finished when the figures were taken.
+`perf-march`, on the same bench, is included. The report therefore fails on
+the missing `test-mem` data files until that suite has run. Verilator counts
+one line point per block of statements, so the counts are blocks rather than
+source lines. The figures by unit are given in the following table.
+
+| Unit | Lines | Branches |
+|---|---|---|
+| `rtl/common` | 95.2% (20 of 21) | 97.1% (33 of 34) |
+| `rtl/ep` | 100.0% (117 of 117) | 95.5% (149 of 156) |
+| `rtl/fuse` | 96.3% (130 of 135) | 92.6% (187 of 202) |
+| `rtl/ict` | 99.1% (115 of 116) | 98.9% (184 of 186) |
+| `rtl/mbist` | 98.9% (263 of 266) | 99.0% (287 of 290) |
+| `rtl/net` | 100.0% (107 of 107) | 100.0% (148 of 148) |
+| `rtl/proc` | 99.4% (169 of 170) | 98.0% (241 of 246) |
+| `rtl/regbus` | 100.0% (40 of 40) | 100.0% (58 of 58) |
+| `rtl/tap` | 100.0% (36 of 36) | 100.0% (40 of 40) |
+| `rtl/top` | 100.0% (1 of 1) | no branch points |
+| Total | 98.9% (998 of 1,009) | 97.6% (1,327 of 1,360) |
+
+Of the 173 cover points, 171 were hit. Each is printed by name with its hit
+count in the report, and the following table sums them by module or
+covergroup.
+
+| Module or covergroup | Points | Hit | Fewest hits |
+|---|---|---|---|
+| `kd_cov_collar` | 13 | 12 | 0 |
+| `kd_cov_collar_repair` | 2 | 2 | 1 |
+| `cg_ep_shift` | 13 | 13 | 7 |
+| `cg_ict_start` | 8 | 8 | 14 |
+| `kd_cov_ict` | 11 | 11 | 1 |
+| `cg_march` | 59 | 59 | 1,023 |
+| `cg_net_req` | 25 | 25 | 18 |
+| `kd_cov_ra` | 8 | 8 | 2 |
+| `kd_cov_rsp` | 1 | 1 | 2,494 |
+| `cg_tap_ir` | 29 | 29 | 1 |
+| `kd_cov_top` | 4 | 3 | 0 |
+
+The cover points never hit are given in the following table.
+
+| Cover point | Reason |
+|---|---|
+| `kd_cov_collar.c_depth_not_pow2` | No bench builds a collar whose depth is not a power of two. |
+| `kd_cov_top.c_por_in_traffic` | No test asserts power-on reset while a transfer or run is in progress. `reset_por` resets an idle quadrant. |
+
+### Cost of coverage
+
+The build and run time of each suite, with and without coverage, is given in
+the following table. The times were taken on the shared 8-core machine with a
+load average between 12 and 19. The whole-quadrant suites were not rerun
+without coverage.
+
+| Suite | With coverage (s) | Without coverage (s) |
+|---|---|---|
+| `ctl-test` | 232 | 238 |
+| `test-proc` | 216 | 226 |
+| `test-fuse` | 99 | 91 |
+| `test-ra` | 216 | 258 |
+| `test-mbist` (24 cases with, 25 without) | 500 | 371 |
+| `test-far` | 125 | 81 |
+| `test-hub` | 157 | 205 |
+| `ict-ci` | 1,235 | 985 |
+| `test-top-ctl` | 798 | not run |
+| `test-lock` | 165 | not run |
+| `test-ict-top` | 1,118 | not run |
+| `test-scan` | 328 | not run |
+| `perf-net` (bench already built) | 40 | not run |
+| Memory bench build | 1,510 | not run |
+| `perf-march` (bench already built) | 1,010 | not run |
+| `test-mem` | not finished | not run |
+
+The eight unit suites took 2,780 s with coverage and 2,455 s without it,
+about 13% more, with single suites from 19% faster to 54% slower as the load
+changed. The memory bench ran `perf-march` at about 30 cycles a second with coverage,
+against the 80 a second given under Known issues without it, so that bench
+may be up to 2.5 times slower with coverage, but the two were not measured
+side by side. A CI that reports coverage must build the suites with it
+anyway, and one build with coverage costs less than a test run followed by a
+coverage run (2,780 s against 5,235 s for the unit suites), so `make ci`
+builds them once with coverage and counts those runs as the tests. Note that
+`test-mem` with coverage may not end within the hour that `run_suites.py`
+allows a suite until the memory bench is faster.
 
 ## Measured results
 
@@ -236,9 +327,12 @@ each proof stops at 600 s.
   after routing, hold and the router DRC count are not measured for any
   block (see Layout under Measured results).
 - The kd_top netlist has not been run under a top-level test (`gls-top`).
-- Coverage was measured on the control-path unit suite only. `make ci` does
-  not run coverage, and the total figures and the hit counts of most cover
-  points are not measured.
+- Coverage was measured on every suite but `test-mem`, whose run with
+  coverage had not finished (see Measured coverage). Two cover points are
+  never hit: no collar is built with a depth that is not a power of two
+  (`kd_cov_collar.c_depth_not_pow2`), and no test asserts power-on reset
+  during traffic (`kd_cov_top.c_por_in_traffic`). Both are FAIL lines of
+  the coverage report, listed in `dv/known_issues.txt`.
 - A clean-clone `make ci` took 57 minutes on 8 cores before the formal
   proofs and the new tests were added. Its time with them, four suites side
   by side and the scan bench built at `-O0` was not measured, and the bench
