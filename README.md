@@ -211,7 +211,7 @@ without coverage.
 | `test-mem` | not finished | not run |
 
 The eight unit suites took 2,780 s with coverage and 2,455 s without it,
-about 13% more, with single suites from 19% faster to 54% slower as the load
+about 13% more, with single suites from 23% faster to 54% slower as the load
 changed. The memory bench ran `perf-march` at about 30 cycles a second with coverage,
 against the 80 a second given under Known issues without it, so that bench
 may be up to 2.5 times slower with coverage, but the two were not measured
