@@ -341,7 +341,8 @@ tb_kd_scan_ep       A core model of 64 circular chains of length ``L`` with a
                     fixed capture function and stuck-at defects, and a packet
                     builder and reference model written from this section.
                     Every E in {1, 2, 31, 32, 33, 63, 64} with every L in {1,
-                    2, 31, 32, 33, 1000}, random kinds, random masks and
+                    2, 31, 32, 33, 1000}, then E = 2 with L = 65,535, the
+                    longest chain, with random kinds, random masks and
                     random capture modes, dead cycles and gaps. Full chain
                     state at every capture, capture timing, every READ answer
                     word, first fail, READ placement before a clear, merges
