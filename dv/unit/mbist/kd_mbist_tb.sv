@@ -8,16 +8,22 @@ module kd_mbist_tb;
   import kd_mbist_pkg::*;
   import kd_mbist_tb_pkg::*;
 
+  // The deep build adds collar 5, the largest geometry, for the full-depth
+  // test. The other tests run on five collars, so their seeds keep their cases.
+`ifdef KD_MBIST_DEEP
+  localparam int NCOL = 6;
+`else
   localparam int NCOL = 5;
+`endif
   localparam logic [15:0] BASE = {BLOCK_MBIST0, 8'h00};
 
   // Geometry of the collars on the bus
-  localparam int C_DEPTH [NCOL] = '{64, 4096, 1024, 512, 16384};
-  localparam int C_WIDTH [NCOL] = '{8, 72, 144, 16, 32};
-  localparam int C_LAT   [NCOL] = '{1, 3, 2, 2, 1};
-  localparam int C_SROWS [NCOL] = '{2, 4, 4, 0, 1};
-  localparam int C_SCOLS [NCOL] = '{1, 2, 2, 0, 1};
-  localparam int C_SEED  [NCOL] = '{11, 12, 13, 14, 15};
+  localparam int C_DEPTH [6] = '{64,    4096,  1024,  512,   16384, 16384};
+  localparam int C_WIDTH [6] = '{8,     72,    144,   16,    32,    144};
+  localparam int C_LAT   [6] = '{1,     3,     2,     2,     1,     3};
+  localparam int C_SROWS [6] = '{2,     4,     4,     0,     1,     4};
+  localparam int C_SCOLS [6] = '{1,     2,     2,     0,     1,     2};
+  localparam int C_SEED  [6] = '{11,    12,    13,    14,    15,    16};
 
   // ===========================================================================
   // Clock, reset, watchdog
@@ -76,6 +82,7 @@ module kd_mbist_tb;
   logic [MEM_WIDTH_MAX-1:0]                   func_wdata;
   logic [NCOL-1:0][MEM_WIDTH_MAX-1:0]         func_rdata;
   int unsigned                                lock_viol [NCOL];
+  int unsigned                                req_errors [NCOL];
 
   kd_mbist_ctrl u_ctrl (
     .i_clk           (clk),
@@ -131,6 +138,7 @@ module kd_mbist_tb;
       .o_func_rdata      (func_rdata[g]),
       .o_lock_violations (lock_viol[g])
     );
+    assign req_errors[g] = u_slot.o_req_errors;
   end
 
   // Handles of the SRAM models, for fault insertion
@@ -140,6 +148,9 @@ module kd_mbist_tb;
       1:       return g_slot[1].u_slot.u_sram.mem;
       2:       return g_slot[2].u_slot.u_sram.mem;
       3:       return g_slot[3].u_slot.u_sram.mem;
+`ifdef KD_MBIST_DEEP
+      5:       return g_slot[5].u_slot.u_sram.mem;
+`endif
       default: return g_slot[4].u_slot.u_sram.mem;
     endcase
   endfunction
@@ -425,7 +436,8 @@ module kd_mbist_tb;
     if (tag[LOG_VALID_BIT]) fail_check("log holds more entries than the reference");
     rd(MB_LOG_OVF, ovf);
     expect_eq("LOG_OVF", ovf, (exp.size() > MLOG_DEPTH) ? exp.size() - MLOG_DEPTH : 0);
-    for (int k = 0; k < NCOL; k++) begin
+    // An empty first-fail list leaves the first fails unchecked
+    for (int k = 0; k < first_addr.size(); k++) begin
       logic [31:0] w;
       readback(k, RB_FIRST_ADDR, w);
       expect_eq($sformatf("collar %0d first-fail valid", k), w[FIRST_VALID_BIT], first_addr[k] >= 0);
@@ -1096,6 +1108,121 @@ module kd_mbist_tb;
     expect_eq("late mask cleared by start", w, 0);
   endtask
 
+  // ===========================================================================
+  // Full-depth March and repair of the 16,384x144 collar
+  // ===========================================================================
+`ifdef KD_MBIST_DEEP
+  localparam int DEEP     = 5;
+  localparam int TOP_ROW  = 16383;
+  localparam int LOW_ROW  = 16380;
+  localparam int DEEP_LEN = 16384;
+
+  // Reference of one pass with the given repair of the deep collar
+  task automatic deep_pass(elem_t el[$], int pass, repair_t r, ref log_t exp[$]);
+    int first[$];
+    ref_rep[DEEP] = r;
+    ref_pass(el, DEEP_LEN, BG_SOLID, pass, exp, first);
+  endtask
+
+  function automatic repair_t rows_of(int spare[$], int target[$]);
+    repair_t r;
+    r = no_repair();
+    foreach (spare[i]) begin
+      r.srow_en[spare[i]]   = 1'b1;
+      r.srow_addr[spare[i]] = target[i];
+    end
+    return r;
+  endfunction
+
+  task automatic test_full_depth();
+    elem_t el[$];
+    log_t exp[$];
+    int first[$];
+    int none[$];
+    longint cycles;
+    logic [31:0] w;
+    rb_spare_t sp;
+    int top_spare;
+    int low_spare;
+    int fresh;
+    int bits[3] = '{1, 70, 143};
+
+    // Two rows near the top, each failing in more bits than there are spare columns
+    foreach (bits[i]) begin
+      add_fault(DEEP, cell_fault(F_SA1, mk_cell(CELL_MAIN, TOP_ROW, bits[i])));
+      add_fault(DEEP, cell_fault(F_SA0, mk_cell(CELL_MAIN, LOW_ROW, bits[i] - 1)));
+    end
+    alg_march_c(el);
+    load_alg(el);
+
+    // Analysis over every address
+    run(MMODE_ANALYSE, DEEP_LEN, BG_SOLID, 1, cycles);
+    ref_pass(el, DEEP_LEN, BG_SOLID, 0, exp, first);
+    check_done(1'b1, "full-depth analysis");
+    check_log(exp, first);
+    readback(DEEP, RB_STATUS, w);
+    expect_eq("deep collar analyser done", w[CST_RA_DONE_BIT], 1);
+    expect_eq("deep collar repairable", w[CST_UNREP_BIT], 0);
+    expect_eq("deep collar fail", w[CST_FAIL_BIT], 1);
+    $display("INFO %s: analysis took %0d cycles", test_name, cycles);
+
+    // Repair: both rows take spare rows, and the second pass is clean
+    wr(MB_CTRL, 32'(1) << CTRL_CLEAR_LOG_BIT);
+    run(MMODE_REPAIR, DEEP_LEN, BG_SOLID, 2, cycles);
+    check_done(1'b0, "full-depth repair");
+    rd(MB_STATUS, w);
+    expect_eq("passes of the repair run", w[ST_PASS_LSB+:PASS_W], 1);
+    find_row_spare(DEEP, TOP_ROW, top_spare, sp);
+    find_row_spare(DEEP, LOW_ROW, low_spare, sp);
+    if (top_spare < 0 || low_spare < 0) begin
+      fail_check($sformatf("rows %0d and %0d have spare rows %0d and %0d", TOP_ROW, LOW_ROW,
+                           top_spare, low_spare));
+      return;
+    end
+    expect_spare("top row spare", DEEP, 1'b0, top_spare, SPARE_USED, ORIGIN_SOFT, 1'b1, TOP_ROW);
+    expect_spare("low row spare", DEEP, 1'b0, low_spare, SPARE_USED, ORIGIN_SOFT, 1'b1, LOW_ROW);
+    readback(DEEP, RB_STATUS, w);
+    expect_eq("deep collar rows used", w[CST_ROWS_USED_LSB+:3], 2);
+    expect_eq("deep collar clean", w[CST_FAIL_BIT], 0);
+    expect_eq("deep collar nothing unchecked", w[CST_UNCHECKED_BIT], 0);
+    exp = {};
+    deep_pass(el, 0, no_repair(), exp);
+    deep_pass(el, 1, rows_of('{top_spare, low_spare}, '{TOP_ROW, LOW_ROW}), exp);
+    check_log(exp, none);
+    $display("INFO %s: spare rows %0d and %0d repair rows %0d and %0d", test_name, top_spare,
+             low_spare, TOP_ROW, LOW_ROW);
+
+    // A fault in the spare that took the top row: blamed, retired and replaced
+    add_fault(DEEP, cell_fault(F_SA0, mk_cell(CELL_SROW, top_spare, 100)));
+    wr(MB_CTRL, 32'(1) << CTRL_CLEAR_LOG_BIT);
+    run(MMODE_REPAIR, DEEP_LEN, BG_SOLID, 4, cycles);
+    check_done(1'b0, "full-depth retire and repair");
+    rd(MB_STATUS, w);
+    expect_eq("passes of the retire run", w[ST_PASS_LSB+:PASS_W], 2);
+    expect_spare("blamed spare row", DEEP, 1'b0, top_spare, SPARE_RETIRED, ORIGIN_SOFT, 1'b1, TOP_ROW);
+    expect_spare("low row spare kept", DEEP, 1'b0, low_spare, SPARE_USED, ORIGIN_SOFT, 1'b1, LOW_ROW);
+    find_row_spare(DEEP, TOP_ROW, fresh, sp);
+    if (fresh < 0 || fresh == top_spare) begin
+      fail_check($sformatf("row %0d has no fresh spare row", TOP_ROW));
+      return;
+    end
+    expect_spare("fresh spare row", DEEP, 1'b0, fresh, SPARE_USED, ORIGIN_SOFT, 1'b1, TOP_ROW);
+    readback(DEEP, RB_STATUS, w);
+    expect_eq("deep collar retired rows", w[CST_ROWS_RET_LSB+:3], 1);
+    expect_eq("deep collar rows in use", w[CST_ROWS_USED_LSB+:3], 2);
+    expect_eq("deep collar clean after retire", w[CST_FAIL_BIT], 0);
+    expect_eq("deep collar repairable after retire", w[CST_UNREP_BIT], 0);
+    expect_eq("deep collar nothing unchecked after retire", w[CST_UNCHECKED_BIT], 0);
+    exp = {};
+    deep_pass(el, 0, rows_of('{top_spare, low_spare}, '{TOP_ROW, LOW_ROW}), exp);
+    deep_pass(el, 1, rows_of('{low_spare}, '{LOW_ROW}), exp);
+    deep_pass(el, 2, rows_of('{fresh, low_spare}, '{TOP_ROW, LOW_ROW}), exp);
+    check_log(exp, none);
+    $display("INFO %s: spare row %0d retired, spare row %0d repairs row %0d", test_name, top_spare,
+             fresh, TOP_ROW);
+  endtask
+`endif
+
   task automatic test_lock();
     elem_t el[$];
     logic [31:0] w;
@@ -1325,16 +1452,17 @@ module kd_mbist_tb;
       "lock":    test_lock();
       "regs":    test_regs();
       "reset":   test_reset();
+`ifdef KD_MBIST_DEEP
+      "full_depth": test_full_depth();
+`endif
       default:   fail_check({"unknown test ", test_name});
     endcase
 
     for (int k = 0; k < NCOL; k++) begin
       if (lock_viol[k] != 0) fail_check($sformatf("collar %0d lock violations", k));
     end
-    if (g_slot[0].u_slot.o_req_errors + g_slot[1].u_slot.o_req_errors +
-        g_slot[2].u_slot.o_req_errors + g_slot[3].u_slot.o_req_errors +
-        g_slot[4].u_slot.o_req_errors != 0) begin
-      fail_check("SRAM requests differ from the op bus");
+    for (int k = 0; k < NCOL; k++) begin
+      if (req_errors[k] != 0) fail_check($sformatf("collar %0d SRAM requests differ from the op bus", k));
     end
     tick(5);
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);

@@ -93,9 +93,14 @@ package kd_mbist_tb_pkg;
     bit   [MAXD-1:0] scol [MAX_SPARE_COLS];
     fault_t          faults [$];
 
+    // Main rows that a fault reaches, rebuilt when the fault list grows
+    bit              faulty_row [int];
+    int              indexed;
+
     function new(int depth_i, int width_i, int seed);
-      depth = depth_i;
-      width = width_i;
+      depth   = depth_i;
+      width   = width_i;
+      indexed = 0;
       main  = new[depth];
       for (int a = 0; a < depth; a++) begin
         main[a] = '0;
@@ -203,8 +208,41 @@ package kd_mbist_tb_pkg;
       foreach (rows[k]) list.push_back(mk_cell(CELL_MAIN, rows[k], b));
     endfunction
 
+    // -------------------------------------------------------------------------
+    // Word access
+    // -------------------------------------------------------------------------
+    function void index_rows();
+      faulty_row.delete();
+      foreach (faults[k]) begin
+        if (faults[k].site.kind == CELL_MAIN) faulty_row[faults[k].site.a] = 1'b1;
+        if (faults[k].victim.kind == CELL_MAIN) faulty_row[faults[k].victim.a] = 1'b1;
+        faulty_row[faults[k].row]   = 1'b1;
+        faulty_row[faults[k].other] = 1'b1;
+      end
+      indexed = faults.size();
+    endfunction
+
+    // An access that reaches only fault-free main cells takes the whole word.
+    // Spare selects and faulty rows go bit by bit.
+    function bit plain(int a, repair_t r);
+      if (r.scol_en != '0) return 1'b0;
+      for (int i = 0; i < MAX_SPARE_ROWS; i++) begin
+        if (r.srow_en[i] && r.srow_addr[i] == a) return 1'b0;
+      end
+      if (indexed != faults.size()) index_rows();
+      return !faulty_row.exists(a);
+    endfunction
+
+    function logic [MAXW-1:0] width_mask();
+      return (width >= MAXW) ? '1 : ((MAXW'(1) << width) - 1);
+    endfunction
+
     function void write(int a, logic [MAXW-1:0] d, repair_t r);
       cell_t list[$];
+      if (plain(a, r)) begin
+        main[a] = d & width_mask();
+        return;
+      end
       for (int b = 0; b < width; b++) begin
         cells(a, b, r, list);
         foreach (list[k]) write_cell(list[k], d[b]);
@@ -215,6 +253,7 @@ package kd_mbist_tb_pkg;
     function logic [MAXW-1:0] read(int a, repair_t r);
       cell_t list[$];
       logic [MAXW-1:0] d;
+      if (plain(a, r)) return main[a];
       d = '0;
       for (int b = 0; b < width; b++) begin
         cells(a, b, r, list);

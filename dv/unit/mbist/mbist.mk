@@ -1,7 +1,7 @@
 # =============================================================================
 # mbist.mk : unit tests of kd_mbist_ctrl and kd_mem_collar
 # =============================================================================
-# make test-mbist [MBIST_TESTS="name:seed ..."]   (from the repository root)
+# make test-mbist [MBIST_TESTS="name:seed ..."] [MBIST_DEEP_TESTS="name:seed ..."]
 
 BUILD       ?= build
 MBIST_BUILD ?= $(BUILD)/mbist
@@ -17,15 +17,20 @@ MBIST_TB    := dv/unit/mbist/kd_mbist_tb_pkg.sv dv/unit/mbist/kd_sram_model.sv \
 MBIST_FLAGS := --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
                --x-assign unique --x-initial unique $(KD_VFLAGS)
 
+# The deep build adds a sixth collar of 16,384x144 for the full-depth case
+MBIST_DEEP_BUILD ?= $(BUILD)/mbist_deep
+MBIST_DEEP_BIN   := $(MBIST_DEEP_BUILD)/obj/Vkd_mbist_tb
+
 # Test name and seed pairs
 MBIST_TESTS ?= marchc:1 march_a:2 march_y:3 repair:4 final_pass:9 spare_joint:10 \
                unrep_joint:11 clear_soft_retire:12 verdict_late:13 lock:5 regs:6 reset:7 \
                random:101 random:102 random:103 random:104 random:105 random:106 \
                random:107 random:108
+MBIST_DEEP_TESTS ?= full_depth:14
 
 .PHONY: test-mbist mbist-build
 
-mbist-build: $(MBIST_BIN)
+mbist-build: $(MBIST_BIN) $(MBIST_DEEP_BIN)
 
 $(MBIST_BIN): $(MBIST_RTL) $(MBIST_TB)
 	@mkdir -p $(MBIST_BUILD)/obj
@@ -33,11 +38,19 @@ $(MBIST_BIN): $(MBIST_RTL) $(MBIST_TB)
 	  $(MBIST_RTL) $(MBIST_TB) > $(MBIST_BUILD)/build.log 2>&1 \
 	  || (tail -40 $(MBIST_BUILD)/build.log; false)
 
+$(MBIST_DEEP_BIN): $(MBIST_RTL) $(MBIST_TB)
+	@mkdir -p $(MBIST_DEEP_BUILD)/obj
+	verilator $(MBIST_FLAGS) +define+KD_MBIST_DEEP --top-module kd_mbist_tb \
+	  -Mdir $(MBIST_DEEP_BUILD)/obj $(MBIST_RTL) $(MBIST_TB) > $(MBIST_DEEP_BUILD)/build.log 2>&1 \
+	  || (tail -40 $(MBIST_DEEP_BUILD)/build.log; false)
+
 # Each case runs in its own process with its own seed
-test-mbist: $(MBIST_BIN)
-	@fail=0; for t in $(MBIST_TESTS); do \
-	  name=$${t%%:*}; seed=$${t##*:}; log=$(MBIST_BUILD)/$$name.$$seed.log; \
-	  $(MBIST_BIN) +TEST=$$name +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+test-mbist: $(MBIST_BIN) $(MBIST_DEEP_BIN)
+	@fail=0; for t in $(MBIST_TESTS) $(addprefix deep:,$(MBIST_DEEP_TESTS)); do \
+	  bin=$(MBIST_BIN); dir=$(MBIST_BUILD); \
+	  case $$t in deep:*) t=$${t#deep:}; bin=$(MBIST_DEEP_BIN); dir=$(MBIST_DEEP_BUILD);; esac; \
+	  name=$${t%%:*}; seed=$${t##*:}; log=$$dir/$$name.$$seed.log; \
+	  $$bin +TEST=$$name +SEED=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
 	    $(call kd_cov_run,mbist-$$name-$$seed) > $$log 2>&1; rc=$$?; \
 	  grep -E "^(INFO|MARCHC_CYCLES|ERROR)" $$log | head -20; \
 	  if [ $$rc -eq 0 ] && grep -q "^PASS $$name" $$log; then echo "PASS mbist_$$name.$$seed"; \
