@@ -11,7 +11,8 @@ VERILATOR ?= verilator
 MEM_TESTS := march analyse spare_retire tlr lock fuse_boot fuse_crc fuse_program \
              mem_spare_joint mem_unrepairable_joint mem_clear_soft_retire mem_final_pass \
              mem_verdict_timeout
-# About 170,000 cycles, too long for CI at the bench's present speed
+# About 165,000 cycles and five minutes. The March unit bench runs the same
+# geometry at full depth in CI.
 MEM_LONG_TESTS := mem_full_depth
 MEM_SEEDS ?= 1
 
@@ -24,9 +25,13 @@ MEM_DV    := dv/ref/kd_ref_pkg.sv dv/ref/kd_fuse_ref_pkg.sv dv/tb_mem/kd_mem_ref
              dv/models/kd_efuse_model.sv dv/tb_mem/kd_mem_sram.sv dv/tb_mem/kd_mem_slot.sv \
              dv/tb_mem/kd_mem_tb.sv \
              $(call kd_cov_src,$(COV_TOP_BINDS) $(COV_COLLAR_BINDS))
+# The 128 collars each get their own copy of the clocked collar code, so the
+# model is large. The per-cycle code is built at -O1, which inlines the wide
+# word accessors and runs about eight times faster than -O0 for a few more
+# minutes of build. The start-up code stays at -O0.
 MEM_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
              -Wno-style -Wno-MULTIDRIVEN --x-assign unique --x-initial unique \
-             --output-groups 12 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
+             --output-groups 12 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
              -Irtl/top -Idv/tb_mem $(addprefix -y ,$(filter-out rtl/pkg,$(patsubst %/,%,$(wildcard rtl/*/)))) \
              --top-module kd_mem_tb $(KD_VFLAGS)
 

@@ -225,12 +225,25 @@ each proof stops at 600 s.
 
 ## Known issues
 
-- The whole-quadrant memory bench simulates about 80 cycles a second. A
-  profile puts the cost in the RTL, not in the SRAM models: Verilator writes
-  its own copy of the collar code for each of the 128 collars, about 400 MB
-  of C++ compiled at `-O0`. The full-depth March of the 16,384×144 memory
-  (`mem_full_depth`) therefore runs only in `make test-mem-full`, outside
-  CI, and has not been run.
+- Verilator 5.052 gives each of the 128 collars of the quadrant memory bench
+  its own copy of the clocked collar code, about 400 MB of C++ in 12 classes
+  (one per geometry, each holding one copy per instance). It names the
+  sampled values of the collar's concurrent assertions after the instance
+  and writes the instance path into each assertion message, so equal
+  instances cannot share code. Hierarchical verilation of the collar does
+  not help, because this version compiles parameterized hierarchical blocks
+  into the top model again. The per-cycle code is therefore built at `-O1`,
+  which takes the bench from 85 to about 700 cycles a second (`mem_spare_joint`,
+  seed 1, 5,377 cycles in 62.9 s at `-O0` and 7.6 s at `-O1` on the shared
+  machine). perf puts over 90% of the time in the collar code and under 3%
+  in the SRAM models and reference. `make test-mem` now takes 306 s and
+  `make perf-march` 58 s, against 1,500 to 2,900 s and about 400 s before,
+  and compiling the per-cycle code at `-O1` took 12 minutes on two jobs.
+- The full-depth March of the 16,384×144 geometry runs in `make test` on the
+  March unit bench (`test-mbist`, case `full_depth`, about a million cycles in
+  one minute). The quadrant case `mem_full_depth` passes (164,945 cycles,
+  315 s) but stays in `make test-mem-full`, outside CI, to keep the memory
+  suite short.
 - No layout has finished. The kd_net_router run was stopped in its first
   detailed-routing pass, and the other runs were not started, so timing
   after routing, hold and the router DRC count are not measured for any
@@ -241,8 +254,9 @@ each proof stops at 600 s.
   points are not measured.
 - A clean-clone `make ci` took 57 minutes on 8 cores before the formal
   proofs and the new tests were added. Its time with them, four suites side
-  by side and the scan bench built at `-O0` was not measured, and the bench
-  and mutant speed-ups that would bring it near half an hour are not done.
+  by side, the scan bench built at `-O0` and the memory bench at `-O1` was
+  not measured, and the mutant speed-ups that would bring it near half an
+  hour are not done.
 - The router and fetch proofs are bounded to 12 cycles. In 12 cycles the
   fetch cannot have 16 bursts in flight, so the burst limit is not reached,
   and the router proof shows order and framing but not that every selected
