@@ -454,7 +454,9 @@ fuses retire it.
 ``make test-mbist`` builds one bench with Verilator (``--assert``, random
 initial state) and runs each case below in its own process with a fixed
 seed. The bench holds one controller and five collars with their SRAM models,
-given in the following table.
+given in the following table. A second build of the same bench
+(``KD_MBIST_DEEP``) adds collar 5 and runs case full_depth only, so the
+other cases keep five collars and their seeds keep their faults.
 
 ======  =======  =====  ======  ==========  =============
 Collar  Depth    Width  RD_LAT  Spare rows  Spare columns
@@ -464,6 +466,7 @@ Collar  Depth    Width  RD_LAT  Spare rows  Spare columns
 2       1,024    144    2       4           2
 3       512      16     2       0           0
 4       16,384   32     1       1           1
+5       16,384   144    3       4           2
 ======  =======  =====  ======  ==========  =============
 
 The SRAM model carries stuck-at, transition, inversion and idempotent
@@ -509,6 +512,12 @@ reset               Controller reset alone and collar reset alone in mid-run (a
                     late pass), an access in the first cycle after reset
 random              Random faults, fused spares, algorithm, background and
                     depth
+full_depth          Second build. March C- over all 16,384 words of collar 5
+                    with rows 16,383 and 16,380 failing in three bits each:
+                    the log, FAIL_MASK and first fails of an analysis, a repair
+                    run that gives both rows spare rows and retests clean, and
+                    a fault inside the spare row of row 16,383, which is
+                    blamed, retired and replaced in a third run
 ==================  ===========================================================
 
 March C- on 4,096 words, with the 4,096×72 collar on the bus, measured

@@ -101,7 +101,7 @@ package kd_mbist_tb_pkg;
       depth   = depth_i;
       width   = width_i;
       indexed = 0;
-      main  = new[depth];
+      main    = new[depth];
       for (int a = 0; a < depth; a++) begin
         main[a] = '0;
         for (int b = 0; b < width; b++) main[a][b] = init_bit(seed, 0, a, b);
