@@ -236,9 +236,10 @@ each proof stops at 600 s.
   which takes the bench from 85 to about 700 cycles a second (`mem_spare_joint`,
   seed 1, 5,377 cycles in 62.9 s at `-O0` and 7.6 s at `-O1` on the shared
   machine). perf puts over 90% of the time in the collar code and under 3%
-  in the SRAM models and reference. `make test-mem` now takes 306 s and
-  `make perf-march` 58 s, against 1,500 to 2,900 s and about 400 s before,
-  and compiling the per-cycle code at `-O1` took 12 minutes on two jobs.
+  in the SRAM models and reference. `make test-mem` now takes about 5
+  minutes and `make perf-march` 58 to 92 s, against 1,500 to 2,900 s and
+  about 400 s before. The build from Verilog took 20 minutes, against 13 at
+  `-O0`.
 - The full-depth March of the 16,384×144 geometry runs in `make test` on the
   March unit bench (`test-mbist`, case `full_depth`, about a million cycles in
   one minute). The quadrant case `mem_full_depth` passes (164,945 cycles,
