@@ -26,7 +26,8 @@ MBIST_TESTS ?= marchc:1 march_a:2 march_y:3 repair:4 final_pass:9 spare_joint:10
                unrep_joint:11 clear_soft_retire:12 verdict_late:13 lock:5 regs:6 reset:7 \
                random:101 random:102 random:103 random:104 random:105 random:106 \
                random:107 random:108
-MBIST_DEEP_TESTS ?= full_depth:14
+# Mutant runs (LIGHT=1) skip the deep build, which would double their build
+MBIST_DEEP_TESTS ?= $(if $(filter 1,$(LIGHT)),,full_depth:14)
 
 .PHONY: test-mbist mbist-build
 
@@ -45,7 +46,7 @@ $(MBIST_DEEP_BIN): $(MBIST_RTL) $(MBIST_TB)
 	  || (tail -40 $(MBIST_DEEP_BUILD)/build.log; false)
 
 # Each case runs in its own process with its own seed
-test-mbist: $(MBIST_BIN) $(MBIST_DEEP_BIN)
+test-mbist: $(MBIST_BIN) $(if $(MBIST_DEEP_TESTS),$(MBIST_DEEP_BIN))
 	@fail=0; for t in $(MBIST_TESTS) $(addprefix deep:,$(MBIST_DEEP_TESTS)); do \
 	  bin=$(MBIST_BIN); dir=$(MBIST_BUILD); \
 	  case $$t in deep:*) t=$${t#deep:}; bin=$(MBIST_DEEP_BIN); dir=$(MBIST_DEEP_BUILD);; esac; \
