@@ -239,7 +239,9 @@ each proof stops at 600 s.
   in the SRAM models and reference. `make test-mem` now takes about 5
   minutes and `make perf-march` 58 to 92 s, against 1,500 to 2,900 s and
   about 400 s before. The build from Verilog took 20 minutes, against 13 at
-  `-O0`.
+  `-O0`. At `-O2` the same run took 8.1 s against 10.1 s at `-O1` side by
+  side, but the per-cycle code took 20 minutes to compile against 12, so the
+  bench stays at `-O1`.
 - The full-depth March of the 16,384×144 geometry runs in `make test` on the
   March unit bench (`test-mbist`, case `full_depth`, about a million cycles in
   one minute). The quadrant case `mem_full_depth` passes (164,945 cycles,
