@@ -20,9 +20,10 @@ LINT_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD
 SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
                 -Wno-MULTIDRIVEN -O2 --x-assign unique --x-initial unique
 
-# Suites run by `make test` and `make coverage`, one PASS or FAIL line per case
-TEST_SUITES ?= ctl-test test-proc test-fuse test-ra test-mbist test-far test-hub ict-ci \
-               test-top-ctl test-lock openocd test-scan+perf-net test-mem+perf-march test-ict-top
+# Suites run by `make test` and `make coverage`, one PASS or FAIL line per case,
+# longest first so that four side by side end close together
+TEST_SUITES ?= test-mem+perf-march test-ict-top test-top-ctl ict-ci test-mbist test-scan+perf-net \
+               test-proc ctl-test test-ra test-lock test-hub test-far test-fuse openocd
 
 .PHONY: all lint elab test coverage cov-report ci mutants mutants-ci formal synth clean
 all: lint elab test
@@ -33,13 +34,21 @@ all: lint elab test
 # without coverage.
 CI_COVERAGE ?= 1
 
+# The quadrant memory bench runs without coverage in CI. Built with coverage
+# it runs about 30 cycles a second and its group alone would take near an
+# hour, while the March unit bench covers the same RTL. `make coverage`
+# includes it.
+CI_PLAIN_SUITES := test-mem+perf-march
+CI_COV_SUITES   := $(filter-out $(CI_PLAIN_SUITES),$(TEST_SUITES))
+
 ci:
 ifeq ($(CI_COVERAGE),1)
 	@rm -rf $(COV_BUILD)/dat
-	@$(PYTHON) dv/run_suites.py --show formal --show cov-report lint elab formal \
-	  COVERAGE=1 BUILD=$(COV_BUILD) $(TEST_SUITES) --then cov-report mutants-ci
+	@$(PYTHON) dv/run_suites.py --show formal --show cov-report $(CI_PLAIN_SUITES) mutants-ci \
+	  lint elab formal COVERAGE=1 BUILD=$(COV_BUILD) $(CI_COV_SUITES) \
+	  --then 'COV_SUITES=$(CI_COV_SUITES)' cov-report
 else
-	@$(PYTHON) dv/run_suites.py --show formal lint elab formal $(TEST_SUITES) mutants-ci
+	@$(PYTHON) dv/run_suites.py --show formal $(TEST_SUITES) mutants-ci lint elab formal
 endif
 
 # -----------------------------------------------------------------------------
@@ -119,8 +128,10 @@ coverage:
 	@$(PYTHON) dv/run_suites.py --show cov-report COVERAGE=1 BUILD=$(COV_BUILD) $(TEST_SUITES) \
 	  --then cov-report
 
+COV_SUITES ?= $(TEST_SUITES)
+
 cov-report:
-	@$(PYTHON) dv/cov/cov_report.py --build $(COV_BUILD) $(subst +, ,$(TEST_SUITES))
+	@$(PYTHON) dv/cov/cov_report.py --build $(COV_BUILD) $(subst +, ,$(COV_SUITES))
 
 include $(sort $(wildcard dv/unit/*/*.mk))
 include $(sort $(wildcard dv/tests/*/*.mk))
