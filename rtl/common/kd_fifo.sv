@@ -46,9 +46,11 @@ module kd_fifo #(
     return ptr + PTR_W'(1);
   endfunction
 
-  // Storage needs no reset; occupancy does
+  // Storage
   always_ff @(posedge i_clk) begin
-    if (push) begin
+    if (!i_rst_n) begin
+      mem_r <= '0;
+    end else if (push) begin
       mem_r[wr_ptr_r] <= i_data;
     end
   end
