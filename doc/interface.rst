@@ -70,7 +70,10 @@ the TAP's flops on TRST or power-on reset, because 1149.1 defines TRST as
 asynchronous and TCK may be stopped, and the TCK copy of the lock, which is
 set from the registered i_clk lock while TCK may be stopped. The REGACC
 toggles on the TCK side reset asynchronously with the i_clk side for the
-same reason.
+same reason. The third exception is the storage array of the RAM wrappers
+(``kd_ram_1p`` and ``kd_ram_1r1w``), which has no reset because it is RAM
+storage, either a macro or the flow's memory flops below 4,096 bits. A reset
+leaves the stored words unchanged and sets the wrapper's read data to zero.
 
 A reset of the TCK domain alone returns the boundary controls to functional
 mode and drops an unfinished REGACC access from the TAP's view. Programs,

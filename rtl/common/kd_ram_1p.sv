@@ -8,6 +8,7 @@ module kd_ram_1p #(
   localparam int unsigned AW   = $clog2(DEPTH)
 ) (
   input  logic             i_clk,
+  input  logic             i_rst_n,
   input  logic             i_en,
   input  logic             i_we,
   input  logic [AW-1:0]    i_addr,
@@ -18,6 +19,8 @@ module kd_ram_1p #(
   // Behavioural array, the simulation default. Read data holds until the
   // next read.
   // Unused when macros are tiled; kept here so its hierarchical path stays
+  // The array has no reset, because it is RAM storage (a macro, or the flow's
+  // memory flops below 4,096 bits). Every register around it resets.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WIDTH-1:0] mem [DEPTH];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -74,10 +77,16 @@ module kd_ram_1p #(
     // The macro output is undefined after a write or an idle cycle, so a hold
     // register keeps the wrapper's read-data-holds contract
     always_ff @(posedge i_clk) begin
-      rd_r   <= i_en && !i_we;
-      hold_r <= o_rdata;
-      if (i_en && !i_we) begin
-        rd_row_r <= row;
+      if (!i_rst_n) begin
+        rd_r     <= 1'b0;
+        hold_r   <= '0;
+        rd_row_r <= '0;
+      end else begin
+        rd_r   <= i_en && !i_we;
+        hold_r <= o_rdata;
+        if (i_en && !i_we) begin
+          rd_row_r <= row;
+        end
       end
     end
 
@@ -90,12 +99,16 @@ module kd_ram_1p #(
 `endif
   end else begin : g_array
     always_ff @(posedge i_clk) begin
-      if (i_en) begin
-        if (i_we) begin
-          mem[i_addr] <= i_wdata;
-        end else begin
-          o_rdata <= mem[i_addr];
-        end
+      if (i_en && i_we) begin
+        mem[i_addr] <= i_wdata;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        o_rdata <= '0;
+      end else if (i_en && !i_we) begin
+        o_rdata <= mem[i_addr];
       end
     end
   end

@@ -8,6 +8,7 @@ module kd_ram_1r1w #(
   localparam int unsigned AW   = $clog2(DEPTH)
 ) (
   input  logic             i_clk,
+  input  logic             i_rst_n,
   input  logic             i_wen,
   input  logic [AW-1:0]    i_waddr,
   input  logic [WIDTH-1:0] i_wdata,
@@ -19,6 +20,8 @@ module kd_ram_1r1w #(
   // Behavioural array, the simulation default. A read of the address written
   // in the same cycle returns the old word.
   // Unused when macros are tiled; kept here so its hierarchical path stays
+  // The array has no reset, because it is RAM storage (a macro, or the flow's
+  // memory flops below 4,096 bits). Every register around it resets.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WIDTH-1:0] mem [DEPTH];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -83,10 +86,16 @@ module kd_ram_1r1w #(
     // The macro output is undefined after an idle cycle, so a hold register
     // keeps the wrapper's read-data-holds contract
     always_ff @(posedge i_clk) begin
-      rd_r   <= i_ren;
-      hold_r <= o_rdata;
-      if (i_ren) begin
-        rd_row_r <= rrow;
+      if (!i_rst_n) begin
+        rd_r     <= 1'b0;
+        hold_r   <= '0;
+        rd_row_r <= '0;
+      end else begin
+        rd_r   <= i_ren;
+        hold_r <= o_rdata;
+        if (i_ren) begin
+          rd_row_r <= rrow;
+        end
       end
     end
 
@@ -102,7 +111,12 @@ module kd_ram_1r1w #(
       if (i_wen) begin
         mem[i_waddr] <= i_wdata;
       end
-      if (i_ren) begin
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        o_rdata <= '0;
+      end else if (i_ren) begin
         o_rdata <= mem[i_raddr];
       end
     end

@@ -143,6 +143,7 @@ module kd_ict_seq
     .WIDTH (ICT_WORD_W)
   ) u_code_ram (
     .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
     .i_wen   (code_wen),
     .i_waddr (code_waddr),
     .i_wdata (code_wdata),
@@ -156,6 +157,7 @@ module kd_ict_seq
     .WIDTH (ICT_WORD_W)
   ) u_resp_ram (
     .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
     .i_wen   (resp_wen),
     .i_waddr (resp_waddr),
     .i_wdata (resp_wdata),

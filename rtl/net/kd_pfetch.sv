@@ -352,6 +352,7 @@ module kd_pfetch
     .WIDTH (AXI_DATA_W)
   ) u_pbuf (
     .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
     .i_wen   (pb_wen),
     .i_waddr (pb_waddr_r),
     .i_wdata (i_rdata),

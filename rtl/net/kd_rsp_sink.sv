@@ -182,6 +182,7 @@ module kd_rsp_sink
     .WIDTH (DATA_W)
   ) u_rsp_ram (
     .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
     .i_wen   (store),
     .i_waddr (wr_ptr_r[RSP_FIFO_AW-1:0]),
     .i_wdata (in_flit_r.data),

@@ -393,6 +393,7 @@ module kd_proc_top
     .WIDTH (DATA_W)
   ) u_prog_ram (
     .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
     .i_en    (ram_en),
     .i_we    (reg_ram_we),
     .i_addr  (ram_addr),
@@ -506,6 +507,7 @@ module kd_proc_top
     .WIDTH (DATA_W)
   ) u_cap_ram (
     .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
     .i_wen   (cap_wen),
     .i_waddr (cap_waddr),
     .i_wdata (cap_wdata),
