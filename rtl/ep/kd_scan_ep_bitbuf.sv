@@ -89,7 +89,11 @@ module kd_scan_ep_bitbuf
   end
 
   always_ff @(posedge i_clk) begin
-    word_r <= word_nxt;
+    if (!i_rst_n) begin
+      word_r <= '0;
+    end else begin
+      word_r <= word_nxt;
+    end
   end
 
   // ---------------------------------------------------------------------------
