@@ -209,11 +209,15 @@ module kd_mem_collar #(
     end
   end
 
-  // Data path flops need no reset
+  // Read data pipeline
   always_ff @(posedge i_clk) begin
-    rd_r[0] <= i_sram_rdata;
-    for (int k = 1; k < RD_DEPTH; k++) begin
-      rd_r[k] <= rd_r[k-1];
+    if (!rst_n) begin
+      rd_r <= '0;
+    end else begin
+      rd_r[0] <= i_sram_rdata;
+      for (int k = 1; k < RD_DEPTH; k++) begin
+        rd_r[k] <= rd_r[k-1];
+      end
     end
   end
 
