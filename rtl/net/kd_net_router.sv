@@ -117,7 +117,9 @@ module kd_net_router
   end
 
   always_ff @(posedge i_clk) begin
-    if (in_pop) begin
+    if (!rst_n) begin
+      stage_flit_r <= '0;
+    end else if (in_pop) begin
       stage_flit_r <= in_flit;
     end
   end
