@@ -146,10 +146,13 @@ target that produced it.
 
 Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock
 (`make synth`) gave the following. This is timing after synthesis, with
-ideal clocks and no wire parasitics. kd_top and kd_scan_ep were rerun on the
-RTL in which every i_clk flop resets synchronously
+ideal clocks and no wire parasitics. kd_top and kd_scan_ep were rerun after
+the resets were made synchronous
 (`make synth SYNTH_RUNS="kd_top:kd_top: kd_scan_ep:kd_scan_ep:"`). The router
-and collar rows are from the RTL before that change and were not rerun.
+and collar rows are from the RTL before that change and were not rerun. None
+of the rows includes the later reset of the data-path registers, the FIFO
+storage and the RAM wrappers' read registers, and synthesis has not been
+rerun since.
 
 | Top | Cells | Area (µm²) | Worst slack (ps) | RTL |
 |---|---|---|---|---|
@@ -177,7 +180,8 @@ kd_apb_slave, kd_tap_bridge, kd_regbus and kd_glb_regs (the TAP with the
 register bus and global registers), kd_fuse_ctrl, kd_mbist_ctrl (one March
 controller), kd_ict, kd_net_hub, and kd_proc_top with its program SRAM.
 kd_net_router, kd_scan_ep and both collar sizes are laid out whole. The
-layout ran on the RTL in which every i_clk flop resets synchronously.
+layout ran on the RTL with synchronous resets, before the data-path
+registers gained theirs.
 
 The state of each run is given below. Only one
 layout was started, on a machine shared with other builds, and its detailed
