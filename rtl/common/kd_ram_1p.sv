@@ -18,9 +18,9 @@ module kd_ram_1p #(
 
   // Behavioural array, the simulation default. Read data holds until the
   // next read.
+  // The array has no reset, because it is RAM storage (a macro, or the
+  // flow's memory flops below 4,096 bits).
   // Unused when macros are tiled; kept here so its hierarchical path stays
-  // The array has no reset, because it is RAM storage (a macro, or the flow's
-  // memory flops below 4,096 bits). Every register around it resets.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WIDTH-1:0] mem [DEPTH];
   /* verilator lint_on UNUSEDSIGNAL */
