@@ -57,6 +57,17 @@ module kd_tb_top #(
     rst_n[q] = 1'b1;
   endtask
 
+  // Power-on reset pin alone, the functional reset pin held high
+  task automatic assert_por_alone(input int unsigned q);
+    #(0.37ns);
+    por_n[q] = 1'b0;
+  endtask
+
+  task automatic release_por_alone(input int unsigned q);
+    @(negedge clk);
+    por_n[q] = 1'b1;
+  endtask
+
   // ===========================================================================
   // JTAG chain: TDI enters quadrant 0, TDO leaves quadrant NUM_QUADS-1
   // ===========================================================================

@@ -1791,6 +1791,8 @@
     logic [31:0]  rdata;
     logic         err;
     int unsigned  waits;
+    bit           pready_seen;
+    bit           lock_seen;
     watchdog_limit = 3_000_000;
     boot(1'b1);
     jtag_trst();
@@ -1829,4 +1831,27 @@
     wait_cycles(100);
     apb_expect(glb_addr(GLB_LOCK), 32'h0, "unlocked again, software lock cleared");
     apb_expect(proc_addr(PROC_STATUS), 32'(PROC_IDLE), "processor never started");
+    // Power-on reset pin alone during an APB read's access phase: PREADY
+    // stays low, the part relocks and the read of ID completes after it
+    pready_seen = 1'b0;
+    lock_seen   = 1'b0;
+    fork
+      apb_xfer(1'b0, glb_addr(GLB_ID), '0, '0, 3'b000, rdata, err, waits);
+      begin
+        wait_cycles(2);
+        tb.assert_por_alone(0);
+        repeat (30) begin
+          @(negedge tb.clk);
+          if (`KD_Q0.pready) pready_seen = 1'b1;
+          if (`KD_Q0.lock) lock_seen = 1'b1;
+        end
+        tb.release_por_alone(0);
+      end
+    join
+    check_eq(pready_seen, 1'b0, "PREADY low during power-on reset alone");
+    check_eq(lock_seen, 1'b1, "o_lock during power-on reset alone");
+    check_eq({err, rdata}, {1'b0, idcode(2'd0)}, "read across power-on reset alone completes");
+    wait_fuse_boot();
+    wait_cycles(100);
+    apb_expect(glb_addr(GLB_LOCK), 32'h0, "unlocked after power-on reset alone");
   endtask

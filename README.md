@@ -187,7 +187,6 @@ The cover points never hit are given in the following table.
 | Cover point | Reason |
 |---|---|
 | `kd_cov_collar.c_depth_not_pow2` | No bench builds a collar whose depth is not a power of two. |
-| `kd_cov_top.c_por_in_traffic` | No test asserts power-on reset while a transfer or run is in progress. `reset_por` resets an idle quadrant. |
 
 ### Cost of coverage
 
@@ -393,11 +392,10 @@ changed, and a whole `make ci` was not run after these changes.
   after routing, hold and the router DRC count are not measured for any
   block (see Layout under Measured results).
 - Coverage was measured on every suite but `test-mem`, whose run with
-  coverage had not finished (see Measured coverage). Two cover points are
-  never hit: no collar is built with a depth that is not a power of two
-  (`kd_cov_collar.c_depth_not_pow2`), and no test asserts power-on reset
-  during traffic (`kd_cov_top.c_por_in_traffic`). Both are FAIL lines of
-  the coverage report, listed in `dv/known_issues.txt`.
+  coverage had not finished (see Measured coverage). The cover point
+  `kd_cov_collar.c_depth_not_pow2` is never hit, because no bench builds a
+  collar whose depth is not a power of two. It is a FAIL line of the
+  coverage report, listed in `dv/known_issues.txt`.
 - A clean-clone `make ci` took 57 minutes on 8 cores before the formal
   proofs and the new tests were added. Its time with them and with the
   speed-ups of the mutant, interconnect and scan suites (see Suite times
