@@ -455,8 +455,9 @@ fuses retire it.
 initial state) and runs each case below in its own process with a fixed
 seed. The bench holds one controller and five collars with their SRAM models,
 given in the following table. A second build of the same bench
-(``KD_MBIST_DEEP``) adds collar 5 and runs case full_depth only, so the
-other cases keep five collars and their seeds keep their faults.
+(``KD_MBIST_DEEP``) adds collars 5 and 6 and runs cases full_depth and
+odd_depth only, so the other cases keep five collars and their seeds keep
+their faults.
 
 ======  =======  =====  ======  ==========  =============
 Collar  Depth    Width  RD_LAT  Spare rows  Spare columns
@@ -467,6 +468,7 @@ Collar  Depth    Width  RD_LAT  Spare rows  Spare columns
 3       512      16     2       0           0
 4       16,384   32     1       1           1
 5       16,384   144    3       4           2
+6       3,000    40     2       2           1
 ======  =======  =====  ======  ==========  =============
 
 The SRAM model carries stuck-at, transition, inversion and idempotent
@@ -523,6 +525,14 @@ full_depth          Second build. March C- over all 16,384 words of collar 5
                     run that gives both rows spare rows and retests clean, and
                     a fault inside the spare row of row 16,383, which is
                     blamed, retired and replaced in a third run
+odd_depth           Second build. March C- on checkerboard with DEPTH 4,096
+                    over collar 6, whose depth is not a power of two, with
+                    words 2,999 and 2,997 failing in two bits each: the log,
+                    FAIL_MASK and first fails of an analysis, a repair run
+                    that gives both words spare rows and retests clean, and
+                    the SRAM writes and reads of every run, which must cover
+                    words 0 to 2,999 exactly. A monitor fails the case on
+                    any SRAM request of collar 6 at 3,000 or more
 ==================  ===========================================================
 
 March C- on 4,096 words, with the 4,096×72 collar on the bus, measured

@@ -8,22 +8,23 @@ module kd_mbist_tb;
   import kd_mbist_pkg::*;
   import kd_mbist_tb_pkg::*;
 
-  // The deep build adds collar 5, the largest geometry, for the full-depth
-  // test. The other tests run on five collars, so their seeds keep their cases.
+  // The deep build adds collar 5, the largest geometry, and collar 6, whose
+  // depth is not a power of two. The other tests run on five collars, so their
+  // seeds keep their cases.
 `ifdef KD_MBIST_DEEP
-  localparam int NCOL = 6;
+  localparam int NCOL = 7;
 `else
   localparam int NCOL = 5;
 `endif
   localparam logic [15:0] BASE = {BLOCK_MBIST0, 8'h00};
 
   // Geometry of the collars on the bus
-  localparam int C_DEPTH [6] = '{64,    4096,  1024,  512,   16384, 16384};
-  localparam int C_WIDTH [6] = '{8,     72,    144,   16,    32,    144};
-  localparam int C_LAT   [6] = '{1,     3,     2,     2,     1,     3};
-  localparam int C_SROWS [6] = '{2,     4,     4,     0,     1,     4};
-  localparam int C_SCOLS [6] = '{1,     2,     2,     0,     1,     2};
-  localparam int C_SEED  [6] = '{11,    12,    13,    14,    15,    16};
+  localparam int C_DEPTH [7] = '{64,    4096,  1024,  512,   16384, 16384, 3000};
+  localparam int C_WIDTH [7] = '{8,     72,    144,   16,    32,    144,   40};
+  localparam int C_LAT   [7] = '{1,     3,     2,     2,     1,     3,     2};
+  localparam int C_SROWS [7] = '{2,     4,     4,     0,     1,     4,     2};
+  localparam int C_SCOLS [7] = '{1,     2,     2,     0,     1,     2,     1};
+  localparam int C_SEED  [7] = '{11,    12,    13,    14,    15,    16,    17};
 
   // ===========================================================================
   // Clock, reset, watchdog
@@ -150,6 +151,7 @@ module kd_mbist_tb;
       3:       return g_slot[3].u_slot.u_sram.mem;
 `ifdef KD_MBIST_DEEP
       5:       return g_slot[5].u_slot.u_sram.mem;
+      6:       return g_slot[6].u_slot.u_sram.mem;
 `endif
       default: return g_slot[4].u_slot.u_sram.mem;
     endcase
@@ -1279,6 +1281,125 @@ module kd_mbist_tb;
     $display("INFO %s: spare row %0d retired, spare row %0d repairs row %0d", test_name, top_spare,
              fresh, TOP_ROW);
   endtask
+
+  // ===========================================================================
+  // March and repair of the 3,000x40 collar, swept to 4,096
+  // ===========================================================================
+  localparam int ODD       = 6;
+  localparam int ODD_DEPTH = C_DEPTH[ODD];
+  localparam int ODD_SWEEP = 4096;
+  localparam int ODD_LAST  = ODD_DEPTH - 1;
+  localparam int ODD_NEXT  = ODD_DEPTH - 3;
+
+  // SRAM requests of the odd collar at an address past its depth
+  int unsigned odd_beyond;
+  initial odd_beyond = 0;
+  always @(posedge clk) begin
+    if (g_slot[ODD].u_slot.sram_en && int'(g_slot[ODD].u_slot.sram_addr) >= ODD_DEPTH) begin
+      odd_beyond <= odd_beyond + 1;
+      $error("collar %0d: SRAM request at address %0d", ODD, g_slot[ODD].u_slot.sram_addr);
+    end
+  end
+
+  // Writes and reads of one pass of the algorithm over the collar's own depth
+  function automatic void ops_per_pass(elem_t el[$], output int writes, output int reads);
+    writes = 0;
+    reads  = 0;
+    foreach (el[e]) begin
+      for (int k = 0; k < el[e].nops; k++) begin
+        if (elem_op(el[e], k) inside {MOP_W0, MOP_W1}) writes += ODD_DEPTH;
+        else reads += ODD_DEPTH;
+      end
+    end
+  endfunction
+
+  task automatic expect_odd_ops(string what, int writes, int reads, int unsigned writes0,
+                                int unsigned reads0, int passes);
+    expect_eq({what, " SRAM writes"}, g_slot[ODD].u_slot.u_sram.writes - writes0, passes * writes);
+    expect_eq({what, " SRAM reads"}, g_slot[ODD].u_slot.u_sram.reads - reads0, passes * reads);
+  endtask
+
+  task automatic odd_pass(elem_t el[$], int pass, repair_t r, ref log_t exp[$]);
+    int first[$];
+    ref_rep[ODD] = r;
+    ref_pass(el, ODD_SWEEP, BG_CHECKERBOARD, pass, exp, first);
+  endtask
+
+  task automatic test_odd_depth();
+    elem_t el[$];
+    log_t exp[$];
+    int first[$];
+    int none[$];
+    longint cycles;
+    logic [31:0] w;
+    rb_spare_t sp;
+    int writes;
+    int reads;
+    int unsigned writes0;
+    int unsigned reads0;
+    int last_spare;
+    int next_spare;
+
+    readback(ODD, RB_GEOMETRY, w);
+    expect_eq("odd collar depth", w[GEO_DEPTH_LSB+:16], ODD_DEPTH);
+    expect_eq("odd collar width", w[GEO_WIDTH_LSB+:8], C_WIDTH[ODD]);
+
+    // The last word and a word near it fail in two bits in the same reads,
+    // more than the one spare column covers
+    add_fault(ODD, cell_fault(F_SA1, mk_cell(CELL_MAIN, ODD_LAST, 0)));
+    add_fault(ODD, cell_fault(F_TF_UP, mk_cell(CELL_MAIN, ODD_LAST, 39)));
+    add_fault(ODD, cell_fault(F_SA0, mk_cell(CELL_MAIN, ODD_NEXT, 17)));
+    add_fault(ODD, cell_fault(F_SA1, mk_cell(CELL_MAIN, ODD_NEXT, 18)));
+    alg_march_c(el);
+    load_alg(el);
+    ops_per_pass(el, writes, reads);
+
+    // Analysis over 4,096 addresses
+    writes0 = g_slot[ODD].u_slot.u_sram.writes;
+    reads0  = g_slot[ODD].u_slot.u_sram.reads;
+    run(MMODE_ANALYSE, ODD_SWEEP, BG_CHECKERBOARD, 1, cycles);
+    ref_pass(el, ODD_SWEEP, BG_CHECKERBOARD, 0, exp, first);
+    check_done(1'b1, "odd-depth analysis");
+    check_log(exp, first);
+    expect_odd_ops("odd-depth analysis", writes, reads, writes0, reads0, 1);
+    expect_eq("odd collar first fail near the top", first[ODD] >= ODD_NEXT, 1);
+    readback(ODD, RB_STATUS, w);
+    expect_eq("odd collar analyser done", w[CST_RA_DONE_BIT], 1);
+    expect_eq("odd collar repairable", w[CST_UNREP_BIT], 0);
+    expect_eq("odd collar fail", w[CST_FAIL_BIT], 1);
+
+    // Repair: both words take spare rows, and the second pass is clean
+    wr(MB_CTRL, 32'(1) << CTRL_CLEAR_LOG_BIT);
+    writes0 = g_slot[ODD].u_slot.u_sram.writes;
+    reads0  = g_slot[ODD].u_slot.u_sram.reads;
+    run(MMODE_REPAIR, ODD_SWEEP, BG_CHECKERBOARD, 2, cycles);
+    rd(MB_STATUS, w);
+    expect_eq("passes of the odd-depth repair run", w[ST_PASS_LSB+:PASS_W], 1);
+    expect_odd_ops("odd-depth repair", writes, reads, writes0, reads0, 2);
+    find_row_spare(ODD, ODD_LAST, last_spare, sp);
+    find_row_spare(ODD, ODD_NEXT, next_spare, sp);
+    if (last_spare < 0 || next_spare < 0) begin
+      fail_check($sformatf("rows %0d and %0d have spare rows %0d and %0d", ODD_LAST, ODD_NEXT,
+                           last_spare, next_spare));
+      return;
+    end
+    expect_spare("last row spare", ODD, 1'b0, last_spare, SPARE_USED, ORIGIN_SOFT, 1'b1, ODD_LAST);
+    expect_spare("next row spare", ODD, 1'b0, next_spare, SPARE_USED, ORIGIN_SOFT, 1'b1, ODD_NEXT);
+    read_spare(ODD, 1'b1, 0, sp);
+    expect_eq("odd collar spare column state", sp.state, SPARE_FREE);
+    readback(ODD, RB_STATUS, w);
+    expect_eq("odd collar rows used", w[CST_ROWS_USED_LSB+:3], 2);
+    expect_eq("odd collar clean", w[CST_FAIL_BIT], 0);
+    expect_eq("odd collar nothing unchecked", w[CST_UNCHECKED_BIT], 0);
+
+    exp = {};
+    odd_pass(el, 0, no_repair(), exp);
+    odd_pass(el, 1, rows_of('{last_spare, next_spare}, '{ODD_LAST, ODD_NEXT}), exp);
+    check_done(1'b0, "odd-depth repair");
+    check_log(exp, none);
+    $display("INFO %s: spare rows %0d and %0d repair rows %0d and %0d", test_name, last_spare,
+             next_spare, ODD_LAST, ODD_NEXT);
+  endtask
 `endif
 
   task automatic test_lock();
@@ -1514,6 +1635,7 @@ module kd_mbist_tb;
       "reset":   test_reset();
 `ifdef KD_MBIST_DEEP
       "full_depth": test_full_depth();
+      "odd_depth": test_odd_depth();
 `endif
       default:   fail_check({"unknown test ", test_name});
     endcase
@@ -1524,6 +1646,9 @@ module kd_mbist_tb;
     for (int k = 0; k < NCOL; k++) begin
       if (req_errors[k] != 0) fail_check($sformatf("collar %0d SRAM requests differ from the op bus", k));
     end
+`ifdef KD_MBIST_DEEP
+    if (odd_beyond != 0) fail_check($sformatf("collar %0d SRAM requests past its depth", ODD));
+`endif
     tick(5);
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);

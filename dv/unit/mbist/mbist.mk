@@ -17,7 +17,7 @@ MBIST_TB    := dv/unit/mbist/kd_mbist_tb_pkg.sv dv/unit/mbist/kd_sram_model.sv \
 MBIST_FLAGS := --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
                --x-assign unique --x-initial unique $(KD_VFLAGS)
 
-# The deep build adds a sixth collar of 16,384x144 for the full-depth case
+# The deep build adds a 16,384x144 collar and a 3,000x40 collar
 MBIST_DEEP_BUILD ?= $(BUILD)/mbist_deep
 MBIST_DEEP_BIN   := $(MBIST_DEEP_BUILD)/obj/Vkd_mbist_tb
 
@@ -28,7 +28,7 @@ MBIST_TESTS ?= marchc:1 march_a:2 march_y:3 march_col:16 march_col:17 march_col:
                random:101 random:102 random:103 random:104 random:105 random:106 \
                random:107 random:108
 # Mutant runs (LIGHT=1) skip the deep build, which would double their build
-MBIST_DEEP_TESTS ?= $(if $(filter 1,$(LIGHT)),,full_depth:14)
+MBIST_DEEP_TESTS ?= $(if $(filter 1,$(LIGHT)),,full_depth:14 odd_depth:21)
 
 .PHONY: test-mbist mbist-build
 
