@@ -182,11 +182,11 @@ covergroup.
 | `cg_tap_ir` | 29 | 29 | 1 |
 | `kd_cov_top` | 4 | 3 | 0 |
 
-The cover points never hit are given in the following table.
-
-| Cover point | Reason |
-|---|---|
-| `kd_cov_collar.c_depth_not_pow2` | No bench builds a collar whose depth is not a power of two. |
+The point that gives `kd_cov_collar` its 0, `kd_cov_collar.c_depth_not_pow2`,
+was hit afterwards by case `odd_depth` of `test-mbist`, run on its own with
+`make COVERAGE=1 BUILD=build/cov test-mbist MBIST_TESTS= MBIST_DEEP_TESTS=odd_depth:21`
+(45,000 hits, all on the 3,000-word collar). The merged report was not rerun
+after that case was added.
 
 ### Cost of coverage
 
@@ -392,10 +392,7 @@ changed, and a whole `make ci` was not run after these changes.
   after routing, hold and the router DRC count are not measured for any
   block (see Layout under Measured results).
 - Coverage was measured on every suite but `test-mem`, whose run with
-  coverage had not finished (see Measured coverage). The cover point
-  `kd_cov_collar.c_depth_not_pow2` is never hit, because no bench builds a
-  collar whose depth is not a power of two. It is a FAIL line of the
-  coverage report, listed in `dv/known_issues.txt`.
+  coverage had not finished (see Measured coverage).
 - A clean-clone `make ci` took 57 minutes on 8 cores before the formal
   proofs and the new tests were added. Its time with them and with the
   speed-ups of the mutant, interconnect and scan suites (see Suite times
