@@ -613,8 +613,8 @@ module kd_mbist_tb;
   endtask
 
   // Inverted March C- with any-order elements that write and read ones, on
-  // the background given by the seed
-  task automatic test_march_col();
+  // count backgrounds from the first one, in one process
+  task automatic march_col(input int first_bg, input int count);
     elem_t el[$];
     log_t exp[$];
     int first[$];
@@ -634,40 +634,23 @@ module kd_mbist_tb;
     el.push_back(mk_elem(ORDER_EITHER, 2, MOP_R1, MOP_W0));
     el.push_back(mk_elem(ORDER_EITHER, 1, MOP_R0));
     load_alg(el);
-    run(MMODE_MARCH, 1024, background_e'(seed % 4), 1, cycles);
-    ref_pass(el, 1024, seed % 4, 0, exp, first);
-    check_done(exp.size() != 0, $sformatf("inverted March C- on background %0d", seed % 4));
-    check_log(exp, first);
-  endtask
-
-  // The same March on the four backgrounds one after another, in one process
-  task automatic test_march_col_runs();
-    elem_t el[$];
-    log_t exp[$];
-    int first[$];
-    longint cycles;
-
-    add_fault(0, cell_fault(F_SA0, mk_cell(CELL_MAIN, 5, 0)));
-    add_fault(1, cell_fault(F_TF_UP, mk_cell(CELL_MAIN, 1000, 70)));
-    add_fault(2, coupling(F_CF_INV, mk_cell(CELL_MAIN, 300, 9), mk_cell(CELL_MAIN, 700, 9), 1, 0));
-    add_fault(3, addr_fault(F_AF_NONE, 77, 0));
-
-    el = {};
-    el.push_back(mk_elem(ORDER_EITHER, 1, MOP_W1));
-    el.push_back(mk_elem(ORDER_UP, 2, MOP_R1, MOP_W0));
-    el.push_back(mk_elem(ORDER_UP, 2, MOP_R0, MOP_W1));
-    el.push_back(mk_elem(ORDER_DOWN, 2, MOP_R1, MOP_W0));
-    el.push_back(mk_elem(ORDER_DOWN, 2, MOP_R0, MOP_W1));
-    el.push_back(mk_elem(ORDER_EITHER, 2, MOP_R1, MOP_W0));
-    el.push_back(mk_elem(ORDER_EITHER, 1, MOP_R0));
-    load_alg(el);
-    for (int b = 0; b < 4; b++) begin
+    for (int b = first_bg; b < first_bg + count; b++) begin
       run(MMODE_MARCH, 1024, background_e'(b), 1, cycles);
       exp = {};
       ref_pass(el, 1024, b, 0, exp, first);
       check_done(exp.size() != 0, $sformatf("inverted March C- on background %0d", b));
       check_log(exp, first);
     end
+  endtask
+
+  // One background chosen by the seed
+  task automatic test_march_col();
+    march_col(seed % 4, 1);
+  endtask
+
+  // The four backgrounds one after another
+  task automatic test_march_col_runs();
+    march_col(0, 4);
   endtask
 
   task automatic test_random();

@@ -60,11 +60,16 @@ make ci
 
 It runs lint (Verilator `-Wall`, slang, Verible), elaboration (Yosys
 `read_slang`, no latch, loop, undriven or multiply driven net), the
-SymbiYosys proofs, every test suite built with coverage, the coverage report
-and 32 of the mutants, and ends with the line `N passed, N failed`. The
-proof results and the whole coverage report are printed in the log, and
-each suite's output is kept in `build/logs/`. `make ci CI_COVERAGE=0` runs
-the suites without coverage and skips the report. A mutant is killed by a
+SymbiYosys proofs, every test suite, the coverage report and 32 of the
+mutants, and ends with the line `N passed, N failed`. Every suite but the
+quadrant memory bench (`test-mem`, `perf-march`) is built with coverage, and
+those runs count as the test run. The memory bench runs without coverage in
+CI because it simulates about 30 cycles a second with it, against 700
+without, and the March unit bench covers the same RTL. The proof results and
+the whole coverage report are printed in the log, and each suite's output is
+kept in `build/logs/`. The suites start longest first, four side by side.
+`make ci CI_COVERAGE=0` runs every suite without coverage and skips the
+report. A mutant is killed by a
 failing test or the cycle watchdog. The make variables of each CI row select
 the test that kills it where its suite can select one, and the C++ objects
 that a mutation leaves unchanged are compiled once per bench and shared by
@@ -89,7 +94,7 @@ The main make targets are listed in the following table.
 | `openocd` | OpenOCD over remote_bitbang to four chained quadrants |
 | `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, eight per unit |
 | `mutants-ci` | Two control and two data rows of every unit, 32 in all; run by `make ci` |
-| `coverage` | All suites of `test` built with coverage, then the coverage report; run by `make ci` |
+| `coverage` | All suites of `test` built with coverage, then the coverage report; `make ci` runs it without the memory bench |
 | `perf-net`, `perf-march` | Network utilization and March C- timing, also run by `make test` |
 | `perf-ict`, `ra-check`, `scan-long` | Long statistical and performance runs, outside CI (seeded subsets of the first two, 200 cases and 1,000 maps, run in `ict-ci` and `test-ra`) |
 | `synth` | ASAP7 synthesis and slow-corner timing, outside CI |
