@@ -47,8 +47,9 @@ d2d lanes <------------------------->| interconnect engine, A2, 528 lanes, remap
 
 Every unit is in RTL and wired into `kd_top`. No output is held inactive.
 
-This is not yet release 1.0. A release also passes `make pnr` and coverage
-at its targets, and neither has been completed (see Known issues).
+This is not yet release 1.0. A release also passes `make pnr`, and the
+layouts of kd_proc_top, kd_ict, kd_net_hub and both collar sizes have not
+finished (see Layout under Measured results and Known issues).
 
 ## Build and test
 
@@ -145,91 +146,47 @@ carries coverage code. They are listed in the following table.
 
 ### Measured coverage
 
-The figures below come from the data of every suite of `make test` except
-`test-mem` and `openocd`. Each suite was run on its own with
-`make COVERAGE=1 BUILD=build/cov <suite>`, and the data were merged with
-`make cov-report`. The memory bench simulates about 30 cycles a second with
-coverage, so its 13 tests had not finished when the figures were taken.
-`perf-march`, on the same bench, is included. The report therefore fails on
-the missing `test-mem` data files until that suite has run. Verilator counts
-one line point per block of statements, so the counts are blocks rather than
-source lines. The figures by unit are given in the following table.
+The figures below come from the clean-clone `make ci` run of this revision,
+which builds every suite of `make test` with coverage except the quadrant
+memory bench (`test-mem`, `perf-march`). `openocd` carries no data.
+Verilator counts one line point per block of statements, so the counts are
+blocks rather than source lines. The figures by unit are given in the
+following table.
 
 | Unit | Lines | Branches |
 |---|---|---|
-| `rtl/common` | 95.2% (20 of 21) | 97.1% (33 of 34) |
-| `rtl/ep` | 100.0% (117 of 117) | 95.5% (149 of 156) |
+| `rtl/common` | 96.2% (25 of 26) | 97.2% (35 of 36) |
+| `rtl/ep` | 100.0% (119 of 119) | 95.6% (153 of 160) |
 | `rtl/fuse` | 96.3% (130 of 135) | 92.6% (187 of 202) |
-| `rtl/ict` | 99.1% (115 of 116) | 98.9% (184 of 186) |
-| `rtl/mbist` | 98.9% (263 of 266) | 99.0% (287 of 290) |
-| `rtl/net` | 100.0% (107 of 107) | 100.0% (148 of 148) |
-| `rtl/proc` | 99.4% (169 of 170) | 98.0% (241 of 246) |
+| `rtl/ict` | 99.2% (117 of 118) | 98.9% (188 of 190) |
+| `rtl/mbist` | 98.9% (263 of 266) | 99.0% (289 of 292) |
+| `rtl/net` | 100.0% (108 of 108) | 100.0% (148 of 148) |
+| `rtl/proc` | 99.4% (172 of 173) | 98.0% (243 of 248) |
 | `rtl/regbus` | 100.0% (40 of 40) | 100.0% (58 of 58) |
 | `rtl/tap` | 100.0% (36 of 36) | 100.0% (40 of 40) |
 | `rtl/top` | 100.0% (1 of 1) | no branch points |
-| Total | 98.9% (998 of 1,009) | 97.6% (1,327 of 1,360) |
+| Total | 98.9% (1,011 of 1,022) | 97.6% (1,341 of 1,374) |
 
-Of the 173 cover points, 171 were hit. Each is printed by name with its hit
-count in the report, and the following table sums them by module or
-covergroup.
+All 173 cover points were hit. Each is printed by name with its hit count in
+the report, and the following table sums them by module or covergroup.
 
 | Module or covergroup | Points | Hit | Fewest hits |
 |---|---|---|---|
-| `kd_cov_collar` | 13 | 12 | 0 |
+| `kd_cov_collar` | 13 | 13 | 384 |
 | `kd_cov_collar_repair` | 2 | 2 | 1 |
 | `cg_ep_shift` | 13 | 13 | 7 |
 | `cg_ict_start` | 8 | 8 | 14 |
 | `kd_cov_ict` | 11 | 11 | 1 |
-| `cg_march` | 59 | 59 | 1,023 |
-| `cg_net_req` | 25 | 25 | 18 |
+| `cg_march` | 59 | 59 | 2,046 |
+| `cg_net_req` | 25 | 25 | 20 |
 | `kd_cov_ra` | 8 | 8 | 2 |
 | `kd_cov_rsp` | 1 | 1 | 2,494 |
 | `cg_tap_ir` | 29 | 29 | 1 |
-| `kd_cov_top` | 4 | 3 | 0 |
+| `kd_cov_top` | 4 | 4 | 1 |
 
-The point that gives `kd_cov_collar` its 0, `kd_cov_collar.c_depth_not_pow2`,
-was hit afterwards by case `odd_depth` of `test-mbist`, run on its own with
-`make COVERAGE=1 BUILD=build/cov test-mbist MBIST_TESTS= MBIST_DEEP_TESTS=odd_depth:21`
-(45,000 hits, all on the 3,000-word collar). The merged report was not rerun
-after that case was added.
-
-### Cost of coverage
-
-The build and run time of each suite, with and without coverage, is given in
-the following table. The times were taken on the shared 8-core machine with a
-load average between 12 and 19. The whole-quadrant suites were not rerun
-without coverage.
-
-| Suite | With coverage (s) | Without coverage (s) |
-|---|---|---|
-| `ctl-test` | 232 | 238 |
-| `test-proc` | 216 | 226 |
-| `test-fuse` | 99 | 91 |
-| `test-ra` | 216 | 258 |
-| `test-mbist` (24 cases with, 25 without) | 500 | 371 |
-| `test-far` | 125 | 81 |
-| `test-hub` | 157 | 205 |
-| `ict-ci` | 1,235 | 985 |
-| `test-top-ctl` | 798 | not run |
-| `test-lock` | 165 | not run |
-| `test-ict-top` | 1,118 | not run |
-| `test-scan` | 328 | not run |
-| `perf-net` (bench already built) | 40 | not run |
-| Memory bench build | 1,510 | not run |
-| `perf-march` (bench already built) | 1,010 | not run |
-| `test-mem` | not finished | not run |
-
-The eight unit suites took 2,780 s with coverage and 2,455 s without it,
-about 13% more, with single suites from 23% faster to 54% slower as the load
-changed. The memory bench ran `perf-march` at about 30 cycles a second with coverage,
-against the 80 a second given under Known issues without it, so that bench
-may be up to 2.5 times slower with coverage, but the two were not measured
-side by side. A CI that reports coverage must build the suites with it
-anyway, and one build with coverage costs less than a test run followed by a
-coverage run (2,780 s against 5,235 s for the unit suites), so `make ci`
-builds them once with coverage and counts those runs as the tests. Note that
-`test-mem` with coverage may not end within the hour that `run_suites.py`
-allows a suite until the memory bench is faster.
+The whole `make coverage`, with the memory bench, has not been run on this
+revision. Its build of the memory bench with coverage was stopped to leave
+memory for the CI run and the layouts.
 
 ## Measured results
 
@@ -243,24 +200,25 @@ target that produced it.
 | Interconnect diagnosis, 2,000 seeded cases on 512 lanes | at least 99% exact, vectors never above p + K + G | 100% exact, no bound violation | `perf-ict` |
 | Analyser against the NumPy exhaustive solver, 20,000 seeded maps, some with retired spares | no disagreement | 0 disagreements on seeds 1, 2 and 3 (1,660 to 1,739 maps with retired spares each) | `ra-check` |
 | Longest chain, L = 65,535 | passes | passes, 200,851 cycles | `scan-long` |
+| A2 on the eleven-net example of the boundary-scan controller thesis (section 4.4.2.6), shorts {1,5}, {2,6} and {7,10} | the example's 12 vectors and diagnosis | every drive and response of the 12 vectors as in the example, diagnosis exact | `ict-ci` (`ict-thesis`) |
+| OpenOCD over remote_bitbang to four chained quadrants | enumerates four TAPs with their IDCODEs | passes | `openocd` |
+| Line and branch coverage, every suite but the memory bench | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `ci` (`cov-report`) |
+| SymbiYosys proofs | every proof passes | 10 of 10 | `formal` |
+| Mutants of the CI subset | killed or proved equivalent, at most two waived | 32 of 32 (29 killed, 3 proved), M023 and M054 waived outside the subset | `mutants-ci` |
+| Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,352.9 ps | `synth` |
+| Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 9 of 14 runs pass, 5 without figures | `pnr` |
 
 Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock
-(`make synth`) gave the following. This is timing after synthesis, with
-ideal clocks and no wire parasitics. kd_top and kd_scan_ep were rerun after
-the resets were made synchronous
-(`make synth SYNTH_RUNS="kd_top:kd_top: kd_scan_ep:kd_scan_ep:"`). The router
-and collar rows are from the RTL before that change and were not rerun. None
-of the rows includes the later reset of the data-path registers, the FIFO
-storage and the RAM wrappers' read registers, and synthesis has not been
-rerun since.
+(`make synth`) gave the following on this revision's RTL. This is timing
+after synthesis, with ideal clocks and no wire parasitics.
 
-| Top | Cells | Area (µm²) | Worst slack (ps) | RTL |
-|---|---|---|---|---|
-| kd_top | 165,592 | 39,313.5 (16,700 in RAM macros) | +1,447.7 | synchronous reset |
-| kd_scan_ep | 20,974 | 2,855.8 | +1,277.5 | synchronous reset |
-| kd_net_router | 11,047 | 1,606.6 | +1,487.8 | before the change |
-| kd_mem_collar 4,096×72 | 27,965 | 3,688.0 | +1,114.9 | before the change |
-| kd_mem_collar 16,384×144 | 33,393 | 4,395.6 | +1,060.4 | before the change |
+| Top | Cells | Area (µm²) | Worst slack (ps) |
+|---|---|---|---|
+| kd_top | 186,647 | 41,771.1 (17,250 in 18 RAM macros) | +1,352.9 |
+| kd_scan_ep | 23,528 | 3,082.1 | +1,308.2 |
+| kd_net_router | 12,834 | 1,757.4 | +1,506.7 |
+| kd_mem_collar 4,096×72 | 29,229 | 3,739.8 | +1,208.4 |
+| kd_mem_collar 16,384×144 | 34,527 | 4,414.1 | +1,121.8 |
 
 ### Layout
 
@@ -274,27 +232,46 @@ the fast (BC) corner after routing, with extracted parasitics.
 and target. `PNR_RUNS` selects runs, and `make pnr-report` reads the reports
 of runs already made.
 
-kd_top synthesizes to about 166,000 cells, more than the 40,000 up to which a
-block is laid out whole, so it is laid out unit by unit: kd_tap,
+kd_top synthesizes to about 187,000 cells, more than the 40,000 up to which
+a block is laid out whole, so it is laid out unit by unit: kd_tap,
 kd_apb_slave, kd_tap_bridge, kd_regbus and kd_glb_regs (the TAP with the
 register bus and global registers), kd_fuse_ctrl, kd_mbist_ctrl (one March
 controller), kd_ict, kd_net_hub, and kd_proc_top with its program SRAM.
-kd_net_router, kd_scan_ep and both collar sizes are laid out whole. The
-layout ran on the RTL with synchronous resets, before the data-path
-registers gained theirs.
+kd_net_router, kd_scan_ep and both collar sizes are laid out whole. Each run
+is made with `make pnr PNR_RUNS=<run>:<top>:<parameters>` as listed in
+`syn/pnr/pnr.mk`, and `make pnr-report` prints the figures below.
 
-The state of each run is given below. Only one
-layout was started, on a machine shared with other builds, and its detailed
-routing had not finished. Each run is made with
-`make pnr PNR_RUNS=<run>:<top>:<parameters>` as listed in `syn/pnr/pnr.mk`.
+The minimum output delay is a fixed -40 ps on both clocks (the receiving
+flop's hold time and the clock skew to it). The first kd_apb_slave and
+kd_tap_bridge runs used -5% of the period (-130 ps on i_clk), which asks
+every output for 130 ps of hold delay, and both stopped in clock tree
+synthesis when hold repair reached the resizer's buffer limit.
 
-| Run | State | Best figure |
-|---|---|---|
-| kd_net_router | Stopped in the first detailed-routing pass, after 53 minutes | After global route: 1,676 µm², worst setup slack +1,026.0 ps, no setup or hold violation at either corner |
-| kd_scan_ep | Not run | |
-| kd_tap, kd_apb_slave, kd_tap_bridge, kd_regbus, kd_glb_regs | Not run | |
-| kd_fuse_ctrl, kd_mbist_ctrl, kd_ict, kd_net_hub, kd_proc_top | Not run | |
-| kd_mem_collar 4,096×72 and 16,384×144 | Not run | |
+The runs that finished are given in the following table. Slacks are in ps.
+Every run that finished has every net routed, no router DRC violation and no
+negative setup or hold slack at either corner. The RTL column says whether
+the run used this revision's RTL or the one before the data-path registers,
+the FIFO storage and the RAM read registers gained their reset.
+
+| Run | Cells | Area (µm²) | WC setup | WC hold | BC setup | BC hold | Wall time (s) | RTL |
+|---|---|---|---|---|---|---|---|---|
+| kd_tap | 1,543 | 199.5 | +5,927.1 | +63.2 | +6,104.1 | +28.5 | 721 | this revision (unchanged) |
+| kd_apb_slave | 577 | 73.7 | +1,218.8 | +79.9 | +1,412.2 | +47.7 | 589 | this revision (unchanged) |
+| kd_tap_bridge | 393 | 61.0 | +1,758.1 | +62.8 | +1,949.4 | +49.1 | 626 | this revision (unchanged) |
+| kd_regbus | 1,321 | 159.0 | +1,276.2 | +48.2 | +1,441.0 | +49.0 | 1,006 | this revision (unchanged) |
+| kd_glb_regs | 430 | 55.7 | +1,746.1 | +62.0 | +1,947.1 | +52.7 | 618 | this revision (unchanged) |
+| kd_fuse_ctrl | 6,780 | 926.3 | +1,195.0 | +57.9 | +1,654.4 | +48.0 | 2,205 | this revision (unchanged) |
+| kd_mbist_ctrl | 15,366 | 2,225.0 | +1,326.9 | +47.5 | +1,741.6 | +40.2 | 2,455 | before the data-path reset |
+| kd_net_router | 12,321 | 1,781.7 | +1,201.1 | +47.3 | +1,710.1 | +30.8 | 2,074 | this revision |
+| kd_scan_ep | 20,483 | 2,914.2 | +637.6 | +58.3 | +1,383.7 | +27.2 | 6,443 | before the data-path reset |
+
+The other runs have no figures. They are listed in the following table.
+
+| Run | State |
+|---|---|
+| kd_proc_top | Killed for lack of memory in its first detailed-routing pass (10.5 GB, 90% done, 2,660 violations left), while other builds shared the machine; not rerun |
+| kd_mem_collar 4,096×72 | Detailed routing still running when this revision was made |
+| kd_ict, kd_net_hub, kd_mem_collar 16,384×144 | Not run |
 
 ### Gate-level simulation
 
@@ -352,57 +329,46 @@ each proof stops at 600 s.
 
 ### Suite times
 
-The mutant and interconnect suites were timed before and after their
-speed-ups on the shared machine, which was also running a layout and other
-builds, so the times are higher than those of the last CI run. The mutant
-runs used two jobs, to keep to two simulations at a time.
+The clean-clone `.ci/run` of this revision, with an empty HOME, took 33
+minutes on the 8-core machine and ended with 453 passed, 0 failed. Two
+layouts ran on the same machine at the time (load average 13 to 15). The
+time of each suite, build included, is given in the following table. Four
+suites run side by side, and the mutants run four rows at a time.
 
-| Suite | Last CI run | Before, loaded machine | After, loaded machine |
+| Suite | Time (s) | Suite | Time (s) |
 |---|---|---|---|
-| `mutants-ci` | 1,071 s | Stopped after 38 minutes with 20 of 32 rows done, two of them (M033, M035) over the 900 s limit of a row, then 10 minutes for 12 of the other rows | 1,130 s, all 32 rows pass |
-| `ict-ci` | 475 s | 1,274 s for the optimized build alone, then 3 s for the CI cases | 91 s for build and run |
-
-Every row has the verdict that the earlier runner gave it, except M033 and
-M035, which are now killed within their time, and M057, which is now proved
-equivalent. The earlier run of M036 was stopped after two of its tests had
-failed and before its verdict. `test-ict-top` and `test-top-ctl` were not
-changed, and a whole `make ci` was not run after these changes.
+| `test-mem` (no coverage) | 1,721 | `test-proc` | 258 |
+| `test-ict-top` | 1,366 | `test-scan` | 228 |
+| `test-mbist` | 1,001 | `test-lock` | 215 |
+| `mutants-ci` (no coverage) | 878 | `ctl-test` | 205 |
+| `test-top-ctl` | 819 | `ict-ci` | 194 |
+| `formal` | 152 | `test-ra` | 183 |
+| `perf-march` (no coverage) | 104 | `test-hub` | 138 |
+| `test-fuse` | 84 | `test-far` | 68 |
+| `openocd` | 59 | `perf-net` | 26 |
+| `elab`, `lint` | 22, 7 | `cov-report` | 2 |
 
 ## Known issues
 
-- Verilator 5.052 gives each of the 128 collars of the quadrant memory bench
-  its own copy of the clocked collar code, about 400 MB of C++ in 12 classes
-  (one per geometry, each holding one copy per instance). It names the
-  sampled values of the collar's concurrent assertions after the instance
-  and writes the instance path into each assertion message, so equal
-  instances cannot share code. Hierarchical verilation of the collar does
-  not help, because this version compiles parameterized hierarchical blocks
-  into the top model again. The per-cycle code is therefore built at `-O1`,
-  which takes the bench from 85 to about 700 cycles a second (`mem_spare_joint`,
-  seed 1, 5,377 cycles in 62.9 s at `-O0` and 7.6 s at `-O1` on the shared
-  machine). perf puts over 90% of the time in the collar code and under 3%
-  in the SRAM models and reference. `make test-mem` now takes about 5
-  minutes and `make perf-march` 58 to 92 s, against 1,500 to 2,900 s and
-  about 400 s before. The build from Verilog took 20 minutes, against 13 at
-  `-O0`. At `-O2` the same run took 8.1 s against 10.1 s at `-O1` side by
-  side, but the per-cycle code took 20 minutes to compile against 12, so the
-  bench stays at `-O1`.
-- The full-depth March of the 16,384×144 geometry runs in `make test` on the
-  March unit bench (`test-mbist`, case `full_depth`, about a million cycles in
-  one minute). The quadrant case `mem_full_depth` passes (164,945 cycles,
-  315 s) but stays in `make test-mem-full`, outside CI, to keep the memory
-  suite short.
-- No layout has finished. The kd_net_router run was stopped in its first
-  detailed-routing pass, and the other runs were not started, so timing
-  after routing, hold and the router DRC count are not measured for any
-  block (see Layout under Measured results).
-- Coverage was measured on every suite but `test-mem`, whose run with
-  coverage had not finished (see Measured coverage).
-- A clean-clone `make ci` took 57 minutes on 8 cores before the formal
-  proofs and the new tests were added. Its time with them and with the
-  speed-ups of the mutant, interconnect and scan suites (see Suite times
-  under Measured results) was not measured. The whole-quadrant suites
-  `test-ict-top` and `test-top-ctl` were not made faster.
+- Layout is incomplete. kd_proc_top was killed for lack of memory in
+  detailed routing, kd_mem_collar 4,096×72 was still routing, and kd_ict,
+  kd_net_hub and kd_mem_collar 16,384×144 were not run, so the block is not
+  signed off at 384 MHz after routing. kd_mbist_ctrl and kd_scan_ep were laid
+  out on the RTL before the data-path reset (see Layout).
+- The quadrant memory bench simulates about 700 cycles a second. Verilator
+  gives each of its 128 collars its own copy of the clocked collar code,
+  because it names the sampled values of the collar's concurrent assertions
+  after the instance, so the model is about 400 MB of C++ and its per-cycle
+  code is built at `-O1` (about 20 minutes). The quadrant full-depth case
+  `mem_full_depth` (164,945 cycles, 315 s) runs only in `make
+  test-mem-full`. The same 16,384×144 geometry runs at full depth in `make
+  test` on the March unit bench (`full_depth`).
+- `make ci` builds the quadrant memory bench without coverage, and the whole
+  `make coverage` with it has not been run on this revision.
+- kd_top netlist gate-level runs use Icarus and a short top-level test
+  (`kd_gls_top`), because Verilator's front end does not finish on the flat
+  netlist. The kd_net_router gate-level pass was made with the PDK flop
+  models, which Verilator simulates wrongly, and was not rerun.
 - The router and fetch proofs are bounded to 12 cycles. In 12 cycles the
   fetch cannot have 16 bursts in flight, so the burst limit is not reached,
   and the router proof shows order and framing but not that every selected
@@ -411,12 +377,11 @@ changed, and a whole `make ci` was not run after these changes.
   rose in Capture-DR and cleared before Update-DR would let a second access
   start while one is in flight. The lock clears only at power-on reset, so
   this cannot happen in the block.
+- The M057 proof compares the interconnect table's outputs listed in its
+  miter harness, so an output added to the table later is not compared until
+  the harness lists it.
 - Rows M023 and M054 of the mutant table survive and are waived with
   reasons in `dv/mutants/waivers.tsv`.
-- The synthesis figures of kd_top and kd_scan_ep were measured on the
-  synchronous-reset RTL before the 512-word response FIFO, the repair
-  changes and the shared link receiver, and those of the router and the
-  collars before the change to synchronous reset.
 - The analyser's repair record depends on the order of the failing reads.
   The verdict and the spare count do not.
 - On a processor abort or a fetch error, an inline SEND or NSYNC packet in
