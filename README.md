@@ -298,15 +298,15 @@ on the flat netlist, at 10.6 GB and before it had written any C++. Its
 inline pass grows faster than the square of the cell count in one module
 (28 s for 10,000 inverters, 175 s for 20,000).
 
-The runs made on this revision are listed in the following table. Times are
+The runs made are listed in the following table. Times are
 wall-clock on the shared machine while a layout was running.
 
 | Target | Test | Netlist | Seeds | Result | Time, memory |
 |---|---|---|---|---|---|
-| `gls-xcheck` (Icarus) | From X, every control output known in each of the 8,000 cycles after reset, and the functional reset released | kd_top from `make synth`, 168,670 cells | 1, 2 | PASS | 8 and 10 min per seed, 1.7 GB |
-| `gls-top` (Icarus) | `kd_gls_top`, 56 and 58 checks in 7,891 and 6,819 cycles | kd_top from `make synth`, 168,670 cells | 1, 2 | PASS | 9 and 7 min per seed, 1.7 GB |
-| `gls-units` (Verilator) | tb_kd_scan_ep | kd_scan_ep, 20,924 cells, synthesized by its layout run | 1, 2 | PASS | 2 min with both seeds, 0.4 GB |
-| `gls-units` (Verilator) | tb_kd_net_router, router 1 | kd_net_router, synthesized by its layout run | 1 | PASS on an earlier revision with the PDK flop models, not rerun | |
+| `gls-xcheck` (Icarus) | From X, every control output known in each of the 8,000 cycles after reset, and the functional reset released | kd_top of this revision from `make synth`, 186,647 cells | 1 | PASS | about 10 min, 1.7 GB |
+| `gls-top` (Icarus) | `kd_gls_top`, 56 checks in 7,891 cycles | kd_top of this revision from `make synth`, 186,647 cells | 1 | PASS | about 10 min, 1.7 GB |
+| `gls-units` (Verilator) | tb_kd_scan_ep | kd_scan_ep before the data-path reset, 20,924 cells, synthesized by its layout run | 1, 2 | PASS | 2 min with both seeds, 0.4 GB |
+| `gls-units` (Verilator) | tb_kd_net_router, router 1 | kd_net_router of this revision, synthesized by its layout run | 1 | PASS | |
 | `gls-units` for the other laid-out units | | | | Not run, no layout netlist | |
 
 ### Formal proofs
@@ -367,8 +367,7 @@ suites run side by side, and the mutants run four rows at a time.
   `make coverage` with it has not been run on this revision.
 - kd_top netlist gate-level runs use Icarus and a short top-level test
   (`kd_gls_top`), because Verilator's front end does not finish on the flat
-  netlist. The kd_net_router gate-level pass was made with the PDK flop
-  models, which Verilator simulates wrongly, and was not rerun.
+  netlist.
 - The router and fetch proofs are bounded to 12 cycles. In 12 cycles the
   fetch cannot have 16 bursts in flight, so the burst limit is not reached,
   and the router proof shows order and framing but not that every selected
