@@ -48,8 +48,8 @@ d2d lanes <------------------------->| interconnect engine, A2, 528 lanes, remap
 Every unit is in RTL and wired into `kd_top`. No output is held inactive.
 
 This is not yet release 1.0. A release also passes `make pnr`, and the
-layouts of kd_proc_top, kd_ict, kd_net_hub and both collar sizes have not
-finished (see Layout under Measured results and Known issues).
+layouts of kd_proc_top, kd_ict, kd_net_hub and the 16,384×144 collar have
+not finished (see Layout under Measured results and Known issues).
 
 ## Build and test
 
@@ -206,7 +206,7 @@ target that produced it.
 | SymbiYosys proofs | every proof passes | 10 of 10 | `formal` |
 | Mutants of the CI subset | killed or proved equivalent, at most two waived | 32 of 32 (29 killed, 3 proved), M023 and M054 waived outside the subset | `mutants-ci` |
 | Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,352.9 ps | `synth` |
-| Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 9 of 14 runs pass, 5 without figures | `pnr` |
+| Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 10 of 14 runs pass, 4 without figures | `pnr` |
 
 Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock
 (`make synth`) gave the following on this revision's RTL. This is timing
@@ -264,14 +264,14 @@ the FIFO storage and the RAM read registers gained their reset.
 | kd_mbist_ctrl | 15,366 | 2,225.0 | +1,326.9 | +47.5 | +1,741.6 | +40.2 | 2,455 | before the data-path reset |
 | kd_net_router | 12,321 | 1,781.7 | +1,201.1 | +47.3 | +1,710.1 | +30.8 | 2,074 | this revision |
 | kd_scan_ep | 20,483 | 2,914.2 | +637.6 | +58.3 | +1,383.7 | +27.2 | 6,443 | before the data-path reset |
+| kd_mem_collar 4,096×72 | 27,415 | 3,701.9 | +685.7 | +58.6 | +1,363.4 | +27.8 | 5,702 | before the data-path reset |
 
 The other runs have no figures. They are listed in the following table.
 
 | Run | State |
 |---|---|
 | kd_proc_top | Killed for lack of memory in its first detailed-routing pass (10.5 GB, 90% done, 2,660 violations left), while other builds shared the machine; not rerun |
-| kd_mem_collar 4,096×72 | Detailed routing still running when this revision was made |
-| kd_ict, kd_net_hub, kd_mem_collar 16,384×144 | Not run |
+| kd_ict, kd_net_hub, kd_mem_collar 16,384×144 | Not run in the time |
 
 ### Gate-level simulation
 
@@ -351,10 +351,10 @@ suites run side by side, and the mutants run four rows at a time.
 ## Known issues
 
 - Layout is incomplete. kd_proc_top was killed for lack of memory in
-  detailed routing, kd_mem_collar 4,096×72 was still routing, and kd_ict,
-  kd_net_hub and kd_mem_collar 16,384×144 were not run, so the block is not
-  signed off at 384 MHz after routing. kd_mbist_ctrl and kd_scan_ep were laid
-  out on the RTL before the data-path reset (see Layout).
+  detailed routing, and kd_ict, kd_net_hub and kd_mem_collar 16,384×144 were
+  not run, so the block is not signed off at 384 MHz after routing.
+  kd_mbist_ctrl, kd_scan_ep and kd_mem_collar 4,096×72 were laid out on the
+  RTL before the data-path reset (see Layout).
 - The quadrant memory bench simulates about 700 cycles a second. Verilator
   gives each of its 128 collars its own copy of the clocked collar code,
   because it names the sampled values of the collar's concurrent assertions
