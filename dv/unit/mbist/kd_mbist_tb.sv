@@ -743,6 +743,22 @@ module kd_mbist_tb;
     end
   endtask
 
+  // Two rows repaired by soft spare rows, each used and dirty; a spare index
+  // below zero means the row has none, which fails the check
+  task automatic expect_row_spares(int k, int row_a, int row_b, string what_a, string what_b,
+                                   output int spare_a, output int spare_b);
+    rb_spare_t sp;
+    find_row_spare(k, row_a, spare_a, sp);
+    find_row_spare(k, row_b, spare_b, sp);
+    if (spare_a < 0 || spare_b < 0) begin
+      fail_check($sformatf("rows %0d and %0d have spare rows %0d and %0d", row_a, row_b,
+                           spare_a, spare_b));
+      return;
+    end
+    expect_spare(what_a, k, 1'b0, spare_a, SPARE_USED, ORIGIN_SOFT, 1'b1, row_a);
+    expect_spare(what_b, k, 1'b0, spare_b, SPARE_USED, ORIGIN_SOFT, 1'b1, row_b);
+  endtask
+
   task automatic find_col_spare(int k, int target, output int index, output rb_spare_t sp);
     logic [31:0] w;
     rb_spare_t x;
@@ -1215,15 +1231,9 @@ module kd_mbist_tb;
     check_done(1'b0, "full-depth repair");
     rd(MB_STATUS, w);
     expect_eq("passes of the repair run", w[ST_PASS_LSB+:PASS_W], 1);
-    find_row_spare(DEEP, TOP_ROW, top_spare, sp);
-    find_row_spare(DEEP, LOW_ROW, low_spare, sp);
-    if (top_spare < 0 || low_spare < 0) begin
-      fail_check($sformatf("rows %0d and %0d have spare rows %0d and %0d", TOP_ROW, LOW_ROW,
-                           top_spare, low_spare));
-      return;
-    end
-    expect_spare("top row spare", DEEP, 1'b0, top_spare, SPARE_USED, ORIGIN_SOFT, 1'b1, TOP_ROW);
-    expect_spare("low row spare", DEEP, 1'b0, low_spare, SPARE_USED, ORIGIN_SOFT, 1'b1, LOW_ROW);
+    expect_row_spares(DEEP, TOP_ROW, LOW_ROW, "top row spare", "low row spare", top_spare,
+                      low_spare);
+    if (top_spare < 0 || low_spare < 0) return;
     readback(DEEP, RB_STATUS, w);
     expect_eq("deep collar rows used", w[CST_ROWS_USED_LSB+:3], 2);
     expect_eq("deep collar clean", w[CST_FAIL_BIT], 0);
@@ -1359,15 +1369,9 @@ module kd_mbist_tb;
     rd(MB_STATUS, w);
     expect_eq("passes of the odd-depth repair run", w[ST_PASS_LSB+:PASS_W], 1);
     expect_odd_ops("odd-depth repair", writes, reads, writes0, reads0, 2);
-    find_row_spare(ODD, ODD_LAST, last_spare, sp);
-    find_row_spare(ODD, ODD_NEXT, next_spare, sp);
-    if (last_spare < 0 || next_spare < 0) begin
-      fail_check($sformatf("rows %0d and %0d have spare rows %0d and %0d", ODD_LAST, ODD_NEXT,
-                           last_spare, next_spare));
-      return;
-    end
-    expect_spare("last row spare", ODD, 1'b0, last_spare, SPARE_USED, ORIGIN_SOFT, 1'b1, ODD_LAST);
-    expect_spare("next row spare", ODD, 1'b0, next_spare, SPARE_USED, ORIGIN_SOFT, 1'b1, ODD_NEXT);
+    expect_row_spares(ODD, ODD_LAST, ODD_NEXT, "last row spare", "next row spare", last_spare,
+                      next_spare);
+    if (last_spare < 0 || next_spare < 0) return;
     read_spare(ODD, 1'b1, 0, sp);
     expect_eq("odd collar spare column state", sp.state, SPARE_FREE);
     readback(ODD, RB_STATUS, w);
