@@ -70,10 +70,24 @@ the TAP's flops on TRST or power-on reset, because 1149.1 defines TRST as
 asynchronous and TCK may be stopped, and the TCK copy of the lock, which is
 set from the registered i_clk lock while TCK may be stopped. The REGACC
 toggles on the TCK side reset asynchronously with the i_clk side for the
-same reason. The third exception is the storage array of the RAM wrappers
-(``kd_ram_1p`` and ``kd_ram_1r1w``), which has no reset because it is RAM
-storage, either a macro or the flow's memory flops below 4,096 bits. A reset
-leaves the stored words unchanged and sets the wrapper's read data to zero.
+same reason.
+
+Control state resets: state machines, valid bits, pointers, counters,
+sticky status and configuration. Data storage whose every read is qualified
+by reset control state has no reset, because a reset on wide data costs area
+and reset fan-out and changes nothing that is seen. This covers FIFO and
+skid buffer storage, the RAM wrappers' arrays and read and hold registers,
+the collar's read data pipeline, the endpoint's bit buffers, compare
+operands, compare pipeline data and response word, the router's staged
+flit, the processor's shift and stream data words and the interconnect
+table's entry arrays. Each such register is read only under a valid bit, a
+count, a pointer or a state that is reset, so its value after reset is never
+seen at a port. A register that could be read before it is written keeps its
+reset, with the reason at its process.
+
+The RAM wrappers (``kd_ram_1p`` and ``kd_ram_1r1w``) take ``i_rst_n`` for
+the read flag of the macro path only. After reset their stored words are
+unchanged and their read data is undefined until the first read.
 
 A reset of the TCK domain alone returns the boundary controls to functional
 mode and drops an unfinished REGACC access from the TAP's view. Programs,

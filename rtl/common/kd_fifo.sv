@@ -46,11 +46,9 @@ module kd_fifo #(
     return ptr + PTR_W'(1);
   endfunction
 
-  // Storage
+  // Storage needs no reset; occupancy does
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mem_r <= '0;
-    end else if (push) begin
+    if (push) begin
       mem_r[wr_ptr_r] <= i_data;
     end
   end

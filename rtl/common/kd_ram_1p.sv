@@ -8,7 +8,10 @@ module kd_ram_1p #(
   localparam int unsigned AW   = $clog2(DEPTH)
 ) (
   input  logic             i_clk,
+  // Read flag of the macro path only; unused by the behavioural array
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic             i_rst_n,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic             i_en,
   input  logic             i_we,
   input  logic [AW-1:0]    i_addr,
@@ -18,8 +21,8 @@ module kd_ram_1p #(
 
   // Behavioural array, the simulation default. Read data holds until the
   // next read.
-  // The array has no reset, because it is RAM storage (a macro, or the
-  // flow's memory flops below 4,096 bits).
+  // The array, the read data and the hold register have no reset. A user
+  // reads them only after a read it issued since reset.
   // Unused when macros are tiled; kept here so its hierarchical path stays
   /* verilator lint_off UNUSEDSIGNAL */
   logic [WIDTH-1:0] mem [DEPTH];
@@ -78,15 +81,17 @@ module kd_ram_1p #(
     // register keeps the wrapper's read-data-holds contract
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        rd_r     <= 1'b0;
-        hold_r   <= '0;
-        rd_row_r <= '0;
+        rd_r <= 1'b0;
       end else begin
-        rd_r   <= i_en && !i_we;
-        hold_r <= o_rdata;
-        if (i_en && !i_we) begin
-          rd_row_r <= row;
-        end
+        rd_r <= i_en && !i_we;
+      end
+    end
+
+    // Hold data needs no reset: it is read only through rd_r or after a read
+    always_ff @(posedge i_clk) begin
+      hold_r <= o_rdata;
+      if (i_en && !i_we) begin
+        rd_row_r <= row;
       end
     end
 
@@ -105,9 +110,7 @@ module kd_ram_1p #(
     end
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        o_rdata <= '0;
-      end else if (i_en && !i_we) begin
+      if (i_en && !i_we) begin
         o_rdata <= mem[i_addr];
       end
     end

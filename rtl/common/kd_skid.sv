@@ -46,16 +46,11 @@ module kd_skid #(
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_data_r  <= '0;
-      skid_data_r <= '0;
-    end else begin
-      if (!out_valid_r || i_ready) begin
-        out_data_r <= skid_valid_r ? skid_data_r : i_data;
-      end
-      if (i_valid && o_ready && out_valid_r && !i_ready) begin
-        skid_data_r <= i_data;
-      end
+    if (!out_valid_r || i_ready) begin
+      out_data_r <= skid_valid_r ? skid_data_r : i_data;
+    end
+    if (i_valid && o_ready && out_valid_r && !i_ready) begin
+      skid_data_r <= i_data;
     end
   end
 
