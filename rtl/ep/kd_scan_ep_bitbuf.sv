@@ -89,11 +89,7 @@ module kd_scan_ep_bitbuf
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      word_r <= '0;
-    end else begin
-      word_r <= word_nxt;
-    end
+    word_r <= word_nxt;
   end
 
   // ---------------------------------------------------------------------------

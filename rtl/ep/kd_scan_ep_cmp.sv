@@ -81,37 +81,20 @@ module kd_scan_ep_cmp
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      unl_r        <= '0;
-      unl_exp_r    <= '0;
-      unl_mask_r   <= '0;
-      unl_slice_r  <= '0;
-      diff_r       <= '0;
-      diff_slice_r <= '0;
-      grp_count_r  <= '0;
-      grp_any_r    <= 1'b0;
-      grp_chain_r  <= '0;
-      grp_slice_r  <= '0;
-      red_count_r  <= '0;
-      red_any_r    <= 1'b0;
-      red_chain_r  <= '0;
-      red_slice_r  <= '0;
-    end else begin
-      unl_r        <= i_scan_out;
-      unl_exp_r    <= i_exp;
-      unl_mask_r   <= i_mask;
-      unl_slice_r  <= i_slice;
-      diff_r       <= (unl_r ^ unl_exp_r) & unl_mask_r;
-      diff_slice_r <= unl_slice_r;
-      grp_count_r  <= grp_count;
-      grp_any_r    <= (diff_r != '0);
-      grp_chain_r  <= lowest;
-      grp_slice_r  <= diff_slice_r;
-      red_count_r  <= popcount;
-      red_any_r    <= grp_any_r;
-      red_chain_r  <= grp_chain_r;
-      red_slice_r  <= grp_slice_r;
-    end
+    unl_r        <= i_scan_out;
+    unl_exp_r    <= i_exp;
+    unl_mask_r   <= i_mask;
+    unl_slice_r  <= i_slice;
+    diff_r       <= (unl_r ^ unl_exp_r) & unl_mask_r;
+    diff_slice_r <= unl_slice_r;
+    grp_count_r  <= grp_count;
+    grp_any_r    <= (diff_r != '0);
+    grp_chain_r  <= lowest;
+    grp_slice_r  <= diff_slice_r;
+    red_count_r  <= popcount;
+    red_any_r    <= grp_any_r;
+    red_chain_r  <= grp_chain_r;
+    red_slice_r  <= grp_slice_r;
   end
 
   always_comb begin

@@ -148,9 +148,7 @@ module kd_scan_ep_ring
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      send_r <= '0;
-    end else if (o_snap_take) begin
+    if (o_snap_take) begin
       send_r <= i_snap;
     end
   end

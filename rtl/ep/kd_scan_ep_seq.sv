@@ -258,13 +258,9 @@ module kd_scan_ep_seq
     end
   end
 
-  // Compare operands
+  // Compare operands need no reset; cmp_valid_r qualifies them
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      exp_r       <= '0;
-      mask_r      <= '0;
-      cmp_slice_r <= '0;
-    end else if (fire) begin
+    if (fire) begin
       exp_r       <= i_slice[KIND_E];
       mask_r      <= (kinds_r[KIND_M] ? i_slice[KIND_M] : '1) & emask_r;
       cmp_slice_r <= slice_r[SCAN_LEN_W-1:0];
