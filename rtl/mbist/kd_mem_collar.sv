@@ -209,15 +209,11 @@ module kd_mem_collar #(
     end
   end
 
-  // Read data pipeline
+  // Data path flops need no reset
   always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      rd_r <= '0;
-    end else begin
-      rd_r[0] <= i_sram_rdata;
-      for (int k = 1; k < RD_DEPTH; k++) begin
-        rd_r[k] <= rd_r[k-1];
-      end
+    rd_r[0] <= i_sram_rdata;
+    for (int k = 1; k < RD_DEPTH; k++) begin
+      rd_r[k] <= rd_r[k-1];
     end
   end
 
