@@ -117,9 +117,7 @@ module kd_net_router
   end
 
   always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      stage_flit_r <= '0;
-    end else if (in_pop) begin
+    if (in_pop) begin
       stage_flit_r <= in_flit;
     end
   end
