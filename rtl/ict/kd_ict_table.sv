@@ -521,51 +521,36 @@ module kd_ict_table
     end
   end
 
-  // Entry arrays
+  // Entry arrays carry data only; every read is qualified by count or pass
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lane_r   <= '0;
-      resp_r   <= '0;
-      seen0_r  <= '0;
-      seen1_r  <= '0;
-      gid_r    <= '0;
-      cls_r    <= '0;
-      member_r <= '0;
-      map_id_r <= '0;
-      kind_r   <= {N_ENT{KIND_NONE}};
-      sid_r    <= '0;
-      level_r  <= '0;
-      snum_r   <= '0;
-    end else begin
-      if (i_add_valid && !i_clear && (count_r < ICT_CNT_W'(N_ENT))) begin
-        lane_r[count_r[ICT_ENTRY_W-1:0]]  <= i_add_lane;
-        resp_r[count_r[ICT_ENTRY_W-1:0]]  <= i_add_resp;
-        seen0_r[count_r[ICT_ENTRY_W-1:0]] <= i_add_seen0;
-        seen1_r[count_r[ICT_ENTRY_W-1:0]] <= i_add_seen1;
+    if (i_add_valid && !i_clear && (count_r < ICT_CNT_W'(N_ENT))) begin
+      lane_r[count_r[ICT_ENTRY_W-1:0]]  <= i_add_lane;
+      resp_r[count_r[ICT_ENTRY_W-1:0]]  <= i_add_resp;
+      seen0_r[count_r[ICT_ENTRY_W-1:0]] <= i_add_seen0;
+      seen1_r[count_r[ICT_ENTRY_W-1:0]] <= i_add_seen1;
+    end
+    if (g4_v_r) begin
+      gid_r[g4_idx_r]    <= g5_gid;
+      cls_r[g4_idx_r]    <= g5_gid;
+      member_r[g4_idx_r] <= g4_member_r;
+    end
+    if (s3_v_r && store_r) begin
+      cls_r[s3_idx_r] <= s3_new_cls;
+      if (i_pick_bit) begin
+        seen1_r[s3_idx_r] <= 1'b1;
+      end else begin
+        seen0_r[s3_idx_r] <= 1'b1;
       end
-      if (g4_v_r) begin
-        gid_r[g4_idx_r]    <= g5_gid;
-        cls_r[g4_idx_r]    <= g5_gid;
-        member_r[g4_idx_r] <= g4_member_r;
-      end
-      if (s3_v_r && store_r) begin
-        cls_r[s3_idx_r] <= s3_new_cls;
-        if (i_pick_bit) begin
-          seen1_r[s3_idx_r] <= 1'b1;
-        end else begin
-          seen0_r[s3_idx_r] <= 1'b1;
-        end
-      end
-      if (s3_v_r && store_r && !map_valid_r[s3_key]) begin
-        map_id_r[s3_key] <= next_cls_r[ICT_ENTRY_W-1:0];
-      end
-      if (c1_v_r && (state_r == T_KIND)) begin
-        kind_r[c1_idx_r]  <= c2_kind;
-        sid_r[c1_idx_r]   <= c2_sid;
-        level_r[c1_idx_r] <= c1_level_r;
-        if ((c2_kind == KIND_SHORT) && !snum_valid_r[c1_cls_r]) begin
-          snum_r[c1_cls_r] <= shorts_r[ICT_ENTRY_W-1:0];
-        end
+    end
+    if (s3_v_r && store_r && !map_valid_r[s3_key]) begin
+      map_id_r[s3_key] <= next_cls_r[ICT_ENTRY_W-1:0];
+    end
+    if (c1_v_r && (state_r == T_KIND)) begin
+      kind_r[c1_idx_r]  <= c2_kind;
+      sid_r[c1_idx_r]   <= c2_sid;
+      level_r[c1_idx_r] <= c1_level_r;
+      if ((c2_kind == KIND_SHORT) && !snum_valid_r[c1_cls_r]) begin
+        snum_r[c1_cls_r] <= shorts_r[ICT_ENTRY_W-1:0];
       end
     end
   end
