@@ -207,9 +207,7 @@ module kd_proc_shift
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      l_stim_r <= '0;
-    end else if (l_pop) begin
+    if (l_pop) begin
       l_stim_r <= i_chunk.stim;
     end else if (l_fire) begin
       l_stim_r <= {1'b0, l_stim_r[DATA_W-1:1]};
@@ -292,10 +290,7 @@ module kd_proc_shift
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s_expect_r <= '0;
-      s_mask_r   <= '0;
-    end else if (em_pop) begin
+    if (em_pop) begin
       s_expect_r <= em_data[DATA_W+:DATA_W];
       s_mask_r   <= em_data[0+:DATA_W];
     end else if (s_fire) begin
@@ -328,9 +323,7 @@ module kd_proc_shift
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cap_wdata_r <= '0;
-    end else if (s_fire && s_chunk_end) begin
+    if (s_fire && s_chunk_end) begin
       cap_wdata_r <= s_cap_word;
     end
   end

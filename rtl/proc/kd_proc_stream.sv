@@ -106,16 +106,11 @@ module kd_proc_stream
   // Chunk assembly
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stim_r   <= '0;
-      expect_r <= '0;
-    end else begin
-      if (rd_pend_r && (rd_sub_r == SUB_STIM)) begin
-        stim_r <= i_ram_rdata;
-      end
-      if (rd_pend_r && (rd_sub_r == SUB_EXPECT)) begin
-        expect_r <= i_ram_rdata;
-      end
+    if (rd_pend_r && (rd_sub_r == SUB_STIM)) begin
+      stim_r <= i_ram_rdata;
+    end
+    if (rd_pend_r && (rd_sub_r == SUB_EXPECT)) begin
+      expect_r <= i_ram_rdata;
     end
   end
 
