@@ -27,10 +27,32 @@ if {$has_tck} {
   create_clock -name tck -period $tck_period [get_ports i_tck]
 }
 
-# Every i_clk and TCK crossing goes through kd_sync or a toggle handshake
-# that is held stable while sampled, so no path between the two is timed.
+# -----------------------------------------------------------------------------
+# Crossings between i_clk and TCK
+# -----------------------------------------------------------------------------
+# Only a top with both clocks has crossings. OpenSTA has no -datapath_only,
+# so a maximum delay with -ignore_clock_latency and a zero minimum delay
+# check the path alone, without clock skew.
+proc kd_sync_first_stage {pattern} {
+  set cells [get_cells -quiet $pattern]
+  if {![llength $cells]} {
+    error "kd_pnr.sdc: no synchronizer first stage matches $pattern"
+  }
+  return $cells
+}
+
 if {$has_clk && $has_tck} {
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+  # Held words, the instance strap and the lock set settle within one receiving period
+  set_max_delay -ignore_clock_latency $clk_period -from [get_clocks tck] -to [get_clocks clk]
+  set_max_delay -ignore_clock_latency $tck_period -from [get_clocks clk] -to [get_clocks tck]
+  # Hold between unrelated clocks is a property of the path, not of the edges
+  set_min_delay -ignore_clock_latency 0 -from [get_clocks tck] -to [get_clocks clk]
+  set_min_delay -ignore_clock_latency 0 -from [get_clocks clk] -to [get_clocks tck]
+
+  # Synchronizer first stages may go metastable and resolve in the stage after
+  set_false_path -from [get_clocks tck] -to [kd_sync_first_stage {*u_req_sync.stage_r*}]
+  set_false_path -from [get_clocks clk] -to [kd_sync_first_stage {*u_ack_sync.stage_r*}]
+  set_false_path -from [get_clocks clk] -to [kd_sync_first_stage {*u_bist_sync.stage_r*}]
 }
 
 # -----------------------------------------------------------------------------
