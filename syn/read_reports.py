@@ -3,8 +3,9 @@
 # read_reports.py : summarise synthesis and timing reports per run
 # =============================================================================
 """Read the reports `make synth` leaves under <synth_dir>/<run>/ and print a
-table, the ten worst paths per run and one PASS/FAIL line per run against
-the 2,604 ps clock. A missing report or a line no rule matches fails the run.
+table, the ten worst paths per run, the crossings between i_clk and TCK and
+one PASS/FAIL line per run against the 2,604 ps clock. A missing report, a
+missing crossing section or a line no rule matches fails the run.
 
 usage: read_reports.py <synth_dir> <run> [<run> ...]
 """
@@ -40,7 +41,7 @@ PATH_RULES = [
     r"^Startpoint: (?P<start>\S+)( \(.*\))?$",
     r"^Endpoint: (?P<end>\S+)( \(.*\))?$",
     r"^\(.*\)$",
-    r"^Path Group: \S+$",
+    r"^Path Group: \S+( \S+)?$",
     r"^Path Type: (max|min)$",
     r"^Fanout\s+Delay\s+Time\s+Description$",
     r"^-+$",
@@ -63,6 +64,22 @@ CHECK_RULES = [
     r"^Warning: .*$",
     r"^\s+\S+.*$",
 ]
+
+# crossings.rpt from syn/crossings.tcl
+CROSS_RULES = {
+    "clocks": re.compile(r"^clocks(?P<clocks>( \S+ [0-9.]+)*)$"),
+    "bounded": re.compile(r"^bounded (?P<name>\S+) (?P<src>\S+) (?P<dst>\S+) "
+                          r"(paths (?P<paths>\d+) slack (?P<slack>-?[0-9.]+) "
+                          r"start (?P<start>\S+) end (?P<end>\S+)|none)$"),
+    "sync": re.compile(r"^sync (?P<name>\S+) (?P<src>\S+) (?P<dst>\S+) "
+                       r"(first (?P<first>\d+) sources (?P<sources>\d+) timed (?P<timed>\d+) "
+                       r"resolve (?P<slack>-?[0-9.]+|none)( start (?P<start>\S+) end (?P<end>\S+))?|none)$"),
+    "unlisted": re.compile(r"^unlisted (?P<src>\S+) (?P<dst>\S+) (?P<slack>-?[0-9.]+) "
+                           r"(?P<start>\S+) (?P<end>\S+)$"),
+    "unbounded": re.compile(r"^unbounded (?P<name>\S+) (?P<slack>-?[0-9.]+) "
+                            r"(?P<start>\S+) (?P<end>\S+)$"),
+    "end": re.compile(r"^end$"),
+}
 
 
 def match_lines(name, text, rules, errors):
@@ -120,6 +137,54 @@ def read_paths(path, errors):
     return paths
 
 
+def read_crossings(path, errors):
+    """Crossing sections between i_clk and TCK. Every section must be found,
+    bounded paths must meet their bound, and synchronizer first stages must
+    have a source on the other clock and no timed path from it."""
+    rows = []
+    text = read(path, errors)
+    if text is None:
+        return rows
+    clocks = None
+    ended = False
+    for lineno, line in enumerate(text.splitlines(), 1):
+        for kind, rule in CROSS_RULES.items():
+            m = rule.match(line)
+            if m:
+                break
+        else:
+            errors.append(f"unparsed line {path.name}:{lineno}: {line}")
+            continue
+        d = m.groupdict()
+        where = f"{path.name}:{lineno}"
+        if kind == "clocks":
+            clocks = d["clocks"].split()[0::2]
+        elif kind == "end":
+            ended = True
+        elif kind in ("unlisted", "unbounded"):
+            errors.append(f"{kind} crossing path {where}: {d['start']} -> {d['end']}")
+        elif d.get("slack") is None:
+            errors.append(f"crossing {d['name']} matches nothing ({where})")
+        else:
+            row = {"kind": kind, **d}
+            rows.append(row)
+            if d["slack"] == "none":
+                errors.append(f"crossing {d['name']}: no path after the first stage ({where})")
+            elif float(d["slack"]) < 0.0:
+                errors.append(f"crossing {d['name']}: negative slack {d['slack']} ps")
+            if kind == "sync" and int(d["sources"]) == 0:
+                errors.append(f"crossing {d['name']}: no first-stage source on {d['src']}")
+            if kind == "sync" and int(d["timed"]) != 0:
+                errors.append(f"crossing {d['name']}: {d['timed']} timed paths into the first stage")
+    if clocks is None:
+        errors.append(f"no clocks line in {path.name}")
+    elif "tck" in clocks and not rows:
+        errors.append(f"no crossing section in {path.name}")
+    if not ended:
+        errors.append(f"{path.name} ends early")
+    return rows
+
+
 def read_run(run_dir):
     errors = []
     res = {"errors": errors}
@@ -154,6 +219,7 @@ def read_run(run_dir):
 
     res["paths"] = read_paths(run_dir / "paths.rpt", errors)
     res["reg2reg"] = read_paths(run_dir / "reg2reg.rpt", errors)
+    res["crossings"] = read_crossings(run_dir / "crossings.rpt", errors)
 
     text = read(run_dir / "sta.log", errors)
     if text is not None:
@@ -197,6 +263,15 @@ def main(argv):
         print(f"{run}: ten worst register-to-register endpoints")
         for p in r["reg2reg"][:N_PATHS]:
             print(f"  {p['slack']:8.1f}  {p.get('start', '?')} -> {p.get('end', '?')}")
+        if r["crossings"]:
+            print(f"{run}: crossings between i_clk and TCK (slack ps)")
+            for c in r["crossings"]:
+                if c["kind"] == "bounded":
+                    print(f"  {c['name']:16} {c['src']}->{c['dst']}  bounded  {c['paths']:>3} paths "
+                          f"{float(c['slack']):9.1f}  {c['start']} -> {c['end']}")
+                else:
+                    print(f"  {c['name']:16} {c['src']}->{c['dst']}  false    {c['first']:>3} flops "
+                          f"{float(c['slack']):9.1f}  {c['start']} -> {c['end']} (first to second stage)")
         for note in r["notes"]:
             print(f"  note: {note}")
         for err in r["errors"]:

@@ -15,7 +15,7 @@ set sta_recovery_removal_checks_enabled 0
 
 set out $::env(KD_OUT)
 
-# Ten worst endpoints, one path each, across all clock groups
+# Ten worst endpoints, one path each, across all path groups
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -sort_by_slack -fields {fanout} -digits 1 > $out/paths.rpt
 # Ten worst register-to-register endpoints: the ones pipelining can fix
@@ -25,4 +25,5 @@ report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registe
 report_worst_slack -max -digits 1 > $out/wns.rpt
 report_tns -digits 1 > $out/tns.rpt
 check_setup -verbose > $out/check_setup.rpt
+source [file join [file dirname [info script]] crossings.tcl]
 exit

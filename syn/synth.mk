@@ -29,7 +29,13 @@ SYNTH_WC_LIBS = $(SYNTH_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                 $(SYNTH_LIB_DIR)/fakeram7_2048x39.lib \
                 $(SYNTH_LIB_DIR)/fakeregfile_128x64.lib
 
-.PHONY: synth
+# Slow-corner timing and crossing report of one run. The shell variables run,
+# top, res and out are set by the caller.
+SYNTH_STA = KD_TOP=$$top KD_NETLIST=$$res/1_2_yosys.v KD_SDC=syn/kd.sdc KD_LIBS="$(SYNTH_WC_LIBS)" \
+              KD_OUT=$$out $(STA) -no_init -no_splash -threads 2 -exit syn/sta.tcl > $$out/sta.log 2>&1 \
+              || echo "timing failed: $$out/sta.log"
+
+.PHONY: synth synth-sta
 synth:
 	@for spec in $(SYNTH_RUNS); do \
 	  run=$${spec%%:*}; rest=$${spec#*:}; top=$${rest%%:*}; params=$$(echo $${rest#*:} | tr ',=' '  '); \
@@ -43,12 +49,17 @@ synth:
 	      clean_synth synth > $$out/orfs.log 2>&1 || echo "synthesis failed: $$out/orfs.log"; \
 	  res=$(SYNTH_DIR)/orfs/results/asap7/$$run/base; rep=$(SYNTH_DIR)/orfs/reports/asap7/$$run/base; \
 	  cp $$rep/synth_stat.txt $$rep/synth_check.txt $$out/ 2>/dev/null; \
-	  if [ -f $$res/1_2_yosys.v ]; then \
-	    KD_TOP=$$top KD_NETLIST=$$res/1_2_yosys.v KD_SDC=syn/kd.sdc KD_LIBS="$(SYNTH_WC_LIBS)" \
-	      KD_OUT=$$out $(STA) -no_init -no_splash -threads 2 -exit syn/sta.tcl > $$out/sta.log 2>&1 \
-	      || echo "timing failed: $$out/sta.log"; \
-	  fi; \
+	  if [ -f $$res/1_2_yosys.v ]; then $(SYNTH_STA); fi; \
 	  echo $$(( $$(date +%s) - start )) > $$out/wall_seconds.txt; \
 	  echo "$$run: $$(cat $$out/wall_seconds.txt) s ($$flist)"; \
+	done
+	@$(PYTHON) syn/read_reports.py $(SYNTH_DIR) $(foreach spec,$(SYNTH_RUNS),$(firstword $(subst :, ,$(spec))))
+
+# Timing again on the netlists of the last synth run, after an SDC change
+synth-sta:
+	@for spec in $(SYNTH_RUNS); do \
+	  run=$${spec%%:*}; rest=$${spec#*:}; top=$${rest%%:*}; \
+	  out=$(SYNTH_DIR)/$$run; res=$(SYNTH_DIR)/orfs/results/asap7/$$run/base; \
+	  if [ -f $$res/1_2_yosys.v ]; then $(SYNTH_STA); else echo "no netlist: $$res/1_2_yosys.v"; fi; \
 	done
 	@$(PYTHON) syn/read_reports.py $(SYNTH_DIR) $(foreach spec,$(SYNTH_RUNS),$(firstword $(subst :, ,$(spec))))
