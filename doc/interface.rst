@@ -125,6 +125,58 @@ once. In ``kd_scan_ep`` the scan enable, shift enable, capture enable and
 scan-in outputs are gated by its own synchronizer output in the same way.
 Every other output takes its reset value at the first i_clk edge of reset.
 
+2.1 Crossing constraints
+------------------------
+
+The synthesis and layout constraint files (``syn/kd.sdc`` and
+``syn/pnr/kd_pnr.sdc``) time the paths between i_clk and TCK rather than
+declaring the clocks asynchronous. A held word must be stable when its
+receiver loads it. The receiver loads it two of its own clock edges after the
+first synchronizer stage samples the toggle, so a word that settles within
+one period of the receiving clock is stable in time, however fast the toggle
+arrives. The exceptions are listed in the following table. They apply only
+to a top that has both clocks, so unit layouts with one clock carry none.
+
+=======================  ==================  ==================================================
+Paths                    Exception           Reason
+=======================  ==================  ==================================================
+TCK to i_clk             maximum 2,604 ps    The REGACC request word settles before the bridge
+                                             loads it.
+i_clk to TCK             maximum 20,833 ps   The REGACC answer word, the ``i_instance`` strap
+                                             into IDCODE and the asynchronous set of the TCK
+                                             lock copy settle within one TCK period.
+Both directions          minimum 0 ps        Hold between unrelated clocks depends on the path
+                                             alone.
+Synchronizer inputs      false path          From the other clock into the first stage of
+                                             ``u_req_sync``, ``u_ack_sync`` and
+                                             ``u_bist_sync``. The first stage may go
+                                             metastable, and the second gives it one period to
+                                             resolve.
+=======================  ==================  ==================================================
+
+OpenSTA does not accept ``-datapath_only``. The maximum and minimum delays
+are written with ``-ignore_clock_latency``, which measures from the launching
+clock pin and leaves out clock skew, to the same effect. The bound is set on
+the clock pair rather than on each held word, so a crossing path added later
+is timed and cannot pass unnoticed. The false paths select the first stages
+by name in the flat netlist (``u_tap.u_ack_sync.stage_r[0]``, for example),
+and the constraint file stops with an error when a pattern matches nothing.
+The synchronizers of the sync inputs, the external master's TDO and the
+die-to-die receive lanes are fed from pins and keep their port delays with no
+exception.
+
+``make synth`` writes ``crossings.rpt`` beside each run's timing reports.
+It sorts every timed path between the clocks into four bounded sections
+(request word, answer word, instance strap, lock set) and gives the worst
+slack of each. For each of the three synchronizers it gives the first-stage
+flops, their sources on the other clock and the slack from the first stage to
+the second, which is the time left to resolve. The run fails when a section
+matches nothing, a path between the clocks belongs to no section or is timed
+by clock edges rather than the bound, or a first stage has a timed path from
+the other clock. Recovery is checked for this report only, so the lock set
+is not seen in the run's worst slack. ``make synth-sta`` repeats the timing
+and the report on the netlists of the last run.
+
 3. Top-level ports
 ==================
 
