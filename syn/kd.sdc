@@ -1,7 +1,8 @@
 # =============================================================================
 # kd.sdc : 384 MHz core clock, TCK, data-pin delays
 # =============================================================================
-# Before placement only data pins are timed: resets are unconstrained.
+# Before placement reset inputs are not timed, because they are unbuffered
+# until then. Reset outputs (o_func_rst_n, o_xtrst_n) are flop outputs and are.
 
 set clk_period 2604
 set tck_period 20833
@@ -37,9 +38,6 @@ set clk_out {}
 set tck_out {}
 foreach p [all_outputs] {
   set n [get_name $p]
-  if {[regexp $rst_re $n]} {
-    continue
-  }
   if {$has_tck && [regexp $tap_re $n]} {
     lappend tck_out $p
   } else {
