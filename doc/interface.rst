@@ -39,14 +39,14 @@ algorithm A2 of the same thesis (section 4.4.2.6).
 
 The clocks are listed in the following table.
 
-=========  ===========  =====================================================
-Clock      Frequency    Domain
-=========  ===========  =====================================================
-i_clk      384 MHz      Everything except the TAP. Routers, endpoints and
-                        collars run on the same clock.
-i_tck      up to 48 MHz TAP state machine, instruction and data registers,
-                        boundary register controls. Asynchronous to i_clk.
-=========  ===========  =====================================================
+=========  ============  ====================================================
+Clock      Frequency     Domain
+=========  ============  ====================================================
+i_clk      384 MHz       Everything except the TAP. Routers, endpoints and
+                         collars run on the same clock.
+i_tck      up to 48 MHz  TAP state machine, instruction and data registers,
+                         boundary register controls. Asynchronous to i_clk.
+=========  ============  ====================================================
 
 The resets are listed in the following table.
 
