@@ -33,6 +33,10 @@ rtl/net/kd_net_root.sv
 rtl/net/kd_rsp_sink.sv
 rtl/mbist/kd_mbist_ctrl.sv
 rtl/mbist/kd_mbist_ctrl_seq.sv
+rtl/mbist/kd_mbist_ctrl_regs.sv
+rtl/mbist/kd_mbist_ctrl_verdict.sv
+rtl/mbist/kd_mbist_ctrl_log.sv
+rtl/mbist/kd_mbist_ctrl_rb.sv
 rtl/fuse/kd_fuse_ctrl.sv
 rtl/fuse/kd_fuse_boot.sv
 rtl/fuse/kd_fuse_prog.sv

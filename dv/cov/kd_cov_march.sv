@@ -54,8 +54,8 @@ bind kd_mbist_ctrl kd_cov_march u_cov_march (
   .i_clk    (i_clk),
   .i_rst_n  (i_rst_n),
   .i_issue  (seq_valid && (state_r == S_MARCH)),
-  .i_order  (ucode_r[seq_elem].order),
+  .i_order  (ucode[seq_elem].order),
   .i_read   (seq_read),
   .i_invert (seq_invert),
-  .i_bg     (bg_r)
+  .i_bg     (bg)
 );

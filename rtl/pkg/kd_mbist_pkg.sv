@@ -81,7 +81,8 @@ package kd_mbist_pkg;
     logic [MEM_ADDR_W-1:0]        addr;
     logic [COLLARS_PER_MBIST-1:0] mask;
   } mlog_t;
-  localparam int unsigned MLOG_W = $bits(mlog_t);
+  localparam int unsigned MLOG_W     = $bits(mlog_t);
+  localparam int unsigned MLOG_CNT_W = $clog2(MLOG_DEPTH + 1);
 
   // LOG_TAG fields
   localparam int unsigned LOG_ADDR_LSB  = 0;

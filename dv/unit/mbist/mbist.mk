@@ -10,6 +10,8 @@ MBIST_RTL   := rtl/pkg/kd_pkg.sv rtl/pkg/kd_mbist_pkg.sv rtl/pkg/kd_ra_pkg.sv \
                $(sort $(wildcard rtl/common/*.sv)) $(sort $(wildcard rtl/mbist/kd_ra*.sv)) \
                rtl/mbist/kd_collar_rb.sv rtl/mbist/kd_collar_repair.sv \
                rtl/mbist/kd_mem_collar.sv rtl/mbist/kd_mbist_ctrl_seq.sv \
+               rtl/mbist/kd_mbist_ctrl_regs.sv rtl/mbist/kd_mbist_ctrl_verdict.sv \
+               rtl/mbist/kd_mbist_ctrl_log.sv rtl/mbist/kd_mbist_ctrl_rb.sv \
                rtl/mbist/kd_mbist_ctrl.sv
 MBIST_TB    := dv/unit/mbist/kd_mbist_tb_pkg.sv dv/unit/mbist/kd_sram_model.sv \
                dv/unit/mbist/kd_collar_slot.sv dv/unit/mbist/kd_mbist_tb.sv \
