@@ -140,6 +140,7 @@ include syn/synth.mk
 include syn/pnr/pnr.mk
 include dv/gls/gls.mk
 include model/model.mk
+include formal/equiv_mbist.mk
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs applied to copies of the RTL

@@ -145,7 +145,54 @@ proofs took about 4 minutes together. The same miter reports a difference
 in eight cycles for a mutant that sets ``grouped_r`` on a clear, and the
 driver proof fails when the sequencer's clear at start is removed.
 
-4. Running
+4. Equivalence checks
+=====================
+
+4.1 March controller
+--------------------
+
+``kd_mbist_ctrl`` is built from the run controller and five blocks: the
+sequencer ``kd_mbist_ctrl_seq``, the register block ``kd_mbist_ctrl_regs``,
+the verdict collection ``kd_mbist_ctrl_verdict``, the fail mask and log
+``kd_mbist_ctrl_log`` and the read-back ``kd_mbist_ctrl_rb``. Until the split,
+all but the sequencer were one module. ``make equiv-mbist`` proves that the
+split left the behaviour at the controller ports unchanged. It runs on its
+own, outside ``make formal`` and CI.
+
+The check reads ``kd_mbist_ctrl.sv`` and ``kd_mbist_ctrl_seq.sv`` of the last
+commit before the split (``EQUIV_MBIST_REV``) with ``git show``, so it needs a
+clone with history. Both forms are elaborated by Yosys ``read_slang`` at the
+package sizes with ``SYNTHESIS`` defined, flattened and joined in a miter
+(``miter -equiv -flatten``). ABC ``dprove -F 2`` then proves the miter output
+constant, as the mutant runner does for survivors. Every input is free in
+every cycle, reset included, and every flop of both copies starts at zero, so
+the proof covers every input sequence that begins with a reset. Only
+"Networks are equivalent" prints PASS. A difference, an undecided proof, a
+tool error or a time-out (15 minutes for Yosys, 30 for ABC) prints FAIL.
+
+The storage array of the fail log FIFO has no reset. The proof assumes that
+it starts equal in both copies, at zero. Its initial content cannot reach a
+port, because ``MB_LOG_TAG`` and ``MB_LOG_MASK`` read as zero until the
+FIFO's reset count holds an entry, and every other register of the
+controller is reset.
+
+The result on the shared machine is given in the following table.
+
+=================  ======  =========  =======================================  =====
+Miter              Flops   AND nodes  Result                                   Time
+=================  ======  =========  =======================================  =====
+kd_mbist_ctrl,     5,736   51,721     Equivalent. Latch correspondence and     45 s
+old and new                           1-step induction reduce the miter to
+                                      a constant
+=================  ======  =========  =======================================  =====
+
+The check was also run against two deliberate faults in the new RTL. With
+the log overflow count decremented instead of incremented, dprove found the
+difference in frame 420, after the log fills, in about 4 minutes. With the
+answer condition of the register block changed from AND to OR, it found the
+difference in frame 1.
+
+5. Running
 ==========
 
 ``make formal`` runs every proof with ``formal/run_formal.py`` and prints one
