@@ -9,7 +9,8 @@ The plan was reviewed before any RTL by reviewers who read only the
 requirements and the plan. They worked concrete cases through it and reported
 only faults they could show. A second review of the plan found six further
 cases (R-1 to R-6). A review of the memory BIST and repair RTL found four
-more (R-7 to R-10). Each finding below has its failing case, its severity,
+more (R-7 to R-10). A code review of the whole block before release found
+three (R-11 to R-13). Each finding below has its failing case, its severity,
 the fix now in the specification and the test that covers it.
 
 2. Findings
@@ -151,3 +152,13 @@ The findings are listed in the following table.
      - The controller waited a fixed 52 cycles for the analysers, so a verdict still missing then was read as final and a stuck collar raised no error.
      - Collars acknowledge RUN_START and report the end of each pass on their fail line. The controller waits for every report up to 52 cycles after RUN_END, and a late pass ends the run with STATUS late and the fail event.
      - ``make test-mbist`` (verdict_late, reset), ``make test-mem`` (mem_verdict_timeout), ``make perf-march``
+   * - R-11
+     - Lesser
+     - Wide data registers (FIFO and skid storage, RAM read and hold registers, the collar read pipeline, endpoint, router, processor and interconnect table data) carried a synchronous reset that no read could see, at about 17,000 cells of kd_top.
+     - Control state resets. Data storage whose every read is qualified by reset control state has none, and the RAM wrappers reset only their macro read flag.
+     - ``make gls-xcheck`` (kd_top netlist from X, every control output known after reset), the reset tests of ``make test`` (reset_func, reset_por, reset_tap, reset_trst, ict_top_func_reset, hub-reset, ict-reset, mbist_reset and the endpoint and processor reset cases), ``make synth``
+   * - R-12
+     - Serious
+     - Both constraint files declared i_clk and TCK asynchronous, so the held REGACC words, the instance strap and the lock set had no bound, and a layout could skew a held word past the synchronized toggle that qualifies it.
+     - Every path between the clocks is bounded by one period of the receiving clock without clock latency. False paths remain only into the first stage of each synchronizer, and the constraints stop when a synchronizer pattern matches nothing.
+     - ``make synth`` (``crossings.rpt`` of kd_top, a run fails on a crossing path outside every listed section)
