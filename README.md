@@ -205,20 +205,46 @@ target that produced it.
 | Line and branch coverage, every suite but the memory bench | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `ci` (`cov-report`) |
 | SymbiYosys proofs | every proof passes | 10 of 10 | `formal` |
 | Mutants of the CI subset | killed or proved equivalent, at most two waived | 32 of 32 (29 killed, 3 proved), M023 and M054 waived outside the subset | `mutants-ci` |
-| Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,352.9 ps | `synth` |
+| Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,453.9 ps | `synth` |
 | Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 10 of 14 runs pass, 4 without figures | `pnr` |
 
 Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock
 (`make synth`) gave the following on this revision's RTL. This is timing
-after synthesis, with ideal clocks and no wire parasitics.
+after synthesis, with ideal clocks and no wire parasitics. The columns
+before the data-path reset came off give the revision before, in which
+every data register had a synchronous reset.
 
-| Top | Cells | Area (µm²) | Worst slack (ps) |
-|---|---|---|---|
-| kd_top | 186,647 | 41,771.1 (17,250 in 18 RAM macros) | +1,352.9 |
-| kd_scan_ep | 23,528 | 3,082.1 | +1,308.2 |
-| kd_net_router | 12,834 | 1,757.4 | +1,506.7 |
-| kd_mem_collar 4,096×72 | 29,229 | 3,739.8 | +1,208.4 |
-| kd_mem_collar 16,384×144 | 34,527 | 4,414.1 | +1,121.8 |
+| Top | Cells | Area (µm²) | Worst slack (ps) | Cells before | Worst slack before (ps) |
+|---|---|---|---|---|---|
+| kd_top | 169,412 | 40,313.0 (17,250 in 18 RAM macros) | +1,453.9 | 186,647 | +1,352.9 |
+| kd_scan_ep | 20,924 | 2,850.1 | +1,267.6 | 23,528 | +1,308.2 |
+| kd_net_router | 11,355 | 1,610.3 | +1,528.1 | 12,834 | +1,506.7 |
+| kd_mem_collar 4,096×72 | 29,030 | 3,738.5 | +1,247.6 | 29,229 | +1,208.4 |
+| kd_mem_collar 16,384×144 | 34,580 | 4,449.5 | +1,166.2 | 34,527 | +1,121.8 |
+
+The paths between i_clk and TCK are bounded by one period of the receiving
+clock, without clock latency, and false paths remain only into the first
+stage of each synchronizer (interface specification, section 2). OpenSTA
+has no `-datapath_only`, so the bound is a `set_max_delay
+-ignore_clock_latency` on the clock pair, which also times any crossing
+added later. `make synth` writes `crossings.rpt` for each run and fails a
+run when a synchronizer pattern matches nothing or a crossing path belongs
+to no listed section. `make synth-sta` repeats the timing and the crossing
+report on the last netlists. The kd_top crossings of this revision are
+given in the following table.
+
+| Crossing | Direction | Constraint | Paths or flops | Worst slack (ps) |
+|---|---|---|---|---|
+| REGACC request word | TCK to i_clk | max 2,604 ps | 49 | +2,445.0 |
+| REGACC answer word | i_clk to TCK | max 20,833 ps | 33 | +20,520.8 |
+| Instance strap into IDCODE | i_clk to TCK | max 20,833 ps | 2 | +20,224.2 |
+| Lock set into the TCK lock copy | i_clk to TCK | max 20,833 ps | 2 | +20,519.8 |
+| Request toggle, `u_req_sync` | TCK to i_clk | false into the first stage | 1 | +2,458.3 (first to second stage) |
+| Answer toggle, `u_ack_sync` | i_clk to TCK | false into the first stage | 1 | +20,703.8 |
+| BIST status, `u_bist_sync` | i_clk to TCK | false into the first stage | 12 | +20,703.8 |
+
+No layout run has both clocks, so these exceptions are checked only in
+the synthesis of kd_top.
 
 ### Layout
 
