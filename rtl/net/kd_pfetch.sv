@@ -5,7 +5,13 @@
 module kd_pfetch
   import kd_pkg::*;
   import kd_net_pkg::*;
-(
+#(
+  parameter int unsigned  MAX_OUTSTANDING = AXI_MAX_OUTSTANDING,
+  parameter int unsigned  BUFFER_DEPTH    = PBUF_DEPTH,
+  localparam int unsigned BURST_CNT_W     = $clog2(MAX_OUTSTANDING + 1),
+  localparam int unsigned BUFFER_AW       = $clog2(BUFFER_DEPTH),
+  localparam int unsigned BUFFER_CNT_W    = BUFFER_AW + 1
+) (
   input  logic                       i_clk,
   input  logic                       i_rst_n,
   input  logic                       i_lock,
@@ -190,9 +196,9 @@ module kd_pfetch
   logic                     bf_valid;
   logic                     bf_pop;
   logic [BEAT_ADDR_W-1:0]   bf_addr;
-  logic [OUTSTANDING_W-1:0] bf_count;
-  logic [OUTSTANDING_W-1:0] bf_free_unused;
-  logic [PBUF_CNT_W-1:0]    free_r;
+  logic [BURST_CNT_W-1:0]   bf_count;
+  logic [BURST_CNT_W-1:0]   bf_free_unused;
+  logic [BUFFER_CNT_W-1:0]  free_r;
 
   // Beats of a descriptor: ceil((word offset + length) / 4), none for length 0
   assign desc_beats = (dq_desc.length == '0) ? '0
@@ -216,7 +222,7 @@ module kd_pfetch
 
   assign ar_slot_free = !arvalid_r || i_arready;
   assign ar_issue     = run && !i_lock && ag_active_r && ar_slot_free && bf_ready
-                     && (free_r >= PBUF_CNT_W'(burst_len));
+                     && (free_r >= BUFFER_CNT_W'(burst_len));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -265,7 +271,7 @@ module kd_pfetch
   // Outstanding bursts, oldest first; the count bounds reads in flight
   kd_fifo #(
     .WIDTH (BEAT_ADDR_W),
-    .DEPTH (AXI_MAX_OUTSTANDING)
+    .DEPTH (MAX_OUTSTANDING)
   ) u_burst_q (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
@@ -287,11 +293,11 @@ module kd_pfetch
   logic                    r_beat;
   logic                    r_bad;
   logic                    pb_wen;
-  logic [PBUF_AW-1:0]      pb_waddr_r;
-  logic [PBUF_AW-1:0]      pb_raddr_r;
+  logic [BUFFER_AW-1:0]    pb_waddr_r;
+  logic [BUFFER_AW-1:0]    pb_raddr_r;
   logic                    pb_ren;
   logic [AXI_DATA_W-1:0]   pb_rdata;
-  logic [PBUF_CNT_W-1:0]   avail_r;
+  logic [BUFFER_CNT_W-1:0] avail_r;
   logic [WORD_IDX_W+1:0]   r_idx_r;
   logic [AXI_ADDR_W-1:0]   beat_addr;
 
@@ -328,12 +334,12 @@ module kd_pfetch
       pb_waddr_r <= '0;
       pb_raddr_r <= '0;
       avail_r    <= '0;
-      free_r     <= PBUF_CNT_W'(PBUF_DEPTH);
+      free_r     <= BUFFER_CNT_W'(BUFFER_DEPTH);
     end else if (!run) begin
       pb_waddr_r <= '0;
       pb_raddr_r <= '0;
       avail_r    <= '0;
-      free_r     <= PBUF_CNT_W'(PBUF_DEPTH);
+      free_r     <= BUFFER_CNT_W'(BUFFER_DEPTH);
     end else begin
       if (pb_wen) begin
         pb_waddr_r <= pb_waddr_r + 1'b1;
@@ -341,14 +347,14 @@ module kd_pfetch
       if (pb_ren) begin
         pb_raddr_r <= pb_raddr_r + 1'b1;
       end
-      avail_r <= avail_r + PBUF_CNT_W'(pb_wen) - PBUF_CNT_W'(pb_ren);
-      free_r  <= free_r + PBUF_CNT_W'(pb_ren)
-               - (ar_issue ? PBUF_CNT_W'(burst_len) : '0);
+      avail_r <= avail_r + BUFFER_CNT_W'(pb_wen) - BUFFER_CNT_W'(pb_ren);
+      free_r  <= free_r + BUFFER_CNT_W'(pb_ren)
+               - (ar_issue ? BUFFER_CNT_W'(burst_len) : '0);
     end
   end
 
   kd_ram_1r1w #(
-    .DEPTH (PBUF_DEPTH),
+    .DEPTH (BUFFER_DEPTH),
     .WIDTH (AXI_DATA_W)
   ) u_pbuf (
     .i_clk   (i_clk),
@@ -504,6 +510,9 @@ module kd_pfetch
   logic                    ctrl_write;
   logic [DATA_W-1:0]       status;
   logic [DATA_W-1:0]       level;
+  logic [BUFFER_CNT_W-1:0] buffer_used;
+
+  assign buffer_used = BUFFER_CNT_W'(BUFFER_DEPTH) - free_r;
 
   assign offset     = i_reg_req.addr[REG_OFFSET_W-1:0];
   assign ctrl_write = i_reg_valid && i_reg_req.write && (offset == FETCH_CTRL)
@@ -522,8 +531,8 @@ module kd_pfetch
     status[FST_FORMAT_ERROR_BIT] = format_error_r;
     level = '0;
     level[FLVL_QUEUE_LSB +: DESC_CNT_W]          = dq_count;
-    level[FLVL_OUTSTANDING_LSB +: OUTSTANDING_W] = bf_count;
-    level[FLVL_BUFFER_LSB +: PBUF_CNT_W]         = PBUF_CNT_W'(PBUF_DEPTH) - free_r;
+    level[FLVL_OUTSTANDING_LSB +: OUTSTANDING_W] = OUTSTANDING_W'(bf_count);
+    level[FLVL_BUFFER_LSB +: PBUF_CNT_W]         = PBUF_CNT_W'(buffer_used);
   end
 
   always_comb begin
@@ -580,9 +589,9 @@ module kd_pfetch
     o_arvalid |-> ({1'b0, o_araddr[PAGE_BEAT_W+AXI_BEAT_SHIFT-1:0]}
                    + ((13'(o_arlen) + 13'd1) << AXI_BEAT_SHIFT) <= 13'(AXI_PAGE_BYTES)));
   a_free_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    free_r <= PBUF_CNT_W'(PBUF_DEPTH));
+    free_r <= BUFFER_CNT_W'(BUFFER_DEPTH));
   a_write_has_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pb_wen |-> ((PBUF_CNT_W'(PBUF_DEPTH) - free_r - avail_r) != '0));
+    pb_wen |-> ((BUFFER_CNT_W'(BUFFER_DEPTH) - free_r - avail_r) != '0));
   a_no_desc_outside_run : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r != FETCH_RUN) |-> !o_desc_ready);
   a_rready_high : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -590,11 +599,39 @@ module kd_pfetch
 
   // Bursts offered or in flight, and buffer credits, within their limits
   a_burst_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    bf_count <= OUTSTANDING_W'(AXI_MAX_OUTSTANDING));
+    bf_count <= BURST_CNT_W'(MAX_OUTSTANDING));
   a_credit_sum : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ({1'b0, free_r} + {1'b0, avail_r}) <= (PBUF_CNT_W + 1)'(PBUF_DEPTH));
+    ({1'b0, free_r} + {1'b0, avail_r}) <= (BUFFER_CNT_W + 1)'(BUFFER_DEPTH));
   a_issue_has_credit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ar_issue |-> (free_r >= PBUF_CNT_W'(burst_len)) && (burst_len != '0));
+    ar_issue |-> (free_r >= BUFFER_CNT_W'(burst_len)) && (burst_len != '0));
+
+  // Beats still owed by the slave, offered bursts included, fit the credits
+  // reserved for them, so a beat always finds a free entry
+  localparam int unsigned OWED_W = BUFFER_CNT_W + BURST_CNT_W;
+
+  logic [OWED_W-1:0]       owed_r;
+  logic [OWED_W-1:0]       offered;
+  logic [BUFFER_CNT_W-1:0] reserved;
+
+  assign offered  = o_arvalid ? OWED_W'(o_arlen) + OWED_W'(1) : '0;
+  assign reserved = BUFFER_CNT_W'(BUFFER_DEPTH) - free_r - avail_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else begin
+      owed_r <= owed_r + ((o_arvalid && i_arready) ? offered : '0) - OWED_W'(r_beat);
+    end
+  end
+
+  a_owed_within_credit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    run |-> ((owed_r + offered) <= OWED_W'(reserved)));
+
+  // Pointers wrap at a power of two, a whole burst fits, and the FETCH_LEVEL
+  // fields are as wide as the shipped sizes need
+  a_sizes : assert property (@(posedge i_clk)
+    (BUFFER_DEPTH == (1 << BUFFER_AW)) && (BUFFER_DEPTH >= AXI_MAX_BEATS)
+    && (BUFFER_DEPTH <= PBUF_DEPTH) && (MAX_OUTSTANDING <= AXI_MAX_OUTSTANDING));
 `endif
 
 endmodule
