@@ -5,7 +5,8 @@
 """Usage: run_formal.py [--build DIR] [--timeout SECONDS] [proof ...]
 
 A proof passes only when sby finishes with PASS. A failure, an undecided
-induction, an error, a missing tool or a time-out is a FAIL."""
+induction, an error, a missing tool or a time-out is a FAIL, and so is a
+cover run in which any cover statement of the design is not reached."""
 import argparse
 import re
 import shutil
@@ -31,10 +32,16 @@ PROOFS = [
 ]
 
 
-def sby_settings(path):
+def sby_settings(path, task):
     section, mode, depth, engine = "", "?", None, "?"
     for line in path.read_text().splitlines():
         line = line.strip()
+        # A line that starts with "name ...:" belongs to those tasks only
+        prefix = re.match(r"^([\w ]+):\s*(.*)$", line)
+        if prefix and not line.startswith("["):
+            if task not in prefix.group(1).split():
+                continue
+            line = prefix.group(2)
         if line.startswith("["):
             section = line
         elif section == "[options]" and line.startswith("mode "):
@@ -46,8 +53,17 @@ def sby_settings(path):
     return mode, depth, engine
 
 
+def cover_result(workdir, out):
+    """Covers in the design and covers reached, by witness name."""
+    design = workdir / "model" / "design.il"
+    total = len(re.findall(r'parameter \\FLAVOR "cover"', design.read_text())) if design.exists() else 0
+    reached = set(re.findall(r"Reached cover statement .*\((\S+)\)$", out, re.M))
+    unreached = set(re.findall(r"Unreached cover statement .*\((\S+)\)$", out, re.M))
+    return total, len(reached), len(unreached)
+
+
 def run(name, sby, task, build, timeout):
-    mode, depth, engine = sby_settings(HERE / sby)
+    mode, depth, engine = sby_settings(HERE / sby, task)
     workdir = build / name
     cmd = ["sby", "-f", "-d", str(workdir), sby]
     if task:
@@ -63,12 +79,16 @@ def run(name, sby, task, build, timeout):
     (build / f"{name}.log").write_text(out)
     done = re.search(r"DONE \((\w+), rc=(\d+)\)", out)
     status = done.group(1) if done else ("TIMEOUT" if code is None else "ERROR")
+    ok = code == 0 and status == "PASS"
     if mode == "bmc":
         scope = f"bounded to {depth} cycles"
+    elif mode == "cover":
+        total, reached, unreached = cover_result(workdir, out)
+        scope = f"to {depth} cycles, {reached} of {total} covers reached"
+        ok = ok and total > 0 and reached == total and unreached == 0
     else:
         scope = "induction" if depth is None else f"induction, depth {depth}"
     print(f"  {name}: mode {mode}, {scope}, engine {engine}, {seconds:.0f} s, {status}")
-    ok = code == 0 and status == "PASS"
     print(f"{'PASS' if ok else 'FAIL'} {name}")
     sys.stdout.flush()
     return ok
