@@ -5,7 +5,11 @@
 module kd_pfetch_formal
   import kd_pkg::*;
   import kd_net_pkg::*;
-(
+#(
+  parameter int unsigned MAX_OUTSTANDING = AXI_MAX_OUTSTANDING,
+  parameter int unsigned BUFFER_DEPTH    = PBUF_DEPTH,
+  parameter bit          COVER_FULL_DATA = 1'b0
+) (
   input  logic                   i_clk,
   input  logic                   i_rst_n,
   input  logic                   i_lock,
@@ -17,17 +21,14 @@ module kd_pfetch_formal
   input  logic                   i_rvalid,
   input  logic [AXI_DATA_W-1:0]  i_rdata,
   input  logic [1:0]             i_rresp,
+  input  logic                   i_rlast,
   input  logic                   i_req_ready,
   input  logic                   i_ready
 );
 
-  localparam int unsigned CNT_W = OUTSTANDING_W + 1;
-  localparam int unsigned LEN_W = 4;
-
-  // Descriptors are kept short and low in memory to keep the bounded proof
-  // small; 16 full bursts still fit, and bursts still split at 4 KB
-  localparam int unsigned LEN_LIMIT  = 4096;
-  localparam longint     ADDR_LIMIT = 64'h10000;
+  localparam int unsigned CNT_W  = $clog2(MAX_OUTSTANDING + 1) + 1;
+  localparam int unsigned BUF_W  = $clog2(BUFFER_DEPTH) + 1;
+  localparam int unsigned OWED_W = CNT_W + BUF_W;
 
   logic                     desc_ready;
   logic                     idle;
@@ -44,13 +45,15 @@ module kd_pfetch_formal
   logic [3:0]               arcache;
   logic [2:0]               arprot;
   logic                     rready;
-  logic                     rlast;
   logic                     req_valid;
   pkt_req_t                 req;
   logic                     valid;
   flit_t                    flit;
 
-  kd_pfetch u_dut (
+  kd_pfetch #(
+    .MAX_OUTSTANDING (MAX_OUTSTANDING),
+    .BUFFER_DEPTH    (BUFFER_DEPTH)
+  ) u_dut (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_lock          (i_lock),
@@ -78,7 +81,7 @@ module kd_pfetch_formal
     .i_rid           (AXI_ID_W'(0)),
     .i_rdata         (i_rdata),
     .i_rresp         (i_rresp),
-    .i_rlast         (rlast),
+    .i_rlast         (i_rlast),
     .o_req_valid     (req_valid),
     .i_req_ready     (i_req_ready),
     .o_req           (req),
@@ -90,46 +93,29 @@ module kd_pfetch_formal
   // ===========================================================================
   // AXI slave model
   // ===========================================================================
-  // Accepted bursts queue their lengths; the head burst's beat count drives
-  // RLAST, so the slave keeps to the lengths it was given
-  logic [AXI_MAX_OUTSTANDING-1:0][LEN_W-1:0] len_q_r;
-  logic [CNT_W-1:0]                          open_r;
-  logic [LEN_W-1:0]                          beat_r;
-  logic [LEN_W-1:0]                          head_len;
-  logic [CNT_W+PBUF_CNT_W-1:0]               beats_owed_r;
-  logic                                      ar_take;
-  logic                                      r_take;
-  logic                                      r_end;
+  // The slave keeps count of the bursts it has taken and of the beats it still
+  // owes them. Any split of those beats over the open bursts is allowed, as
+  // long as every open burst gets at least one, so a slave that keeps to each
+  // burst length is one case of the model.
+  logic [CNT_W-1:0]  open_r;
+  logic [OWED_W-1:0] beats_owed_r;
+  logic              ar_take;
+  logic              r_take;
+  logic              r_end;
 
-  assign ar_take  = arvalid && i_arready;
-  assign r_take   = i_rvalid && rready;
-  assign head_len = len_q_r[0];
-  assign rlast    = (beat_r == head_len);
-  assign r_end    = r_take && rlast;
+  assign ar_take = arvalid && i_arready;
+  assign r_take  = i_rvalid && rready;
+  assign r_end   = r_take && i_rlast;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      len_q_r      <= '0;
       open_r       <= '0;
-      beat_r       <= '0;
       beats_owed_r <= '0;
     end else begin
-      if (r_end) begin
-        for (int k = 0; k < AXI_MAX_OUTSTANDING - 1; k++) begin
-          len_q_r[k] <= len_q_r[k+1];
-        end
-        len_q_r[AXI_MAX_OUTSTANDING-1] <= '0;
-      end
-      if (ar_take) begin
-        len_q_r[open_r - CNT_W'(r_end)] <= arlen[LEN_W-1:0];
-      end
-      open_r <= open_r + CNT_W'(ar_take) - CNT_W'(r_end);
-      if (r_take) begin
-        beat_r <= rlast ? '0 : beat_r + LEN_W'(1);
-      end
+      open_r       <= open_r + CNT_W'(ar_take) - CNT_W'(r_end);
       beats_owed_r <= beats_owed_r
-                    + (ar_take ? (CNT_W + PBUF_CNT_W)'(arlen) + 1'b1 : '0)
-                    - (CNT_W + PBUF_CNT_W)'(r_take);
+                    + (ar_take ? OWED_W'(arlen) + 1'b1 : '0)
+                    - OWED_W'(r_take);
     end
   end
 
@@ -140,6 +126,11 @@ module kd_pfetch_formal
   end
 
 `ifdef FORMAL
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+  // RLAST closes the last open burst with the last owed beat, and never
+  // leaves an open burst without a beat
   always_comb begin
     if (init_r) begin
       assume (!i_rst_n);
@@ -147,52 +138,55 @@ module kd_pfetch_formal
     if (open_r == '0) begin
       assume (!i_rvalid);
     end
-    assume (i_desc.length < PKT_LEN_W'(LEN_LIMIT));
-    assume (i_desc.addr < AXI_ADDR_W'(ADDR_LIMIT));
+    if (i_rvalid && i_rlast) begin
+      assume (beats_owed_r >= OWED_W'(open_r));
+      if (open_r == CNT_W'(1)) begin
+        assume (beats_owed_r == OWED_W'(1));
+      end
+    end
+    if (i_rvalid && !i_rlast) begin
+      assume (beats_owed_r > OWED_W'(open_r));
+    end
   end
 
   // ===========================================================================
   // Properties
   // ===========================================================================
-  logic [PBUF_CNT_W-1:0]       reserved;
-  logic [CNT_W+PBUF_CNT_W-1:0] queued_beats;
-  logic [CNT_W+PBUF_CNT_W-1:0] offered_beats;
+  logic [BUF_W-1:0]  reserved;
+  logic [OWED_W-1:0] offered_beats;
 
-  assign reserved      = PBUF_CNT_W'(PBUF_DEPTH) - u_dut.free_r - u_dut.avail_r;
-  assign offered_beats = arvalid ? (CNT_W + PBUF_CNT_W)'(arlen) + 1'b1 : '0;
-
-  // Beats still owed by the slave, from the queued lengths
-  always_comb begin
-    queued_beats = '0;
-    for (int k = 0; k < AXI_MAX_OUTSTANDING; k++) begin
-      if (CNT_W'(k) < open_r) begin
-        queued_beats = queued_beats + (CNT_W + PBUF_CNT_W)'(len_q_r[k]) + 1'b1;
-      end
-    end
-  end
+  assign reserved      = BUF_W'(BUFFER_DEPTH) - u_dut.free_r - u_dut.avail_r;
+  assign offered_beats = arvalid ? OWED_W'(arlen) + 1'b1 : '0;
 
   always @(posedge i_clk) begin
     if (!init_r && i_rst_n) begin
+      // Burst limit
+      assert ({1'b0, open_r} + (CNT_W + 1)'(arvalid) <= (CNT_W + 1)'(MAX_OUTSTANDING));
       assert (arlen < 8'(AXI_MAX_BEATS));
-      assert ({1'b0, open_r} + (CNT_W + 1)'(arvalid) <= (CNT_W + 1)'(AXI_MAX_OUTSTANDING));
-      assert (u_dut.free_r <= PBUF_CNT_W'(PBUF_DEPTH));
-      assert ({1'b0, u_dut.free_r} + {1'b0, u_dut.avail_r} <= (PBUF_CNT_W + 1)'(PBUF_DEPTH));
+
+      // Buffer credits
+      assert (u_dut.free_r <= BUF_W'(BUFFER_DEPTH));
+      assert ({1'b0, u_dut.free_r} + {1'b0, u_dut.avail_r} <= (BUF_W + 1)'(BUFFER_DEPTH));
       if (u_dut.run) begin
-        assert (beats_owed_r + offered_beats <= (CNT_W + PBUF_CNT_W)'(reserved));
+        assert (beats_owed_r + offered_beats <= OWED_W'(reserved));
+      end
+      if (u_dut.ar_issue) begin
+        assert (u_dut.free_r >= BUF_W'(u_dut.burst_len));
+      end
+      if (u_dut.pb_wen) begin
+        assert (reserved != '0);
+      end
+      if (u_dut.live_r) begin
+        assert (rready);
       end
 
-      // Model consistency
-      assert (u_dut.bf_count == OUTSTANDING_W'(open_r + CNT_W'(arvalid)));
-      assert (beats_owed_r == queued_beats - (CNT_W + PBUF_CNT_W)'(beat_r));
+      // Model and fetch agree
+      assert (u_dut.bf_count == (CNT_W - 1)'(open_r + CNT_W'(arvalid)));
+      assert (beats_owed_r >= OWED_W'(open_r));
+      assert (beats_owed_r <= OWED_W'(BUFFER_DEPTH));
+      assert (beats_owed_r + offered_beats <= OWED_W'(BUFFER_DEPTH));
       if (open_r == '0) begin
-        assert (beat_r == '0);
-      end else begin
-        assert (beat_r <= head_len);
-      end
-      for (int k = 0; k < AXI_MAX_OUTSTANDING; k++) begin
-        if (CNT_W'(k) >= open_r) begin
-          assert (len_q_r[k] == '0);
-        end
+        assert (beats_owed_r == '0);
       end
       if (u_dut.ag_active_r) begin
         assert (u_dut.ag_beats_r != '0);
@@ -204,6 +198,31 @@ module kd_pfetch_formal
       end
       if (u_dut.pb_ren) begin
         assert (u_dut.avail_r != '0);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Limits reached
+  // ===========================================================================
+  // A burst held back by the burst limit alone, then by credits alone
+  logic limit_wait;
+  logic credit_wait;
+
+  assign limit_wait  = u_dut.run && u_dut.ag_active_r && u_dut.ar_slot_free && !u_dut.bf_ready
+                    && (u_dut.free_r >= BUF_W'(u_dut.burst_len));
+  assign credit_wait = u_dut.run && u_dut.ag_active_r && u_dut.ar_slot_free && u_dut.bf_ready
+                    && (u_dut.free_r < BUF_W'(u_dut.burst_len));
+
+  always @(posedge i_clk) begin
+    if (!init_r && i_rst_n) begin
+      cover (u_dut.bf_count == (CNT_W - 1)'(MAX_OUTSTANDING));
+      cover (limit_wait);
+      cover (credit_wait);
+      cover (u_dut.free_r == '0);
+      cover (u_dut.pb_wen && (u_dut.free_r == '0));
+      if (COVER_FULL_DATA) begin
+        cover (u_dut.avail_r == BUF_W'(BUFFER_DEPTH));
       end
     end
   end

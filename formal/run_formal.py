@@ -19,16 +19,19 @@ HERE = Path(__file__).resolve().parent
 
 # Proof name, sby file, task or None
 PROOFS = [
-    ("fifo-d1",       "fifo.sby",          "d1"),
-    ("fifo-d3",       "fifo.sby",          "d3"),
-    ("skid",          "skid.sby",          None),
-    ("net-router",    "router.sby",        None),
-    ("regbus",        "regbus.sby",        None),
-    ("regacc",        "regacc.sby",        None),
-    ("rsp-sink",      "rsp_sink.sby",      None),
-    ("pfetch",        "pfetch.sby",        None),
-    ("collar-repair", "collar_repair.sby", None),
-    ("ict-clear",     "ict_clear.sby",     None),
+    ("fifo-d1",            "fifo.sby",          "d1"),
+    ("fifo-d3",            "fifo.sby",          "d3"),
+    ("skid",               "skid.sby",          None),
+    ("net-router",         "router.sby",        None),
+    ("regbus",             "regbus.sby",        None),
+    ("regacc",             "regacc.sby",        None),
+    ("rsp-sink",           "rsp_sink.sby",      None),
+    ("pfetch",             "pfetch.sby",        "prove"),
+    ("pfetch-cover",       "pfetch.sby",        "cover"),
+    ("pfetch-small",       "pfetch.sby",        "small"),
+    ("pfetch-small-cover", "pfetch.sby",        "small_cover"),
+    ("collar-repair",      "collar_repair.sby", None),
+    ("ict-clear",          "ict_clear.sby",     None),
 ]
 
 
