@@ -82,6 +82,7 @@ module tb_kd_net_router;
   flit_t       exp_q [FANOUT][$];
   int          ready_pct [FANOUT];
   int unsigned out_xfers [FANOUT];
+  bit          ready_gap_one = 1'b0;
 
   always @(posedge clk) begin
     for (int j = 0; j < FANOUT; j++) begin
@@ -99,7 +100,9 @@ module tb_kd_net_router;
           end
         end
       end
-      out_ready[j] <= ($urandom_range(99) < ready_pct[j]);
+      // With ready_gap_one, ready is never low two cycles in a row, the
+      // condition under which the router's delivery bound is checked
+      out_ready[j] <= ($urandom_range(99) < ready_pct[j]) || (ready_gap_one && !out_ready[j]);
     end
   end
 
@@ -188,6 +191,16 @@ module tb_kd_net_router;
       end
       drain();
     end
+
+    // Heavy stalls, ready low at most one cycle at a time
+    ready_gap_one = 1'b1;
+    for (int j = 0; j < FANOUT; j++) ready_pct[j] = $urandom_range(30);
+    in_gap_pct = 0;
+    for (int p = 0; p < 150; p++) begin
+      send_packet(rand_mask(), $urandom_range(12));
+    end
+    drain();
+    ready_gap_one = 1'b0;
 
     // Throughput: broadcast with every output ready
     begin
