@@ -23,7 +23,11 @@ module, so Verilator checks it in every simulation with assertions on.
 
 A proof by induction (``mode prove``) holds for every reachable state. A
 bounded proof (``mode bmc``) holds for every input sequence up to its depth
-from reset and says nothing beyond it.
+from reset and says nothing beyond it. Where SMT k-induction is used, the
+harness asserts the invariants that make the step inductive, and these are
+proved along with the property. A cover run (``mode cover``) searches from
+reset for a trace to each cover statement of its harness, and shows that the
+limits a proof is about are reached with its sizes and assumptions.
 
 2. Proofs
 =========
@@ -33,43 +37,92 @@ from reset and says nothing beyond it.
 
 The proofs and their properties are listed in the following table.
 
-===============  ====================  ===========================================
-Proof            Module and size       Properties
-===============  ====================  ===========================================
-fifo-d1          ``kd_fifo``, depth 1  Every word leaves once and in order
-fifo-d3          ``kd_fifo``, depth 3  (words carry their sequence number), no
-                                       write when full, counts match the contents
-skid             ``kd_skid``           As for the FIFO, at most two words held,
-                                       ready low only when both are held
-net-router       ``kd_net_router``,    Every output delivers only the flits of
-                 router 0, outputs 0   the packets that select it, each once, in
-                 and 1 selectable      arrival order and without a gap, with
-                                       ``last``, ``abort`` and data unchanged,
-                                       and headers only after their mask
-regbus           ``kd_regbus``, block  One grant at a time and only when idle,
-                 latency 1 or 2        one answer per grant to its owner, grant
-                                       within ``8+2L`` and answer within
-                                       ``11+3L`` cycles of raising valid
-regacc           ``kd_tap`` and        No access replayed or lost across
-                 ``kd_tap_bridge``,    Test-Logic-Reset or TRST, at most one in
-                 TCK and i_clk free    flight, the bus request equals the word
-                                       of the Update-DR that started it
-rsp-sink         ``kd_rsp_sink``       The FIFO level grows only by whole good
-                                       packets that fit, and DROP_COUNT equals
-                                       the good packets that did not fit
-pfetch           ``kd_pfetch``         At most 16 bursts offered or in flight,
-                                       buffer credits never above the buffer,
-                                       beats owed by AXI never above the credits
-                                       reserved for them
-collar-repair    ``kd_collar_repair``, A retired spare never matches an address
-                 2 rows, 2 columns     (row enable low, column one-hot vector
-                                       zero from the next cycle)
-ict-clear        ``kd_ict``, package   After every reset the sequencer clears the
-                 sizes (528 lanes,     faulty-lane table before it adds the first
-                 64 table entries)     entry
-===============  ====================  ===========================================
+==================  =====================  ========================================
+Proof               Module and size        Properties
+==================  =====================  ========================================
+fifo-d1             ``kd_fifo``, depth 1   Every word leaves once and in order
+fifo-d3             ``kd_fifo``, depth 3   (words carry their sequence number), no
+                                           write when full, counts match the
+                                           contents
+skid                ``kd_skid``            As for the FIFO, at most two words
+                                           held, ready low only when both are held
+net-router          ``kd_net_router``,     Every flit leaves only the outputs its
+                    router 0, outputs 0    packet selects, at most once each,
+                    and 1 selectable,      unchanged, after every earlier flit for
+                    shipped buffer depths  that output, and a header only once its
+                                           mask flit is taken. Outputs stall freely
+net-router-bound    As net-router          With no output ready low for more than
+                                           one cycle in a row, every selected
+                                           output delivers the flit at most 31
+                                           cycles after it is taken
+net-router-gap3     As net-router          As net-router-bound with gaps of up to
+                                           three cycles, at most 57 cycles
+net-router-cover    As net-router          Cover run, see section 2.4
+regbus              ``kd_regbus``, block   One grant at a time and only when idle,
+                    latency 1 or 2         one answer per grant to its owner,
+                                           grant within ``8+2L`` and answer within
+                                           ``11+3L`` cycles of raising valid
+regacc              ``kd_tap`` and         No access replayed or lost across
+                    ``kd_tap_bridge``,     Test-Logic-Reset or TRST, at most one
+                    TCK and i_clk free     in flight, the bus request equals the
+                                           word of the Update-DR that started it
+rsp-sink            ``kd_rsp_sink``        The FIFO level grows only by whole good
+                                           packets that fit, and DROP_COUNT equals
+                                           the good packets that did not fit
+pfetch              ``kd_pfetch``,         At most 16 bursts offered or in flight,
+                    16 bursts, 256-entry   a burst issued only when the buffer has
+                    buffer (shipped)       credits for all its beats, beats owed
+                                           by AXI never above the credits reserved
+                                           for them, no buffer write without a
+                                           reserved entry, RREADY high after reset
+pfetch-cover        As pfetch              Cover run, see section 2.4
+pfetch-small        ``kd_pfetch``,         As pfetch
+                    4 bursts, 32-entry
+                    buffer
+pfetch-small-cover  As pfetch-small        Cover run, see section 2.4
+collar-repair       ``kd_collar_repair``,  A retired spare never matches an
+                    2 rows, 2 columns      address (row enable low, column
+                                           one-hot vector zero from the next cycle)
+ict-clear           ``kd_ict``, package    After every reset the sequencer clears
+                    sizes (528 lanes,      the faulty-lane table before it adds
+                    64 table entries)      the first entry
+==================  =====================  ========================================
 
-2.2 Assumptions
+The reduced fetch sizes are set through the ``MAX_OUTSTANDING`` and
+``BUFFER_DEPTH`` parameters of ``kd_pfetch``, whose defaults are the shipped
+values. The buffer depth must be a power of two of at least 16 entries.
+
+2.2 Runs
+--------
+
+The runs of ``make formal`` on this revision are listed in the following
+table. Times are wall-clock on the shared 8-core machine while other builds
+were running.
+
+==================  =======  ====================  ==============  ========
+Proof               Mode     Depth                 Engine          Time (s)
+==================  =======  ====================  ==============  ========
+fifo-d1             prove    induction             abc pdr         1
+fifo-d3             prove    induction             abc pdr         1
+skid                prove    induction             abc pdr         1
+net-router          prove    k-induction, depth 3  smtbmc yices    30
+net-router-bound    prove    k-induction, depth 3  smtbmc yices    33
+net-router-gap3     prove    k-induction, depth 3  smtbmc yices    57
+net-router-cover    cover    30 cycles             smtbmc yices    7
+regbus              prove    induction             abc pdr         5
+regacc              prove    induction             abc pdr         20
+rsp-sink            prove    k-induction, depth 3  smtbmc yices    1
+pfetch              prove    k-induction, depth 4  smtbmc yices    3
+pfetch-cover        cover    24 cycles             smtbmc yices    8
+pfetch-small        prove    k-induction, depth 4  smtbmc yices    2
+pfetch-small-cover  cover    45 cycles             smtbmc yices    14
+collar-repair       prove    induction             abc pdr         1
+ict-clear           prove    induction             abc pdr         12
+==================  =======  ====================  ==============  ========
+
+The whole run took 3 minutes 17 seconds.
+
+2.3 Assumptions
 ---------------
 
 Every harness starts with reset held low and keeps each handshake rule of
@@ -86,18 +139,18 @@ these:
   allow. Without that assumption the proof fails: a lock that sets during
   Capture-DR and clears before Update-DR leaves the capture-busy flag clear,
   and the Update-DR starts a second access while one is in flight.
-* net-router: one reset at the start; the input holds a refused flit; the
-  mask selects outputs 0 and 1 only, which still makes two outputs contend.
-  The proof is bounded, so it shows no loss only for flits that an output
-  delivers after them. That every selected flit is delivered is left to the
-  router tests.
-* pfetch: the AXI slave returns each burst with the length it was given, in
-  order. Descriptors are shorter than 4,096 words and below address
-  ``0x10000``. The pattern buffer read data is a free input, because no
-  control decision depends on it. The proof is bounded, and within its bound
-  fewer than 16 bursts can be issued, so it checks the credit rules but does
-  not reach the burst limit. The limit rests on the burst queue, whose depth
-  is 16, and on the FIFO proof.
+* net-router: one reset at the start, and the input holds a refused flit.
+  The mask selects outputs 0 and 1 only, which still makes two outputs
+  contend, and the other six outputs are checked to stay empty. For the
+  bound proofs, no selected output holds ready low for more than one cycle
+  in a row (three for net-router-gap3) while the tracked flit is owed.
+  Before that, outputs stall freely.
+* pfetch: the AXI slave answers only bursts it has taken. It may spread the
+  beats it owes over its open bursts in any way that gives each open burst
+  at least one beat and closes the last one with the last owed beat, so a
+  slave that keeps to each burst length is one case. Descriptors, register
+  accesses, lock, AXI ready and the root side are free. The pattern buffer
+  read data is a free input, because no control decision depends on it.
 * rsp-sink: the response FIFO depth is the package value, because the depth
   is not a module parameter. The proof closes by induction, so the depth
   does not change its run time. The RAM read data is a free input.
@@ -106,6 +159,71 @@ these:
   of a run and a start right after reset are covered. Registers without a
   reset start from any value. The proof needs the sequencer to be idle with
   its compare stages empty while the clear is owed, and asserts that as well.
+
+2.4 Router delivery
+-------------------
+
+The router harness marks two flits of its choice with data bits that the
+router never reads, the second taken after the first. Because the choice is
+free, what is proved for the two holds for every pair of flits. The harness
+also writes into each flit its position in the packet and its packet's
+select, so the invariants can follow the framing through the input buffer
+and the stage. The order proof shows that a marked flit appears only on the
+outputs its packet selects, at most once on each and unchanged, and that on
+a shared output the first marked flit leaves before the second. The bound
+proofs add that each selected output delivers it, which together gives every
+flit exactly once and in order.
+
+The bound proofs count the cycles the first marked flit has been owed, from
+the cycle after it is taken (for a header, after its mask flit is taken).
+The harness computes an upper bound on the cycles still needed from the
+flits ahead of it, the output occupancy and each output's run of low ready,
+and proves that this bound falls by at least one every cycle. With a ready
+gap of at most ``G`` cycles the flit leaves every selected output at most
+``5 + 13(G+1)`` cycles after the cycle it is taken in. The bound allows one
+cycle to enter the input buffer, one stage cycle for each of the three flits
+that can be ahead on the input side and for the flit itself, six deliveries
+on a full output to make room, and seven deliveries on its output path up to
+and including its own, each within ``G+1`` cycles.
+
+``kd_net_router`` carries the same checks for simulation. It counts the
+flits owed to each output from the input framing, follows one flit at a
+time, and asserts ``a_deliver_owed``, ``a_deliver_in_order`` and
+``a_deliver_bound`` (gap of one cycle, 31 cycles). The router unit test has a
+phase in which no output holds ready low for two cycles in a row, and its
+longest delivery there is 19 cycles after the take. ``kd_pfetch`` asserts
+``a_owed_within_credit`` from its own AXI handshakes.
+
+2.5 Covers
+----------
+
+A cover run passes only when every cover statement of its harness is
+reached. The cover statements and the first step at which each was reached
+are listed in the following table.
+
+==================  ================================================  ======
+Run                 Cover statement                                   Step
+==================  ================================================  ======
+pfetch-cover        16 bursts offered or in flight                    21
+pfetch-cover        A burst held back by the burst limit alone        21
+pfetch-cover        A burst held back by buffer credits alone         21
+pfetch-cover        No free buffer entry                              21
+pfetch-cover        A buffer write with no free entry                 21
+pfetch-small-cover  The five above, at 4 bursts and 32 entries        7 to 10
+pfetch-small-cover  Every buffer entry written and unread             41
+net-router-cover    Both marked flits delivered on a shared output    10
+net-router-cover    The first marked flit delivered on both outputs   11
+net-router-cover    The first owed while the input buffer holds its   16
+                    limit of three flits
+net-router-cover    The first owed while the output 0 FIFO is full    14
+net-router-cover    The first owed for 12 cycles                      24
+==================  ================================================  ======
+
+A buffer full of unread beats at the shipped depth needs about 280 cycles
+from reset. A cover run at the shipped sizes reached only step 97 in 11
+minutes, so that state is covered at the reduced sizes. A cover search at
+depth 50 found the first marked flit owed for 18 cycles, 19 cycles after its
+take, in 3 minutes, and a search for 22 cycles did not finish in 10 minutes.
 
 3. Mutant proofs
 ================
@@ -152,5 +270,8 @@ driver proof fails when the sequencer's clear at start is removed.
 ``PASS <name>`` or ``FAIL <name>`` line each, after a line with the mode,
 depth, engine, time and sby status. A proof passes only when sby reports
 PASS. A failure, an induction that does not close, an error or a time-out
-is a FAIL. Work folders and logs go to ``build/formal/``. Names of proofs
-can be given to run a subset, for example ``make formal FORMAL_PROOFS=regbus``.
+is a FAIL, and so is a cover run in which a cover statement of the design is
+not reached. The runner counts the cover statements in the model that sby
+builds, so a cover that is never reached cannot pass unnoticed. Work
+folders and logs go to ``build/formal/``. Names of proofs can be given to
+run a subset, for example ``make formal FORMAL_PROOFS=regbus``.
