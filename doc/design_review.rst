@@ -162,3 +162,8 @@ The findings are listed in the following table.
      - Both constraint files declared i_clk and TCK asynchronous, so the held REGACC words, the instance strap and the lock set had no bound, and a layout could skew a held word past the synchronized toggle that qualifies it.
      - Every path between the clocks is bounded by one period of the receiving clock without clock latency. False paths remain only into the first stage of each synchronizer, and the constraints stop when a synchronizer pattern matches nothing.
      - ``make synth`` (``crossings.rpt`` of kd_top, a run fails on a crossing path outside every listed section)
+   * - R-13
+     - Lesser
+     - The pattern fetch proof was bounded to 12 cycles, in which 16 bursts cannot be in flight, so the burst limit and the buffer credit bound were never reached. The router proof showed order and framing but not that every selected output receives every flit.
+     - Fetch is proved by k-induction at the shipped sizes and at 4 bursts and 32 entries, with cover runs that reach the burst limit, the credit limit and a full buffer. The router is proved by k-induction with two tracked flits: each is delivered once to every selected output, in order, and within ``5 + 13(G+1)`` cycles while no output holds ready low for more than ``G`` cycles.
+     - ``make formal`` (pfetch, pfetch-cover, pfetch-small, pfetch-small-cover, net-router, net-router-bound, net-router-gap3, net-router-cover), ``make test-far`` (router delivery assertions)
