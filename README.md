@@ -103,6 +103,8 @@ The main make targets are listed in the following table.
 | `gls` | Gate-level simulation of the synthesized netlists, outside CI |
 | `model` | Murphi models of the REGACC crossing and the root ordering, outside CI |
 | `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch, collar repair and the interconnect table clear (`doc/formal.rst`); run by `make ci` |
+| `equiv-mbist` | Sequential equivalence of the split March controller with its single-module form (`doc/formal.rst`, section 4.1), outside CI |
+| `synth-sta` | Timing and crossing report of the last synthesized netlists again, outside CI |
 
 ## Coverage
 
@@ -203,7 +205,7 @@ target that produced it.
 | A2 on the eleven-net example of the boundary-scan controller thesis (section 4.4.2.6), shorts {1,5}, {2,6} and {7,10} | the example's 12 vectors and diagnosis | every drive and response of the 12 vectors as in the example, diagnosis exact | `ict-ci` (`ict-thesis`) |
 | OpenOCD over remote_bitbang to four chained quadrants | enumerates four TAPs with their IDCODEs | passes | `openocd` |
 | Line and branch coverage, every suite but the memory bench | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `ci` (`cov-report`) |
-| SymbiYosys proofs | every proof passes | 10 of 10 | `formal` |
+| SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
 | Mutants of the CI subset | killed or proved equivalent, at most two waived | 32 of 32 (29 killed, 3 proved), M023 and M054 waived outside the subset | `mutants-ci` |
 | Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,453.9 ps | `synth` |
 | Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 10 of 14 runs pass, 4 without figures | `pnr` |
@@ -337,21 +339,40 @@ wall-clock on the shared machine while a layout was running.
 
 ### Formal proofs
 
-`make formal` (`doc/formal.rst`, run by `make ci`) gave the following on a
-lightly loaded machine. An undecided or failing proof is a FAIL line, and
-each proof stops at 600 s.
+`make formal` (`doc/formal.rst`, run by `make ci`) gave the following on the
+shared machine while other builds ran. An undecided or failing proof, and a
+cover run with a cover statement not reached, is a FAIL line, and each proof
+stops at 600 s.
 
 | Proof | Mode | Depth | Engine | Time (s) | Result |
 |---|---|---|---|---|---|
-| fifo-d1, fifo-d3 | prove | induction | abc pdr | 1, 2 | PASS |
+| fifo-d1, fifo-d3 | prove | induction | abc pdr | 1, 1 | PASS |
 | skid | prove | induction | abc pdr | 1 | PASS |
-| net-router (2 of 8 outputs selectable) | bmc | bounded to 12 cycles | abc bmc3 | 4 | PASS |
-| regbus | prove | induction | abc pdr | 7 | PASS |
-| regacc (kd_tap and kd_tap_bridge, two free clocks) | prove | induction | abc pdr | 38 | PASS |
-| rsp-sink | prove | k-induction, depth 3 | smtbmc yices | 2 | PASS |
-| pfetch | bmc | bounded to 12 cycles | abc bmc3 | 9 | PASS |
+| net-router, order and framing (2 of 8 outputs selectable, two tracked flits) | prove | k-induction, depth 3 | smtbmc yices | 30 | PASS |
+| net-router-bound, delivery within 31 cycles, ready gaps of one cycle | prove | k-induction, depth 3 | smtbmc yices | 33 | PASS |
+| net-router-gap3, delivery within 57 cycles, ready gaps of three cycles | prove | k-induction, depth 3 | smtbmc yices | 57 | PASS |
+| net-router-cover, shared output, full input and output buffers | cover | 30 cycles | smtbmc yices | 7 | PASS |
+| regbus | prove | induction | abc pdr | 5 | PASS |
+| regacc (kd_tap and kd_tap_bridge, two free clocks) | prove | induction | abc pdr | 20 | PASS |
+| rsp-sink | prove | k-induction, depth 3 | smtbmc yices | 1 | PASS |
+| pfetch, burst limit and credit bound at 16 bursts and 256 entries | prove | k-induction, depth 4 | smtbmc yices | 3 | PASS |
+| pfetch-cover, 16 bursts in flight, credit limit, no free entry | cover | 24 cycles | smtbmc yices | 8 | PASS |
+| pfetch-small, the same at 4 bursts and 32 entries | prove | k-induction, depth 4 | smtbmc yices | 2 | PASS |
+| pfetch-small-cover, every entry written and unread | cover | 45 cycles | smtbmc yices | 14 | PASS |
 | collar-repair | prove | induction | abc pdr | 1 | PASS |
-| ict-clear (kd_ict at package sizes) | prove | induction | abc pdr | 28 to 47 (loaded machine) | PASS |
+| ict-clear (kd_ict at package sizes) | prove | induction | abc pdr | 12 | PASS |
+
+The reduced fetch sizes are the parameters `MAX_OUTSTANDING` and
+`BUFFER_DEPTH` of `kd_pfetch`, whose defaults are the shipped 16 bursts and
+256 entries. A buffer full of unread beats at the shipped depth needs about
+280 cycles from reset, beyond a cover search, so that state is covered at
+the reduced sizes.
+
+`make equiv-mbist` (outside CI) proves the March controller, split into
+`kd_mbist_ctrl` with its register, verdict, fail log and read-back blocks,
+equal to its single-module form at the commit before the split. A miter of
+the two flattened designs goes to ABC `dprove`, whose induction closed it
+in 45 s (`doc/formal.rst`, section 4.1).
 
 ### Suite times
 
@@ -394,10 +415,9 @@ suites run side by side, and the mutants run four rows at a time.
 - kd_top netlist gate-level runs use Icarus and a short top-level test
   (`kd_gls_top`), because Verilator's front end does not finish on the flat
   netlist.
-- The router and fetch proofs are bounded to 12 cycles. In 12 cycles the
-  fetch cannot have 16 bursts in flight, so the burst limit is not reached,
-  and the router proof shows order and framing but not that every selected
-  flit is delivered.
+- The router delivery bound is proved for outputs that hold ready low for
+  at most one or three cycles in a row. With free stalls the router proof
+  shows order and at most one delivery of each flit, not delivery itself.
 - The REGACC proof assumes that the lock never clears once set. A lock that
   rose in Capture-DR and cleared before Update-DR would let a second access
   start while one is in flight. The lock clears only at power-on reset, so
