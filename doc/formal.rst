@@ -57,7 +57,7 @@ net-router-bound    As net-router          With no output ready low for more tha
                                            cycles after it is taken
 net-router-gap3     As net-router          As net-router-bound with gaps of up to
                                            three cycles, at most 57 cycles
-net-router-cover    As net-router          Cover run, see section 2.4
+net-router-cover    As net-router          Cover run, see section 2.5
 regbus              ``kd_regbus``, block   One grant at a time and only when idle,
                     latency 1 or 2         one answer per grant to its owner,
                                            grant within ``8+2L`` and answer within
@@ -75,11 +75,11 @@ pfetch              ``kd_pfetch``,         At most 16 bursts offered or in fligh
                                            by AXI never above the credits reserved
                                            for them, no buffer write without a
                                            reserved entry, RREADY high after reset
-pfetch-cover        As pfetch              Cover run, see section 2.4
+pfetch-cover        As pfetch              Cover run, see section 2.5
 pfetch-small        ``kd_pfetch``,         As pfetch
                     4 bursts, 32-entry
                     buffer
-pfetch-small-cover  As pfetch-small        Cover run, see section 2.4
+pfetch-small-cover  As pfetch-small        Cover run, see section 2.5
 collar-repair       ``kd_collar_repair``,  A retired spare never matches an
                     2 rows, 2 columns      address (row enable low, column
                                            one-hot vector zero from the next cycle)
