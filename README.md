@@ -214,7 +214,9 @@ Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock
 (`make synth`) gave the following on this revision's RTL. This is timing
 after synthesis, with ideal clocks and no wire parasitics. The columns
 before the data-path reset came off give the revision before, in which
-every data register had a synchronous reset.
+every data register had a synchronous reset. The kd_top run was made before
+the March controller was split into blocks, a change that `make
+equiv-mbist` proves leaves its behaviour equal.
 
 | Top | Cells | Area (µm²) | Worst slack (ps) | Cells before | Worst slack before (ps) |
 |---|---|---|---|---|---|
@@ -260,7 +262,7 @@ the fast (BC) corner after routing, with extracted parasitics.
 and target. `PNR_RUNS` selects runs, and `make pnr-report` reads the reports
 of runs already made.
 
-kd_top synthesizes to about 187,000 cells, more than the 40,000 up to which
+kd_top synthesizes to about 170,000 cells, more than the 40,000 up to which
 a block is laid out whole, so it is laid out unit by unit: kd_tap,
 kd_apb_slave, kd_tap_bridge, kd_regbus and kd_glb_regs (the TAP with the
 register bus and global registers), kd_fuse_ctrl, kd_mbist_ctrl (one March
@@ -278,8 +280,11 @@ synthesis when hold repair reached the resizer's buffer limit.
 The runs that finished are given in the following table. Slacks are in ps.
 Every run that finished has every net routed, no router DRC violation and no
 negative setup or hold slack at either corner. The RTL column says whether
-the run used this revision's RTL or the one before the data-path registers,
-the FIFO storage and the RAM read registers gained their reset.
+the run used the RTL of this revision, in which data registers carry no
+reset, or the earlier revision in which they all had a synchronous reset.
+kd_net_router was laid out before its simulation-only delivery assertions
+were added, which synthesis does not read, so its netlist is that of this
+revision.
 
 | Run | Cells | Area (µm²) | WC setup | WC hold | BC setup | BC hold | Wall time (s) | RTL |
 |---|---|---|---|---|---|---|---|---|
@@ -289,17 +294,28 @@ the FIFO storage and the RAM read registers gained their reset.
 | kd_regbus | 1,321 | 159.0 | +1,276.2 | +48.2 | +1,441.0 | +49.0 | 1,006 | this revision (unchanged) |
 | kd_glb_regs | 430 | 55.7 | +1,746.1 | +62.0 | +1,947.1 | +52.7 | 618 | this revision (unchanged) |
 | kd_fuse_ctrl | 6,780 | 926.3 | +1,195.0 | +57.9 | +1,654.4 | +48.0 | 2,205 | this revision (unchanged) |
-| kd_mbist_ctrl | 15,366 | 2,225.0 | +1,326.9 | +47.5 | +1,741.6 | +40.2 | 2,455 | before the data-path reset |
-| kd_net_router | 12,321 | 1,781.7 | +1,201.1 | +47.3 | +1,710.1 | +30.8 | 2,074 | this revision |
-| kd_scan_ep | 20,483 | 2,914.2 | +637.6 | +58.3 | +1,383.7 | +27.2 | 6,443 | before the data-path reset |
-| kd_mem_collar 4,096×72 | 27,415 | 3,701.9 | +685.7 | +58.6 | +1,363.4 | +27.8 | 5,702 | before the data-path reset |
+| kd_proc_top (55% utilization) | 16,961 | 16,386.2 (6 macros) | +1,199.0 | +71.3 | +1,649.3 | +38.9 | 2,122 | this revision |
+| kd_mbist_ctrl (split) | 15,663 | 2,247.1 | +1,259.1 | +52.3 | +1,719.5 | +38.7 | 1,862 | this revision |
+| kd_net_router | 11,195 | 1,656.7 | +1,222.2 | +47.8 | +1,719.3 | +27.0 | 2,328 | this revision |
+| kd_scan_ep | 20,483 | 2,914.2 | +637.6 | +58.3 | +1,383.7 | +27.2 | 6,443 | earlier revision |
+| kd_mem_collar 4,096×72 | 27,415 | 3,701.9 | +685.7 | +58.6 | +1,363.4 | +27.8 | 5,702 | earlier revision |
 
-The other runs have no figures. They are listed in the following table.
+kd_proc_top's first run at the default 40% utilization was killed for
+memory at 40% of its first detailed-routing pass (10.7 GB) while a CI run
+shared the machine. Its die is mostly the program RAM tiles, so it is now
+laid out at 55% (`PNR_UTIL_kd_proc_top` in `syn/pnr/pnr.mk`), where its
+detailed routing peaked near 10 GB and finished.
 
-| Run | State |
-|---|---|
-| kd_proc_top | Killed for lack of memory in its first detailed-routing pass (10.5 GB, 90% done, 2,660 violations left), while other builds shared the machine; not rerun |
-| kd_ict, kd_net_hub, kd_mem_collar 16,384×144 | Not run in the time |
+The other runs have no figures on this revision. They are listed in the
+following table with their best figure.
+
+| Run | State | Best figure |
+|---|---|---|
+| kd_ict | Started after the others, not finished | none |
+| kd_net_hub | Not run | none |
+| kd_scan_ep | Not rerun on this revision | the earlier revision above |
+| kd_mem_collar 4,096×72 | Not rerun on this revision | the earlier revision above |
+| kd_mem_collar 16,384×144 | Not run | none, synthesis only (+1,166.2 ps) |
 
 ### Gate-level simulation
 
@@ -331,8 +347,8 @@ wall-clock on the shared machine while a layout was running.
 
 | Target | Test | Netlist | Seeds | Result | Time, memory |
 |---|---|---|---|---|---|
-| `gls-xcheck` (Icarus) | From X, every control output known in each of the 8,000 cycles after reset, and the functional reset released | kd_top of this revision from `make synth`, 186,647 cells | 1 | PASS | about 10 min, 1.7 GB |
-| `gls-top` (Icarus) | `kd_gls_top`, 56 checks in 7,891 cycles | kd_top of this revision from `make synth`, 186,647 cells | 1 | PASS | about 10 min, 1.7 GB |
+| `gls-xcheck` (Icarus) | From X, every control output known in each of the 8,000 cycles after reset, and the functional reset released | kd_top from `make synth` with the data-path resets taken off, before the March controller split, 169,412 cells | 1 | PASS | 39 min for both runs on a loaded machine |
+| `gls-top` (Icarus) | `kd_gls_top`, 56 checks in 7,891 cycles | the same netlist | 1 | PASS | |
 | `gls-units` (Verilator) | tb_kd_scan_ep | kd_scan_ep before the data-path reset, 20,924 cells, synthesized by its layout run | 1, 2 | PASS | 2 min with both seeds, 0.4 GB |
 | `gls-units` (Verilator) | tb_kd_net_router, router 1 | kd_net_router of this revision, synthesized by its layout run | 1 | PASS | |
 | `gls-units` for the other laid-out units | | | | Not run, no layout netlist | |
