@@ -34,10 +34,8 @@ all: lint elab test
 # without coverage.
 CI_COVERAGE ?= 1
 
-# The quadrant memory bench runs without coverage in CI. Built with coverage
-# it runs about 30 cycles a second and its group alone would take near an
-# hour, while the March unit bench covers the same RTL. `make coverage`
-# includes it.
+# The quadrant memory bench runs without coverage in CI, because the March
+# unit bench covers the same RTL. `make coverage` includes it.
 CI_PLAIN_SUITES := test-mem+perf-march
 CI_COV_SUITES   := $(filter-out $(CI_PLAIN_SUITES),$(TEST_SUITES))
 

@@ -65,8 +65,9 @@ SymbiYosys proofs, every test suite, the coverage report and 32 of the
 mutants, and ends with the line `N passed, N failed`. Every suite but the
 quadrant memory bench (`test-mem`, `perf-march`) is built with coverage, and
 those runs count as the test run. The memory bench runs without coverage in
-CI because it simulates about 30 cycles a second with it, against 700
-without, and the March unit bench covers the same RTL. The proof results and
+CI, because the March unit bench covers the same RTL. The whole `make
+coverage`, which builds it with coverage, found no point that only the
+memory bench hits (Measured coverage). The proof results and
 the whole coverage report are printed in the log, and each suite's output is
 kept in `build/logs/`. The suites start longest first, four side by side.
 `make ci CI_COVERAGE=0` runs every suite without coverage and skips the
@@ -148,26 +149,38 @@ carries coverage code. They are listed in the following table.
 
 ### Measured coverage
 
-The figures below come from the clean-clone `make ci` run of this revision,
-which builds every suite of `make test` with coverage except the quadrant
-memory bench (`test-mem`, `perf-march`). `openocd` carries no data.
-Verilator counts one line point per block of statements, so the counts are
-blocks rather than source lines. The figures by unit are given in the
-following table.
+Two runs give the figures below. The whole `make coverage`, which builds
+every suite of `make test` with coverage, the quadrant memory bench
+included, ran once on the release RTL (revision before the fetch proof
+parameters and the router's simulation-only delivery checks were added,
+which change no synthesized logic). The clean-clone `make ci` run, which
+builds every suite but the memory bench with coverage, ran on the revision
+before the March controller split. `openocd` carries no data. Verilator
+counts one line point per block of statements, so the counts are blocks
+rather than source lines. The figures by unit are given in the following
+table.
 
-| Unit | Lines | Branches |
-|---|---|---|
-| `rtl/common` | 96.2% (25 of 26) | 97.2% (35 of 36) |
-| `rtl/ep` | 100.0% (119 of 119) | 95.6% (153 of 160) |
-| `rtl/fuse` | 96.3% (130 of 135) | 92.6% (187 of 202) |
-| `rtl/ict` | 99.2% (117 of 118) | 98.9% (188 of 190) |
-| `rtl/mbist` | 98.9% (263 of 266) | 99.0% (289 of 292) |
-| `rtl/net` | 100.0% (108 of 108) | 100.0% (148 of 148) |
-| `rtl/proc` | 99.4% (172 of 173) | 98.0% (243 of 248) |
-| `rtl/regbus` | 100.0% (40 of 40) | 100.0% (58 of 58) |
-| `rtl/tap` | 100.0% (36 of 36) | 100.0% (40 of 40) |
-| `rtl/top` | 100.0% (1 of 1) | no branch points |
-| Total | 98.9% (1,011 of 1,022) | 97.6% (1,341 of 1,374) |
+| Unit | Lines, whole `make coverage` | Branches, whole `make coverage` | Lines, `make ci` | Branches, `make ci` |
+|---|---|---|---|---|
+| `rtl/common` | 95.7% (22 of 23) | 97.1% (33 of 34) | 95.7% (22 of 23) | 97.1% (33 of 34) |
+| `rtl/ep` | 100.0% (117 of 117) | 95.5% (149 of 156) | 100.0% (117 of 117) | 95.5% (149 of 156) |
+| `rtl/fuse` | 96.3% (130 of 135) | 92.6% (187 of 202) | 96.3% (130 of 135) | 92.6% (187 of 202) |
+| `rtl/ict` | 99.2% (117 of 118) | 98.9% (186 of 188) | 99.2% (117 of 118) | 98.9% (186 of 188) |
+| `rtl/mbist` | 98.9% (263 of 266) | 99.0% (289 of 292) | 98.9% (263 of 266) | 99.0% (287 of 290) |
+| `rtl/net` | 100.0% (107 of 107) | 100.0% (148 of 148) | 100.0% (107 of 107) | 100.0% (148 of 148) |
+| `rtl/proc` | 99.4% (169 of 170) | 98.0% (241 of 246) | 99.4% (169 of 170) | 98.0% (241 of 246) |
+| `rtl/regbus` | 100.0% (40 of 40) | 100.0% (58 of 58) | 100.0% (40 of 40) | 100.0% (58 of 58) |
+| `rtl/tap` | 100.0% (36 of 36) | 100.0% (40 of 40) | 100.0% (36 of 36) | 100.0% (40 of 40) |
+| `rtl/top` | 100.0% (1 of 1) | no branch points | 100.0% (1 of 1) | no branch points |
+| Total | 98.9% (1,002 of 1,013) | 97.6% (1,331 of 1,364) | 98.9% (1,002 of 1,013) | 97.6% (1,329 of 1,362) |
+
+In these runs the memory bench hit no line or branch point that the other
+suites missed: the same points stay unhit in both, because the March unit
+bench runs the same collar and controller RTL. The
+whole `make coverage` took 35 minutes at `JOBS=4` on the 8-core machine
+(86 CPU-minutes), of which the memory bench took 33 minutes with its build.
+Built with coverage, the memory bench ran March at about 250 cycles a
+second (14,414 cycles in 57 s).
 
 All 173 cover points were hit. Each is printed by name with its hit count in
 the report, and the following table sums them by module or covergroup.
@@ -186,10 +199,6 @@ the report, and the following table sums them by module or covergroup.
 | `cg_tap_ir` | 29 | 29 | 1 |
 | `kd_cov_top` | 4 | 4 | 1 |
 
-The whole `make coverage`, with the memory bench, has not been run on this
-revision. Its build of the memory bench with coverage was stopped to leave
-memory for the CI run and the layouts.
-
 ## Measured results
 
 The figures below were measured on this repository. Each names the make
@@ -205,6 +214,7 @@ target that produced it.
 | A2 on the eleven-net example of the boundary-scan controller thesis (section 4.4.2.6), shorts {1,5}, {2,6} and {7,10} | the example's 12 vectors and diagnosis | every drive and response of the 12 vectors as in the example, diagnosis exact | `ict-ci` (`ict-thesis`) |
 | OpenOCD over remote_bitbang to four chained quadrants | enumerates four TAPs with their IDCODEs | passes | `openocd` |
 | Line and branch coverage, every suite but the memory bench | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `ci` (`cov-report`) |
+| Line and branch coverage, every suite with the memory bench | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `coverage` |
 | SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
 | Mutants of the CI subset | killed or proved equivalent, at most two waived | 32 of 32 (29 killed, 3 proved), M023 and M054 waived outside the subset | `mutants-ci` |
 | Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,453.9 ps | `synth` |
@@ -426,8 +436,6 @@ suites run side by side, and the mutants run four rows at a time.
   `mem_full_depth` (164,945 cycles, 315 s) runs only in `make
   test-mem-full`. The same 16,384×144 geometry runs at full depth in `make
   test` on the March unit bench (`full_depth`).
-- `make ci` builds the quadrant memory bench without coverage, and the whole
-  `make coverage` with it has not been run on this revision.
 - kd_top netlist gate-level runs use Icarus and a short top-level test
   (`kd_gls_top`), because Verilator's front end does not finish on the flat
   netlist.
