@@ -402,24 +402,28 @@ in 45 s (`doc/formal.rst`, section 4.1).
 
 ### Suite times
 
-The clean-clone `.ci/run` of this revision, with an empty HOME, took 33
-minutes on the 8-core machine and ended with 453 passed, 0 failed. Two
-layouts ran on the same machine at the time (load average 13 to 15). The
+A clean-clone `.ci/run` with an empty HOME, on the revision in which the
+data-path resets came off, ended with 453 passed, 0 failed. It took 57
+minutes of wall time on the 8-core machine while a layout, a synthesis and
+four helper builds shared it (load average 12 to 22), and 114.5 minutes of
+CPU time (6,613 s user and 254 s system, measured by `/usr/bin/time` over
+the whole run). That is below the 200 CPU-minutes at which a two-core
+machine would need over 100 minutes, so no build was made cheaper. The
 time of each suite, build included, is given in the following table. Four
 suites run side by side, and the mutants run four rows at a time.
 
 | Suite | Time (s) | Suite | Time (s) |
 |---|---|---|---|
-| `test-mem` (no coverage) | 1,721 | `test-proc` | 258 |
-| `test-ict-top` | 1,366 | `test-scan` | 228 |
-| `test-mbist` | 1,001 | `test-lock` | 215 |
-| `mutants-ci` (no coverage) | 878 | `ctl-test` | 205 |
-| `test-top-ctl` | 819 | `ict-ci` | 194 |
-| `formal` | 152 | `test-ra` | 183 |
-| `perf-march` (no coverage) | 104 | `test-hub` | 138 |
-| `test-fuse` | 84 | `test-far` | 68 |
-| `openocd` | 59 | `perf-net` | 26 |
-| `elab`, `lint` | 22, 7 | `cov-report` | 2 |
+| `test-mem` (no coverage) | 3,327 | `test-proc` | 528 |
+| `test-ict-top` | 2,267 | `ctl-test` | 466 |
+| `test-mbist` | 1,622 | `test-scan` | 369 |
+| `test-top-ctl` | 1,598 | `test-lock` | 265 |
+| `mutants-ci` (no coverage) | 1,301 | `test-ra` | 230 |
+| `formal` | 257 | `ict-ci` | 223 |
+| `perf-march` (no coverage) | 103 | `test-hub` | 169 |
+| `test-fuse` | 78 | `openocd` | 69 |
+| `perf-net` | 68 | `test-far` | 67 |
+| `elab`, `lint` | 31, 9 | `cov-report` | 3 |
 
 ## Known issues
 
