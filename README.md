@@ -47,9 +47,9 @@ d2d lanes <------------------------->| interconnect engine, A2, 528 lanes, remap
 
 Every unit is in RTL and wired into `kd_top`. No output is held inactive.
 
-This is not yet release 1.0. A release also passes `make pnr`, and the
-layouts of kd_proc_top, kd_ict, kd_net_hub and the 16,384×144 collar have
-not finished (see Layout under Measured results and Known issues).
+This is not release 1.0. A release also passes `make pnr` on its own RTL,
+and kd_ict, kd_net_hub, kd_scan_ep and both collar sizes have no layout of
+this revision's RTL (see Layout under Measured results and Known issues).
 
 ## Build and test
 
@@ -427,11 +427,14 @@ suites run side by side, and the mutants run four rows at a time.
 
 ## Known issues
 
-- Layout is incomplete. kd_proc_top was killed for lack of memory in
-  detailed routing, and kd_ict, kd_net_hub and kd_mem_collar 16,384×144 were
-  not run, so the block is not signed off at 384 MHz after routing.
-  kd_mbist_ctrl, kd_scan_ep and kd_mem_collar 4,096×72 were laid out on the
-  RTL before the data-path reset (see Layout).
+- Layout is incomplete on this revision's RTL, so the block is not signed
+  off at 384 MHz after routing. kd_ict, kd_net_hub and kd_mem_collar
+  16,384×144 have never been laid out, and kd_scan_ep and kd_mem_collar
+  4,096×72 only on the earlier RTL with data-path resets (see Layout). Each
+  layout takes 30 to 110 minutes, and only one runs at a time.
+- The fetch proof reaches a pattern buffer full of unread beats only at the
+  reduced size of 32 entries. At 256 entries that state needs about 280
+  cycles from reset, beyond the cover search.
 - The quadrant memory bench simulates about 700 cycles a second. Verilator
   gives each of its 128 collars its own copy of the clocked collar code,
   because it names the sampled values of the collar's concurrent assertions
