@@ -262,7 +262,9 @@ Bits     Field     Meaning
 25       kind_m    SHIFT carries a compare mask
 24       capture   SHIFT is followed by a capture
 23:20    flags     Bit 23 zero, bits 22:20 the ``flags`` of the
-                   ``pkt_spec_t``; endpoints ignore them
+                   ``pkt_spec_t``. Bit 20 is ``CMASK``, read only by a
+                   SHIFT in the endpoint's compressed mode. Endpoints
+                   ignore the other flags
 19:0     length    Payload words
 =======  ========  ==========================================================
 
@@ -277,6 +279,12 @@ SHIFT       The present kinds interleaved word by word in the order S, E, M.
             significant bit first, bit ``c`` of a slice for chain ``c``,
             padded with zeros to a whole word. Each kind therefore has
             ``ceil(E*L/32)`` words, and length is that times the kind count.
+            In the endpoint's compressed mode the payload is two chain-mask
+            words when ``CMASK`` is set, then ``W + L`` slices of the
+            present fields S (``CI`` bits), E (8 bits) and M (8 bits) in
+            that order, packed densely, least significant bit first and
+            padded with zeros to a whole word. Length is then ``2*CMASK +
+            ceil((W+L)*SW/32)``, with ``SW`` the slice width.
 CAPTURE     None. Runs one capture sequence.
 READ        One word, the tag. Requests a response packet.
 ==========  ==================================================================
@@ -289,7 +297,9 @@ present a mask bit of 1 includes the bit in the compare, and without M every
 bit is included. A SHIFT whose length differs from the value above sets the
 format error; its payload is consumed and ignored. A flit with ``abort`` ends
 the packet at every receiver, whether or not ``last`` is set; the endpoint sets its abort error and discards
-the partial pattern.
+the partial pattern. The compressed mode, its generator, compactor and
+tables are given in the Network Router and Scan Endpoint specification,
+section 3.
 
 4.3 Response ring
 -----------------
@@ -303,13 +313,19 @@ Word   Name          Content
 =====  ============  =========================================================
 0      TAG           The READ's tag word
 1      STATUS        Bit 0 any fail, bit 1 format error, bit 2 abort error,
-                     bits 15:8 snapshots merged (saturating)
+                     bit 3 logs taken in the compressed mode, bits 15:8
+                     snapshots merged (saturating)
 2      PATTERNS      Patterns compared since the counter was reset
 3      FIRST_PAT     Pattern number of the first failing pattern
-4      FIRST_LOC     Bit 31 valid, bits 21:16 chain, bits 15:0 slice
+4      FIRST_LOC     Bit 31 valid, bits 21:16 chain, bits 15:0 slice. In
+                     the compressed mode bits 18:16 hold the output and
+                     bits 15:0 the shift index
 5      FAIL_COUNT    Failing bits, saturating at all ones
-6      CHAIN_LO      Sticky per-chain fails, chains 31:0
-7      CHAIN_HI      Sticky per-chain fails, chains 63:32
+6      CHAIN_LO      Sticky per-chain fails, chains 31:0. In the
+                     compressed mode bits 7:0 are per-output fails and
+                     bits 31:8 are zero
+7      CHAIN_HI      Sticky per-chain fails, chains 63:32. Zero in the
+                     compressed mode
 =====  ============  =========================================================
 
 The snapshot is taken at the READ's place in the stimulus stream, after every

@@ -6,7 +6,8 @@ The router ``kd_net_router`` and the scan endpoint ``kd_scan_ep`` are the far
 tops of the scan network. Four routers fan the root's stimulus out to 32
 endpoints. Each endpoint unpacks stimulus onto up to 64 scan chains of its
 core, compares the unload under a mask, keeps logs, and answers READ packets
-on the response ring. Their ports are given in the interface specification,
+on the response ring. Section 2 describes the uncompressed mode and section 3
+the compressed mode. Their ports are given in the interface specification,
 sections 3.2 and 3.3. Link protocol, packet formats and the response format
 are in its section 4. Unit constants are in ``kd_ep_pkg``.
 
@@ -79,11 +80,13 @@ takes READ snapshots. A funnel shifter cuts one ``E``-bit slice per kind per
 shift. A shift sequencer drives the core interface and the capture
 sequence. A four-stage compare pipeline accumulates the fails of the current
 SHIFT, which are merged into the logs when the SHIFT completes. A ring stage
-passes response traffic on and inserts the endpoint's own answers.
+passes response traffic on and inserts the endpoint's own answers. In the
+compressed mode (section 3) a ring generator and phase shifter feed the
+chains, and a chain mask and an XOR compactor sit in front of the compare.
 
 The parser starts a packet only when the previous packet has fully taken
 effect: its shifts done, its compares merged, its capture sequence finished
-and any change of ``E`` or ``L`` settled. Packets therefore take effect
+and any change of ``E``, ``L`` or the CONFIG register settled. Packets therefore take effect
 strictly in stream order.
 
 2.2 Packet acceptance
@@ -104,14 +107,16 @@ Type       Accepted when
 =========  ==================================================================
 CONFIG     ``length`` is even
 SHIFT      ``length`` equals ``n * ceil(E*L/32)``, where ``n`` is the number
-           of kinds present (0 to 3)
+           of kinds present (0 to 3). In the compressed mode the length of
+           3.3 applies instead.
 CAPTURE    ``length`` is zero
 READ       ``length`` is one
 other      Never
 =========  ==================================================================
 
-Fields ``flags`` are ignored. The kind bits and the capture bit are used by
-SHIFT only.
+In the uncompressed mode the ``flags`` field is ignored. In the compressed
+mode a SHIFT reads flags bit 0 (3.3), and the other flag bits are ignored.
+The kind bits and the capture bit are used by SHIFT only.
 
 After the check the packet's payload is counted. A payload that ends
 (``last``) before ``length`` words, or runs past them, is a framing error.
@@ -143,11 +148,15 @@ Index  Name      Access  Reset    Fields and range
 0x4    CTRL      WO      \-       Bit 0 clear logs, bit 1 clear pattern
                                   counter (``EP_CTRL_*``); other bits zero.
                                   Pulses, never stored
+0x5    CONFIG    WO      0x100    Bit 0 mode, bits 11:8 ``CI`` 1 to 8, bits
+                                  21:16 ``W`` 0 to 63; other bits zero (3.2)
 =====  ========  ======  =======  ============================================
 
 Clear logs clears the per-chain fails, the first-fail record, the fail count,
 the format error, the abort error and the merge count. Clear pattern counter
 sets the pattern counter to zero. A CTRL write with both bits set does both.
+A legal CONFIG register write that changes the mode clears the logs in the
+same way (3.2).
 A CTRL word also sets the format error if it is illegal, and then does
 nothing. The registers are written only by CONFIG packets and are not
 readable, except through their effect.
@@ -155,8 +164,9 @@ readable, except through their effect.
 2.4 SHIFT
 ---------
 
-A SHIFT runs ``L`` shifts. Each kind present contributes its slice ``k`` to
-shift ``k``. Slice bit ``c`` is bit ``(k*E + c) mod 32`` of the kind's word
+This section and 2.6 describe the uncompressed mode. Payload, timing and
+compare of the compressed mode are given in 3.3 to 3.8. A SHIFT runs ``L``
+shifts. Each kind present contributes its slice ``k`` to shift ``k``. Slice bit ``c`` is bit ``(k*E + c) mod 32`` of the kind's word
 ``floor((k*E + c) / 32)``, counting the kind's own words from zero. The pad
 bits after the last slice are discarded.
 
@@ -218,12 +228,15 @@ synchronous enable or the enable of a latch-based clock gate, never a clock.
 Unload bit ``c`` of shift ``k`` fails exactly when E is present, ``c`` is
 below ``E``, the mask bit is 1 (or M is absent), and the unload bit differs
 from expected slice ``k`` bit ``c``. The unload of a SHIFT is what the core
-captured before that SHIFT, the response to the previous pattern.
+captured before that SHIFT, the response to the previous pattern. In the
+compressed mode the rule of 3.8 takes the place of this one.
 
 2.7 Logs
 --------
 
-The logs are kept as in the following table.
+The logs are kept as in the following table. The compressed mode keeps
+output fails in place of chain fails and records an output in the first
+fail (3.9).
 
 ================  ===========================================================
 Log               Rule
@@ -255,7 +268,7 @@ A READ takes a snapshot of the logs when its tag word is taken. By the rule
 of 2.1 every earlier packet has then taken full effect. The snapshot is
 answered on the ring with the response packet of the interface
 specification, section 4.3. Status bit 0 is set when any chain fail bit is
-set. FIRST_PAT and FIRST_LOC are zero while no first fail is held.
+set. Status bit 3 gives the mode the logs were taken in (3.9). FIRST_PAT and FIRST_LOC are zero while no first fail is held.
 
 The endpoint holds one snapshot waiting to be sent and one being sent. A
 snapshot counts as sent in the cycle the ring starts inserting its header.
@@ -310,13 +323,559 @@ READ work as usual, and the ring is unaffected.
 2.11 Reset
 ----------
 
-Reset returns the CONFIG registers to their reset values, clears the logs,
-the pattern counter and the snapshots, and empties the input FIFO, the bit
-buffers and the ring buffers. A packet being sent on the ring is cut. The
+Reset returns the CONFIG registers to their reset values, which select the
+uncompressed mode. It clears the logs, the pattern counter and the
+snapshots, and empties the input FIFO, the bit buffers and the ring
+buffers. A packet being sent on the ring is cut. The
 endpoints of a quadrant share the hub's functional reset, so this happens
 only when the whole network is reset.
 
-3. Verification
+3. Compressed mode
+==================
+
+3.1 Structure
+-------------
+
+In the compressed mode each slice of a SHIFT carries ``CI`` stimulus bits
+(1 to 8), which are injected into a 32-bit ring generator. A phase shifter
+feeds every chain the XOR of three generator cells. On the unload side a
+chain mask, sent with each SHIFT, blocks chosen chains, and a fixed XOR
+compactor folds the unload of chains 0 to ``E-1`` into ``CO`` (8) compacted
+bits per shift. The expected and mask fields of a slice are 8 bits wide and
+apply to the compacted bits. The generator and the compactor are separate
+modules, because logic BIST will reuse them as its pattern generator and in
+front of its signature register.
+
+The parser, bit buffers, sequencer, compare pipeline, logs and ring serve
+both modes. The uncompressed mode of section 2 is unchanged bit for bit, and
+it still ignores the header flags. It remains the diagnosis mode, because
+its logs name the failing chain.
+
+The tables of this section define the generator, the phase shifter and the
+compactor. Software encodes patterns from them, and the reference model
+types them from here. The generated block of ``kd_ep_pkg`` holds the same
+tables for the RTL, and ``make comp-tables`` checks that the two agree.
+
+3.2 CONFIG register
+-------------------
+
+Register ``CONFIG`` (index 0x5, ``EP_REG_CONFIG``) selects the mode. Its
+fields are given in the following table. The reset value is 0x0000_0100.
+
+=======  =====  =====  =========================================================
+Bits     Field  Reset  Range
+=======  =====  =====  =========================================================
+0        MODE   0      0 uncompressed, 1 compressed (``ep_mode_e``)
+11:8     CI     1      Injector count, 1 to 8
+21:16    W      0      Warm-up cycles, 0 to 63
+others          0      Zero (``CONFIG_LEGAL``)
+=======  =====  =====  =========================================================
+
+A data word with ``CI`` of 0 or above 8, or with any other bit set, is
+illegal. Like every illegal CONFIG pair (2.3) it is ignored whole and sets
+the format error. ``CI`` and ``W`` are checked and stored in both modes and
+used only in the compressed mode.
+
+A legal write whose ``MODE`` differs from the stored one clears the logs
+exactly as a CTRL clear logs does (2.3), so the logs never mix the two modes.
+The pattern counter is kept. A legal write that leaves ``MODE`` as it is
+clears nothing, even when it changes ``CI`` or ``W``. A snapshot taken
+before the write is sent as it was taken.
+
+A change of ``MODE``, ``CI`` or ``W`` applies from the next packet. As for
+``E`` and ``L``, the parser starts no packet until the length check of 3.3
+reflects the new values (2.1).
+
+3.3 Header flag and payload
+---------------------------
+
+Header bit 20 (``pkt_hdr_t`` flags bit 0, ``HDR_FLAG_CMASK``) is the
+chain-mask flag ``CMASK``. The root copies it from ``pkt_spec_t`` flags bit
+0, which is bit 0 of the imm16 of ENQ and SEND, so pattern fetch and the
+root need no change. Only a SHIFT in the compressed mode reads ``CMASK``.
+Header bits 23:21, the flags of other packet types and every flag in the
+uncompressed mode are ignored.
+
+The payload of a compressed SHIFT is laid out as in the following table.
+
+==============================  ===============================================
+Words                           Content
+==============================  ===============================================
+0 and 1, when ``CMASK`` is set  Chain mask. Word 0 holds chains 31:0 and word
+                                1 chains 63:32. Bit ``c`` set blocks chain
+                                ``c``.
+Then                            ``W + L`` slices, packed densely
+==============================  ===============================================
+
+Without ``CMASK`` no chain is blocked. The chain mask applies to the unload
+of its own SHIFT, which is the response to the pattern loaded by the SHIFT
+before it. Mask bits of chains ``E`` to 63 have no effect.
+
+A slice holds the fields of the kinds present, in the order of the following
+table, starting at its least significant bit.
+
+=====  ==========  =====  =====================================================
+Field  Present     Width  Use
+=====  ==========  =====  =====================================================
+S      ``kind_s``  CI     Bit ``i`` is injected at injector ``i``
+E      ``kind_e``  8      Bit ``j`` is the expected value of compacted bit
+                          ``j``
+M      ``kind_m``  8      Bit ``j`` set includes compacted bit ``j`` in the
+                          compare
+=====  ==========  =====  =====================================================
+
+The slice width is ``SW = CI*s + 8*e + 8*m``, where ``s``, ``e`` and ``m``
+are the kind bits, and it never exceeds ``SLICE_MAX_W`` (24). Bit ``b`` of
+slice ``t`` is bit ``(t*SW + b) mod 32`` of slice word ``floor((t*SW +
+b)/32)``, where slice words are counted from zero after the chain-mask
+words. Software pads the last word with zeros, and the endpoint ignores the
+pad bits. The E and M fields of the warm-up slices (``t < W``) are present
+and ignored.
+
+A compressed SHIFT is accepted when its length is ``2*CMASK +
+ceil((W+L)*SW/32)``. Any other length is a format error, and the packet is
+consumed and ignored (2.2). As an example, with ``CI`` = 4, all three kinds,
+``CMASK`` set, ``W`` = 8 and ``L`` = 1,000, the slice width is 20 and the
+length is 2 + ceil(1,008 × 20 / 32) = 632. Slice 0 then holds S in bits 3:0,
+E in bits 11:4 and M in bits 19:12 of slice word 0, and slice 1 starts at
+bit 20.
+
+Without S nothing is injected, the generator stays at zero and the chains
+are fed zeros. Without E nothing is compared and the SHIFT is not counted as
+a pattern. Without M every compacted bit is compared. A SHIFT with no kinds
+has a slice width of zero and a length of ``2*CMASK``. It takes one empty
+slice per cycle, so it runs ``W`` warm-up cycles and then ``L`` shifts of
+zeros, and compares nothing.
+
+3.4 Generator
+-------------
+
+The generator state is ``g[31:0]``. It is cleared to zero when a compressed
+SHIFT is accepted, in the cycle its mask flit is taken. In each cycle that
+takes a slice the state advances once, and in any other cycle it holds:
+
+``g_next[i] = g[(i+1) mod 32] ^ f[i] ^ u[i]``
+
+Term ``f[i]`` is ``g[src]`` when cell ``i`` is the destination of a
+feedback tap from cell ``src``, and zero otherwise. Term ``u[i]`` is bit
+``n`` of the slice's S field when cell ``i`` is the cell of injector ``n``
+with ``n < CI``, and zero otherwise or without S. The generator therefore
+shifts towards cell 0, and cell 0 feeds cell 31.
+
+Written as ``g_next = A·g ^ B·s`` over GF(2), the characteristic polynomial
+of ``A`` is the primitive polynomial
+
+``p(x) = x^32 + x^28 + x^26 + x^25 + x^22 + x^19 + x^16 + x^12 + 1``
+
+(``GEN_CHAR_POLY``, 0x1_1649_1001). Without injection the generator runs
+through all 2\ :sup:`32` - 1 nonzero states. The feedback taps are given in
+the following table. No cell is the destination or the source of more
+than one tap, and no tap ends at an injector cell.
+
+================  ===========
+Destination cell  Source cell
+================  ===========
+3                 30
+4                 21
+19                16
+25                19
+================  ===========
+
+The injector cells are given in the following table. Injectors ``CI`` to 7
+inject nothing.
+
+========  ====
+Injector  Cell
+========  ====
+0         30
+1         14
+2         22
+3         6
+4         26
+5         10
+6         18
+7         2
+========  ====
+
+3.5 Timing
+----------
+
+A compressed SHIFT takes slices 0 to ``W+L-1`` in order, at most one per
+cycle, each once the words holding it have arrived. Slices 0 to ``W-1`` are
+the warm-up. They advance the generator with ``o_shift_en`` low, while
+``o_scan_in`` stays zero. Slice ``W+k`` makes shift ``k``, for ``k`` = 0 to
+``L-1``. In that cycle ``o_shift_en`` is high, and chain ``c`` below ``E``
+is fed the XOR of its three cells (3.6) taken from the state after slice
+``W+k`` has advanced the generator, injection included. Chains ``E`` to 63
+are fed zeros. With ``W`` = 0 the first shift therefore already depends on
+the S bits of slice 0.
+
+In closed form, with ``g(0) = 0`` and ``g(t+1) = A·g(t) ^ B·s(t)``, chain
+``c`` receives ``a(c)·g(W+k+1)`` at shift ``k``, where ``a(c)`` is the cell
+mask of chain ``c``. A care bit at chain ``c``, position ``k`` is thus one
+linear equation in the S bits of slices 0 to ``W+k``. Shift ``k`` loads
+chain position ``k`` and unloads the bit captured there, as in 2.4 and 2.5.
+The unload of shift ``k`` is compacted (3.7) and compared with the E and M
+fields of slice ``W+k`` (3.8). ``o_scan_en`` follows 2.5 and is high during
+the warm-up.
+
+3.6 Phase shifter
+-----------------
+
+The three generator cells of each chain are given in the following table,
+with their cell mask ``PS_CELLS[c]``. Every cell feeds exactly six chains.
+With the generator running free, no chain sees the sequence of another chain,
+or that sequence moved by 1 to 65,598 cycles, the longest compressed SHIFT.
+In terms of 3.5, ``a(d)`` differs from ``a(c)·A^n`` for every pair of chains
+``c`` and ``d`` and every ``n`` from 0 to 65,598. The table was found by
+``dv/comp/gen_comp_tables.py`` with phase-shifter seed 198, and the feedback
+taps with tap seed 1.
+
+=====  ==========  ==========
+Chain  Cells       Cell mask
+=====  ==========  ==========
+0      15, 18, 21  0x00248000
+1      1, 3, 14    0x0000400A
+2      22, 23, 31  0x80C00000
+3      3, 13, 21   0x00202008
+4      7, 12, 30   0x40001080
+5      6, 13, 21   0x00202040
+6      8, 11, 14   0x00004900
+7      0, 4, 31    0x80000011
+8      6, 7, 17    0x000200C0
+9      1, 18, 30   0x40040002
+10     9, 21, 24   0x01200200
+11     1, 10, 26   0x04000402
+12     4, 5, 23    0x00800030
+13     9, 12, 18   0x00041200
+14     8, 14, 27   0x08004100
+15     1, 5, 30    0x40000022
+16     6, 11, 27   0x08000840
+17     17, 19, 28  0x100A0000
+18     0, 20, 26   0x04100001
+19     11, 19, 23  0x00880800
+20     3, 27, 28   0x18000008
+21     0, 4, 15    0x00008011
+22     7, 18, 19   0x000C0080
+23     5, 6, 10    0x00000460
+24     10, 15, 26  0x04008400
+25     7, 10, 25   0x02000480
+26     11, 26, 29  0x24000800
+27     9, 17, 19   0x000A0200
+28     3, 7, 26    0x04000088
+29     2, 5, 29    0x20000024
+30     1, 22, 31   0x80400002
+31     6, 16, 20   0x00110040
+32     11, 12, 24  0x01001800
+33     23, 24, 25  0x03800000
+34     14, 16, 17  0x00034000
+35     2, 24, 28   0x11000004
+36     15, 29, 30  0x60008000
+37     0, 23, 30   0x40800001
+38     3, 5, 22    0x00400028
+39     0, 11, 27   0x08000801
+40     0, 13, 28   0x10002001
+41     3, 13, 29   0x20002008
+42     8, 12, 29   0x20001100
+43     4, 16, 28   0x10010010
+44     14, 19, 31  0x80084000
+45     6, 21, 29   0x20200040
+46     9, 15, 22   0x00408200
+47     2, 17, 27   0x08020004
+48     8, 9, 27    0x08000300
+49     2, 13, 16   0x00012004
+50     12, 15, 20  0x00109000
+51     4, 5, 17    0x00020030
+52     8, 18, 21   0x00240100
+53     9, 16, 23   0x00810200
+54     2, 25, 31   0x82000004
+55     10, 25, 26  0x06000400
+56     10, 13, 14  0x00006400
+57     22, 24, 25  0x03400000
+58     1, 20, 25   0x02100002
+59     7, 16, 18   0x00050080
+60     8, 12, 22   0x00401100
+61     19, 20, 31  0x80180000
+62     4, 20, 28   0x10100010
+63     2, 24, 30   0x41000004
+=====  ==========  ==========
+
+3.7 Compactor
+-------------
+
+Compacted bit ``j`` of shift ``k`` is the XOR of the unload bits of that
+shift over every chain ``c`` below ``E`` whose chain-mask bit is clear and
+whose column has bit ``j`` set. The columns (``CMP_COLUMN[c]``) are given in
+the following table. Chains 0 to 55 take the 56 columns of weight 3 in
+lexicographic order. Chains 56 to 63 take the eight columns of weight 5 that
+hold five consecutive outputs, modulo 8, starting at output ``c - 56``.
+
+=====  =============  ======
+Chain  Outputs        Column
+=====  =============  ======
+0      0, 1, 2        0x07
+1      0, 1, 3        0x0B
+2      0, 1, 4        0x13
+3      0, 1, 5        0x23
+4      0, 1, 6        0x43
+5      0, 1, 7        0x83
+6      0, 2, 3        0x0D
+7      0, 2, 4        0x15
+8      0, 2, 5        0x25
+9      0, 2, 6        0x45
+10     0, 2, 7        0x85
+11     0, 3, 4        0x19
+12     0, 3, 5        0x29
+13     0, 3, 6        0x49
+14     0, 3, 7        0x89
+15     0, 4, 5        0x31
+16     0, 4, 6        0x51
+17     0, 4, 7        0x91
+18     0, 5, 6        0x61
+19     0, 5, 7        0xA1
+20     0, 6, 7        0xC1
+21     1, 2, 3        0x0E
+22     1, 2, 4        0x16
+23     1, 2, 5        0x26
+24     1, 2, 6        0x46
+25     1, 2, 7        0x86
+26     1, 3, 4        0x1A
+27     1, 3, 5        0x2A
+28     1, 3, 6        0x4A
+29     1, 3, 7        0x8A
+30     1, 4, 5        0x32
+31     1, 4, 6        0x52
+32     1, 4, 7        0x92
+33     1, 5, 6        0x62
+34     1, 5, 7        0xA2
+35     1, 6, 7        0xC2
+36     2, 3, 4        0x1C
+37     2, 3, 5        0x2C
+38     2, 3, 6        0x4C
+39     2, 3, 7        0x8C
+40     2, 4, 5        0x34
+41     2, 4, 6        0x54
+42     2, 4, 7        0x94
+43     2, 5, 6        0x64
+44     2, 5, 7        0xA4
+45     2, 6, 7        0xC4
+46     3, 4, 5        0x38
+47     3, 4, 6        0x58
+48     3, 4, 7        0x98
+49     3, 5, 6        0x68
+50     3, 5, 7        0xA8
+51     3, 6, 7        0xC8
+52     4, 5, 6        0x70
+53     4, 5, 7        0xB0
+54     4, 6, 7        0xD0
+55     5, 6, 7        0xE0
+56     0, 1, 2, 3, 4  0x1F
+57     1, 2, 3, 4, 5  0x3E
+58     2, 3, 4, 5, 6  0x7C
+59     3, 4, 5, 6, 7  0xF8
+60     0, 4, 5, 6, 7  0xF1
+61     0, 1, 5, 6, 7  0xE3
+62     0, 1, 2, 6, 7  0xC7
+63     0, 1, 2, 3, 7  0x8F
+=====  =============  ======
+
+3.8 Compare and fail rule
+-------------------------
+
+Compacted bit ``j`` of shift ``k`` fails exactly when E is present, bit
+``j`` of the M field of slice ``W+k`` is 1 (or M is absent), and the
+compacted bit differs from bit ``j`` of the E field of slice ``W+k``. This
+is the compressed form of the fail invariant. The per-chain rule of 2.6
+holds in the uncompressed mode only.
+
+Every column has odd weight and no two columns are equal, which gives the
+following guarantees within one shift. An erroneous bit is an unload bit
+that differs from its fault-free value.
+
+* One, two or three chains with an erroneous bit, none of them blocked, with
+  all eight compacted bits compared, always give a fail.
+* An unknown bit on a blocked chain never causes a fail. An unknown bit on
+  an unblocked chain never causes a fail when M clears every output of its
+  column.
+* A single erroneous bit on a chain that is not blocked, and whose outputs
+  are not all masked, fails on every compared output of its column, provided
+  every other bit that reaches those outputs is known and fault-free.
+* Masking the outputs of one unknown chain leaves five outputs compared for
+  a weight-3 chain and three for a weight-5 chain. A single erroneous chain
+  stays visible beside it, except a weight-3 chain whose column lies inside
+  the unknown chain's weight-5 column (10 such chains for each weight-5
+  column).
+
+Nothing else is guaranteed, because compaction aliases. Two cases show it:
+
+* Four erroneous chains whose columns XOR to zero give no fail. Chains 0,
+  11, 27 and 40 (outputs {0,1,2}, {0,3,4}, {1,3,5} and {2,4,5}) are one such
+  set.
+* Two erroneous chains whose columns differ only on masked outputs give no
+  fail. With chain 39 (outputs {2,3,7}) unknown and masked by clearing M
+  bits 2, 3 and 7, chains 0 ({0,1,2}) and 1 ({0,1,3}) in error together
+  flip outputs 2 and 3 only, both masked.
+
+3.9 Logs and response
+---------------------
+
+In the compressed mode the logs of 2.7 are kept with the changes of the
+following table. The format error, abort error and merge count are
+unchanged.
+
+================  ===========================================================
+Log               Rule in the compressed mode
+================  ===========================================================
+Output fails      8 sticky bits. Bit ``j`` is set by a completed SHIFT with a
+                  fail on compacted bit ``j``.
+Pattern counter   As in 2.7.
+First fail        Recorded as in 2.7. Slice is the lowest failing shift
+                  index ``k``, which is the chain position and never the
+                  payload slice number ``W+k``. Chain is the lowest failing
+                  output ``j`` in that shift.
+Fail count        Adds the failing compacted bits of each completed SHIFT,
+                  saturating at all ones.
+================  ===========================================================
+
+The response words change as in the following table. Every other word and
+field is as given in the interface specification, section 4.3.
+
+==========  ==================================================================
+Word        Content in the compressed mode
+==========  ==================================================================
+STATUS      Bit 0 any output fail bit set. Bit 3 (``RESP_ST_COMP_BIT``) is
+            1, the logs were taken in the compressed mode.
+FIRST_LOC   Bit 31 valid, bits 18:16 output ``j``, bits 21:19 zero, bits
+            15:0 shift index ``k``
+CHAIN_LO    Bits 7:0 output fails, bits 31:8 zero
+CHAIN_HI    Zero
+==========  ==================================================================
+
+STATUS bit 3 is the stored ``MODE`` when the snapshot is taken, so it is 0
+in the uncompressed mode. Because a change of mode clears the logs, every
+log in a snapshot was gathered in the mode that bit 3 gives.
+
+3.10 Abort, framing error, lock and reset
+-----------------------------------------
+
+A compressed SHIFT ends early exactly as an uncompressed one (2.4, 2.10),
+in its chain-mask words, in its warm-up or in its shifts:
+
+* An abort flit, a framing error or the lock stops it at once. Its fails
+  are discarded, the pattern counter is unchanged and no capture follows.
+  Shifts already made are not undone. The abort or format error is set as
+  in 2.2 and 2.10.
+* A compressed SHIFT whose mask flit is taken while the registered lock is
+  high is consumed without effect and sets the abort error. While locked
+  nothing reaches the chains (2.10).
+* A SHIFT completes when its ``W+L`` slices are taken and its payload ended
+  exactly at ``length`` words. Its fails are then merged and its capture
+  sequence follows as in 2.4.
+* Reset returns CONFIG to 0x0000_0100 (uncompressed, ``CI`` = 1, ``W`` = 0),
+  clears the generator and acts as in 2.11. While in reset ``o_ready`` and
+  ``o_ring_ready`` are low, so no input accepts a transfer.
+
+The next compressed SHIFT clears the generator again, so an aborted one
+leaves nothing behind.
+
+3.11 Verification
+-----------------
+
+The compressed mode is tested on the endpoint bench ``tb_kd_scan_ep`` of
+section 4, with its reference model extended from this section. The model
+types the tables of 3.4, 3.6 and 3.7 from this document and never reads
+``kd_ep_pkg``. The core model can capture unknown values. The model marks
+every unload bit known or unknown through stuck-at and launch-off-capture
+captures, and asserts that no compared compacted bit has an unknown input.
+The core model draws the unknown values from the test's seed, and each
+pattern with unknowns runs twice with opposite draws and must pass both
+times. The cases are listed in the following table.
+
+================  ============================================================
+Case              Checks
+================  ============================================================
+comp_config       CONFIG reset value, legal and illegal words (``CI`` of 0,
+                  9 and 15, every bit outside the fields), a mode change
+                  clearing the logs, a same-mode write with new ``CI`` and
+                  ``W`` clearing nothing, and a SHIFT right after each write
+                  using the new length.
+comp_gen          Chain inputs against the model for every ``CI`` from 1 to
+                  8, ``W`` of 0, 1 and 63, every E in {1, 2, 31, 32, 33, 63,
+                  64} with every L in {1, 2, 31, 32, 33, 1000}, all eight
+                  kind sets, with and without ``CMASK``.
+comp_payload      Lengths one word short and one long, ``CMASK`` set in the
+                  uncompressed mode (ignored, so mask words there make a
+                  format error), random header flags in both modes.
+comp_detect       One to three erroneous unblocked chains in a shift always
+                  fail. The two aliasing cases of 3.8 give no fail.
+comp_unknown      Unknowns blocked by the chain mask or masked by M bits,
+                  with two opposite draws per pattern. A single erroneous
+                  bit beside them fails as 3.8 states.
+comp_logs         Output fail bits, fail count, STATUS bit 3, and the first
+                  fail with ``W`` = 63, ``L`` = 65,535 and the first
+                  failing shift at 65,500, which must record 65,500. The
+                  mixed-mode case of a compressed fail followed by an
+                  uncompressed fail, with a mode change between them.
+comp_abort        Abort flits, framing errors and lock in the chain-mask
+                  words, the warm-up and the shifts. Reset in mid-SHIFT and
+                  a compressed SHIFT in the first cycle after reset.
+================  ============================================================
+
+The uncompressed cases of section 4 keep running unchanged and also send
+random header flags. The compressed mode has four targets, each with its own
+make target and a seeded subset in CI. They are given in the following
+table.
+
+===============  ==============================================================
+Make target      Pass criterion
+===============  ==============================================================
+comp-gen         Chain inputs equal the model's bit for bit for every ``CI``
+                 from 1 to 8 and ``W`` of 0 and 63.
+comp-encode      With ``CI`` = 4, ``W`` = 8, 64 chains of 1,000 and 1% care
+                 bits at random places, at least 99% of 1,000 seeded
+                 patterns encode, and in simulation every care bit of an
+                 encoded pattern lands at its chain position.
+perf-comp        A broadcast of compressed patterns (``CI`` = 4, E and M
+                 present, ``CMASK`` set) to 32 endpoints with 64 chains of
+                 1,000, fed by AXI at 200-cycle latency with random ready.
+                 The endpoints shift on at least 90% of the cycles from the
+                 first shift to the last.
+comp-detect      With no unknowns one to three erroneous chains in a shift
+                 always fail. With unknowns blocked or masked no false fail
+                 occurs, and a single erroneous bit on a chain neither
+                 blocked nor masked on all its outputs fails.
+===============  ==============================================================
+
+``make comp-tables`` runs ``dv/comp/gen_comp_tables.py``. It checks the
+primitivity of 3.4 by ``A^(2^32-1) = I``, ``A^((2^32-1)/q) ≠ I`` for ``q``
+in 3, 5, 17, 257 and 65,537, and Rabin's irreducibility test on ``p(x)``.
+It checks the phase-shifter property of 3.6, the compactor guarantees and
+aliasing cases of 3.7 and 3.8, and that the package and this document hold
+the same tables. Its encoding check draws, for each seed from 1 to 1,000,
+640 care bits (1% of 64 chains of 1,000) at random places with random
+values, solves them over GF(2) against the S bits of ``CI`` = 4, and loads
+every solution into an independent bit-level model of the generator to
+confirm each care bit. The results of the run on this revision are given in
+the following table.
+
+===========================================  ================================
+Check                                        Result
+===========================================  ================================
+Primitivity, irreducibility                  Pass
+Phase shifter, 65,598-cycle separation       Pass
+Compactor guarantees and aliasing cases      Pass
+Package and specification tables agree       Pass
+Encoding, ``CI`` = 4, ``W`` = 0              655 of 1,000 (65.5%)
+Encoding, ``CI`` = 4, ``W`` = 8              1,000 of 1,000 (100%)
+===========================================  ================================
+
+With ``W`` = 0 the early shifts see only the few cells that slice 0 has
+reached, so care bits near position 0 often cannot be met. Eight warm-up
+cycles remove this at a cost of 0.8% of a 1,000-bit load. Only ``make
+comp-tables`` has been run. The RTL of the compressed mode is not written
+yet, and neither are the cases and targets above.
+
+4. Verification
 ===============
 
 The unit tests are in ``dv/unit/far`` and run with ``make -f

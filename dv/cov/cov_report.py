@@ -42,6 +42,7 @@ SUITE_DATA = {
 }
 UNCOVERED_SUITES = {
     "openocd": "the session is started by its own script with no data-file argument",
+    "comp-tables": "it is a Python check of the compression tables and simulates no RTL",
 }
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")

@@ -384,7 +384,8 @@ package kd_pkg;
     EP_REG_LENGTH  = 4'h1,
     EP_REG_CAPMODE = 4'h2,
     EP_REG_DEAD    = 4'h3,
-    EP_REG_CTRL    = 4'h4
+    EP_REG_CTRL    = 4'h4,
+    EP_REG_CONFIG  = 4'h5
   } ep_reg_e;
 
   localparam int unsigned EP_CTRL_CLEAR_LOGS_BIT  = 0;
