@@ -86,8 +86,8 @@ chains, and a chain mask and an XOR compactor sit in front of the compare.
 
 The parser starts a packet only when the previous packet has fully taken
 effect: its shifts done, its compares merged, its capture sequence finished
-and any change of ``E``, ``L`` or the CONFIG register settled. Packets therefore take effect
-strictly in stream order.
+and any change of ``E``, ``L`` or the CONFIG register settled. Packets
+therefore take effect strictly in stream order.
 
 2.2 Packet acceptance
 ---------------------
@@ -166,7 +166,8 @@ readable, except through their effect.
 
 This section and 2.6 describe the uncompressed mode. Payload, timing and
 compare of the compressed mode are given in 3.3 to 3.8. A SHIFT runs ``L``
-shifts. Each kind present contributes its slice ``k`` to shift ``k``. Slice bit ``c`` is bit ``(k*E + c) mod 32`` of the kind's word
+shifts. Each kind present contributes its slice ``k`` to shift ``k``. Slice
+bit ``c`` is bit ``(k*E + c) mod 32`` of the kind's word
 ``floor((k*E + c) / 32)``, counting the kind's own words from zero. The pad
 bits after the last slice are discarded.
 
@@ -268,7 +269,8 @@ A READ takes a snapshot of the logs when its tag word is taken. By the rule
 of 2.1 every earlier packet has then taken full effect. The snapshot is
 answered on the ring with the response packet of the interface
 specification, section 4.3. Status bit 0 is set when any chain fail bit is
-set. Status bit 3 gives the mode the logs were taken in (3.9). FIRST_PAT and FIRST_LOC are zero while no first fail is held.
+set. Status bit 3 gives the mode the logs were taken in (3.9). FIRST_PAT and
+FIRST_LOC are zero while no first fail is held.
 
 The endpoint holds one snapshot waiting to be sent and one being sent. A
 snapshot counts as sent in the cycle the ring starts inserting its header.
@@ -362,14 +364,14 @@ tables for the RTL, and ``make comp-tables`` checks that the two agree.
 Register ``CONFIG`` (index 0x5, ``EP_REG_CONFIG``) selects the mode. Its
 fields are given in the following table. The reset value is 0x0000_0100.
 
-=======  =====  =====  =========================================================
+=======  =====  =====  ======================================================
 Bits     Field  Reset  Range
-=======  =====  =====  =========================================================
+=======  =====  =====  ======================================================
 0        MODE   0      0 uncompressed, 1 compressed (``ep_mode_e``)
 11:8     CI     1      Injector count, 1 to 8
 21:16    W      0      Warm-up cycles, 0 to 63
 others          0      Zero (``CONFIG_LEGAL``)
-=======  =====  =====  =========================================================
+=======  =====  =====  ======================================================
 
 A data word with ``CI`` of 0 or above 8, or with any other bit set, is
 illegal. Like every illegal CONFIG pair (2.3) it is ignored whole and sets
@@ -377,7 +379,7 @@ the format error. ``CI`` and ``W`` are checked and stored in both modes and
 used only in the compressed mode.
 
 A legal write whose ``MODE`` differs from the stored one clears the logs
-exactly as a CTRL clear logs does (2.3), so the logs never mix the two modes.
+as a CTRL clear logs does (2.3), so the logs of the two modes are not merged.
 The pattern counter is kept. A legal write that leaves ``MODE`` as it is
 clears nothing, even when it changes ``CI`` or ``W``. A snapshot taken
 before the write is sent as it was taken.
@@ -425,10 +427,10 @@ M      ``kind_m``  8      Bit ``j`` set includes compacted bit ``j`` in the
 =====  ==========  =====  =====================================================
 
 The slice width is ``SW = CI*s + 8*e + 8*m``, where ``s``, ``e`` and ``m``
-are the kind bits, and it never exceeds ``SLICE_MAX_W`` (24). Bit ``b`` of
-slice ``t`` is bit ``(t*SW + b) mod 32`` of slice word ``floor((t*SW +
-b)/32)``, where slice words are counted from zero after the chain-mask
-words. Software pads the last word with zeros, and the endpoint ignores the
+are the kind bits, and it is at most ``SLICE_MAX_W`` (24). Bit ``b`` of
+slice ``t`` is bit ``(t*SW + b) mod 32`` of slice word
+``floor((t*SW + b) / 32)``, where slice words are counted from zero after
+the chain-mask words. Software pads the last word with zeros, and the endpoint ignores the
 pad bits. The E and M fields of the warm-up slices (``t < W``) are present
 and ignored.
 
@@ -523,7 +525,7 @@ the warm-up.
 -----------------
 
 The three generator cells of each chain are given in the following table,
-with their cell mask ``PS_CELLS[c]``. Every cell feeds exactly six chains.
+with their cell mask ``PS_CELLS[c]``. Each cell feeds six chains.
 With the generator running free, no chain sees the sequence of another chain,
 or that sequence moved by 1 to 65,598 cycles, the longest compressed SHIFT.
 In terms of 3.5, ``a(d)`` differs from ``a(c)·A^n`` for every pair of chains
@@ -758,8 +760,8 @@ log in a snapshot was gathered in the mode that bit 3 gives.
 3.10 Abort, framing error, lock and reset
 -----------------------------------------
 
-A compressed SHIFT ends early exactly as an uncompressed one (2.4, 2.10),
-in its chain-mask words, in its warm-up or in its shifts:
+A compressed SHIFT ends early in the same way as an uncompressed one (2.4,
+2.10), in its chain-mask words, in its warm-up or in its shifts:
 
 * An abort flit, a framing error or the lock stops it at once. Its fails
   are discarded, the pattern counter is unchanged and no capture follows.
@@ -783,7 +785,7 @@ leaves nothing behind.
 
 The compressed mode is tested on the endpoint bench ``tb_kd_scan_ep`` of
 section 4, with its reference model extended from this section. The model
-types the tables of 3.4, 3.6 and 3.7 from this document and never reads
+types the tables of 3.4, 3.6 and 3.7 from this document and does not read
 ``kd_ep_pkg``. The core model can capture unknown values. The model marks
 every unload bit known or unknown through stuck-at and launch-off-capture
 captures, and asserts that no compared compacted bit has an unknown input.

@@ -2,9 +2,6 @@
 # =============================================================================
 # gen_comp_tables.py : scan compression tables and their checks
 # =============================================================================
-"""Run from the repository root. Without options it checks the tables and the
-copies of them in kd_ep_pkg and the endpoint specification. --write rewrites
-the generated block of the package, --rst prints the specification's tables."""
 import argparse
 import itertools
 import random
@@ -420,9 +417,9 @@ def report(name, ok, detail=""):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--write", action="store_true")
-    parser.add_argument("--rst", action="store_true")
-    parser.add_argument("--no-encode", action="store_true")
+    parser.add_argument("--write", action="store_true", help="rewrite the package's generated block")
+    parser.add_argument("--rst", action="store_true", help="print the specification's tables")
+    parser.add_argument("--no-encode", action="store_true", help="skip the encoding check")
     args = parser.parse_args()
 
     taps, poly = search_taps()

@@ -93,6 +93,7 @@ The main make targets are listed in the following table.
 | `ctl-test`, `test-proc`, `test-hub`, `test-far`, `test-mbist`, `test-ra`, `test-fuse`, `ict-ci` | Unit testbenches |
 | `test-top-ctl`, `test-scan`, `test-mem`, `test-ict-top`, `test-lock` | Whole-quadrant tests |
 | `openocd` | OpenOCD over remote_bitbang to four chained quadrants |
+| `comp-tables` | Checks of the scan compression tables and their encoding rate, also run by `make test` |
 | `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, eight per unit |
 | `mutants-ci` | Two control and two data rows of every unit, 32 in all; run by `make ci` |
 | `coverage` | All suites of `test` built with coverage, then the coverage report; `make ci` runs it without the memory bench |
@@ -379,6 +380,10 @@ suites run side by side, and the mutants run four rows at a time.
 - The M057 proof compares the interconnect table's outputs listed in its
   miter harness, so an output added to the table later is not compared until
   the harness lists it.
+- The scan endpoint's compressed mode is specified (Network Router and Scan
+  Endpoint specification, section 3) and its tables are checked by `make
+  comp-tables`, but its RTL and tests are not written yet. Until then the
+  endpoint answers a write to its CONFIG register with a format error.
 - Rows M023 and M054 of the mutant table survive and are waived with
   reasons in `dv/mutants/waivers.tsv`.
 - The analyser's repair record depends on the order of the failing reads.
