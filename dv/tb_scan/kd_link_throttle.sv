@@ -30,8 +30,58 @@ module kd_link_throttle (
   logic  held_valid = 1'b0;
   flit_t held_flit;
 
+  // Framing fault: flit cut_flit of packet cut_pkt (counted from the last
+  // counter clear) leaves with last set, and the rest of that packet is
+  // taken from the sender and dropped
+  int          cut_pkt   = -1;
+  int unsigned cut_flit  = 0;
+  int unsigned pkts      = 0;
+  int unsigned flit_idx  = 0;
+  bit          dropping  = 1'b0;
+  int unsigned cuts_done = 0;
+
+  logic  at_cut;
+  flit_t in_flit;
+
+  always_comb begin
+    at_cut       = (cut_pkt >= 0) && (pkts == unsigned'(cut_pkt)) && (flit_idx == cut_flit)
+                   && !dropping;
+    in_flit      = i_flit;
+    in_flit.last = i_flit.last | at_cut;
+  end
+
+  function automatic void clear_counters();
+    pkts     = 0;
+    flit_idx = 0;
+    dropping = 1'b0;
+  endfunction
+
   always @(posedge i_clk) begin
     flit_t head;
+    bit    take;
+    bit    cut_now;
+    bit    drop_now;
+    take     = i_valid && o_ready;
+    cut_now  = at_cut;
+    drop_now = dropping;
+    if (take) begin
+      if (drop_now) begin
+        if (i_flit.last || i_flit.abort) begin
+          dropping = 1'b0;
+          pkts++;
+          flit_idx = 0;
+        end
+      end else if (i_flit.last || i_flit.abort) begin
+        if (cut_now) cuts_done++;
+        pkts++;
+        flit_idx = 0;
+      end else if (cut_now) begin
+        cuts_done++;
+        dropping = 1'b1;
+      end else begin
+        flit_idx++;
+      end
+    end
     // The sender holds a presented flit until taken (specification 4.1)
     if (held_valid && !(i_valid && i_flit == held_flit)) begin
       errors++;
@@ -42,7 +92,7 @@ module kd_link_throttle (
     held_flit  = i_flit;
 
     if (stall_pct != 0) begin
-      if (i_valid && ready_r) fifo.push_back(i_flit);
+      if (take && !drop_now) fifo.push_back(in_flit);
       if (valid_r && i_ready) valid_r <= 1'b0;
       if (!valid_r || i_ready) begin
         if (fifo.size() != 0 && ($urandom % 100) >= stall_pct) begin
@@ -58,8 +108,8 @@ module kd_link_throttle (
     end
   end
 
-  assign o_valid = (stall_pct == 0) ? i_valid : valid_r;
-  assign o_flit  = (stall_pct == 0) ? i_flit : flit_r;
-  assign o_ready = (stall_pct == 0) ? i_ready : ready_r;
+  assign o_valid = (stall_pct == 0) ? (i_valid && !dropping) : valid_r;
+  assign o_flit  = (stall_pct == 0) ? in_flit : flit_r;
+  assign o_ready = dropping || ((stall_pct == 0) ? i_ready : ready_r);
 
 endmodule

@@ -22,6 +22,11 @@ module kd_scan_core_model (
   int unsigned     head = 0;
   slice_t          ring [];
   defect_t         defects [$];
+  // Flops that capture unknown values, drawn from x_seed; x_flip inverts
+  // every draw for the second run of a pattern
+  xcell_t          xcells [$];
+  longint unsigned x_seed = 0;
+  bit              x_flip = 1'b0;
   bit              in_capture = 1'b0;
   longint unsigned shifts     = 0;
   longint unsigned pulses     = 0;
@@ -56,6 +61,11 @@ module kd_scan_core_model (
     d.chain = chain;
     d.value = value;
     defects.push_back(d);
+  endfunction
+
+  function automatic bit forced(input int unsigned pos, input int unsigned chain);
+    foreach (defects[i]) if (defects[i].pos == pos && defects[i].chain == chain) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic slice_t at(input int unsigned pos);
@@ -99,6 +109,12 @@ module kd_scan_core_model (
         cap_lens.push_back(len);
       end
       capture_once(st, len, defects);
+      foreach (xcells[i]) begin
+        if (xcells[i].pos < len && !forced(xcells[i].pos, xcells[i].chain)) begin
+          st[xcells[i].pos][xcells[i].chain] = x_draw(x_seed, pulses, xcells[i].pos,
+                                                      xcells[i].chain) ^ x_flip;
+        end
+      end
       for (int unsigned p = 0; p < len; p++) ring[p] = st[p];
       head = 0;
       pulses++;

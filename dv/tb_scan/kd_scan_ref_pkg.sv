@@ -5,6 +5,7 @@
 package kd_scan_ref_pkg;
 
   import kd_pkg::*;
+  import kd_comp_ref_pkg::*;
 
   typedef logic [MAX_CHAINS-1:0] slice_t;
   typedef logic [DATA_W-1:0]     word_t;
@@ -23,6 +24,12 @@ package kd_scan_ref_pkg;
     int unsigned chain;
     logic        value;
   } defect_t;
+
+  // A flop that captures an unknown value at every capture pulse
+  typedef struct {
+    int unsigned pos;
+    int unsigned chain;
+  } xcell_t;
 
   function automatic slice_t chain_mask(input int unsigned chains);
     if (chains >= MAX_CHAINS) return '1;
@@ -43,6 +50,36 @@ package kd_scan_ref_pkg;
       if (defects[i].pos < len) nx[defects[i].pos][defects[i].chain] = defects[i].value;
     end
     for (int unsigned p = 0; p < len; p++) st[p] = nx[p];
+  endfunction
+
+  // Unknown flags through one capture pulse: a captured bit is unknown when
+  // any bit that the capture function reads is, or when its flop is an
+  // unknown source. A defect forces a known value.
+  function automatic void capture_once_x(ref slice_t xm[], input int unsigned len,
+                                         ref xcell_t xcells[$], ref defect_t defects[$]);
+    slice_t nx[];
+    nx = new[len];
+    for (int unsigned p = 0; p < len; p++) begin
+      nx[p] = {xm[p][MAX_CHAINS-2:0], xm[p][MAX_CHAINS-1]} | (xm[(p + 1) % len] & CAP_TAP);
+    end
+    foreach (xcells[i]) begin
+      if (xcells[i].pos < len) nx[xcells[i].pos][xcells[i].chain] = 1'b1;
+    end
+    foreach (defects[i]) begin
+      if (defects[i].pos < len) nx[defects[i].pos][defects[i].chain] = 1'b0;
+    end
+    for (int unsigned p = 0; p < len; p++) xm[p] = nx[p];
+  endfunction
+
+  // Value of unknown source i at capture pulse n, from the test seed
+  function automatic logic x_draw(input longint unsigned seed, input longint unsigned pulse,
+                                  input int unsigned pos, input int unsigned chain);
+    longint unsigned z;
+    z = seed ^ (pulse * 64'h9E37_79B9_7F4A_7C15) ^ (longint'(pos) << 8) ^ longint'(chain);
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    z = z ^ (z >> 31);
+    return z[17];
   endfunction
 
   // ===========================================================================
@@ -103,6 +140,49 @@ package kd_scan_ref_pkg;
     return word_t'(h);
   endfunction
 
+  // Compacted outputs of the compressed mode
+  localparam int unsigned CO_OUTPUTS = 8;
+
+  // Fields of a compressed SHIFT payload (endpoint specification 3.3); the
+  // chain mask is zero without CMASK
+  function automatic void comp_unpack(input word_t payload[$], input bit cmask,
+                                      input int unsigned ci, input bit s, input bit e,
+                                      input bit m, input int unsigned slices,
+                                      output comp_field_a sf, output comp_field_a ef,
+                                      output comp_field_a mf, output comp_chains_t blocked);
+    int unsigned     sw;
+    int unsigned     base;
+    longint unsigned b;
+    logic [23:0]     v;
+    int unsigned     at;
+    sw      = comp_slice_width(ci, s, e, m);
+    base    = cmask ? 2 : 0;
+    blocked = cmask ? {payload[1], payload[0]} : '0;
+    sf      = new[slices];
+    ef      = new[slices];
+    mf      = new[slices];
+    for (int unsigned t = 0; t < slices; t++) begin
+      v = '0;
+      for (int unsigned i = 0; i < sw; i++) begin
+        b    = longint'(t) * sw + i;
+        v[i] = payload[base + b / DATA_W][b % DATA_W];
+      end
+      at    = 0;
+      sf[t] = '0;
+      ef[t] = '0;
+      mf[t] = '0;
+      if (s) begin
+        for (int unsigned i = 0; i < ci; i++) sf[t][i] = v[at + i];
+        at += ci;
+      end
+      if (e) begin
+        ef[t] = v[at +: 8];
+        at += 8;
+      end
+      if (m) mf[t] = v[at +: 8];
+    end
+  endfunction
+
   // ===========================================================================
   // Endpoint and core reference
   // ===========================================================================
@@ -136,8 +216,17 @@ package kd_scan_ref_pkg;
     bit          fmt_err;
     bit          abort_err;
     int unsigned merges;
+    // Compressed mode and the unknown flags of the core mirror
+    bit          comp;
+    int unsigned ci;
+    int unsigned warm;
+    slice_t      xm[];
+    xcell_t      xcells[$];
+    longint unsigned x_seen;
+    int unsigned errors;
     // Observable products: states before every capture, READ answers
     slice_t      cap_states[$];
+    slice_t      cap_xms[$];
     int unsigned cap_lens[$];
     resp_t       answers[$];
     int unsigned shifts_done;
@@ -151,12 +240,20 @@ package kd_scan_ref_pkg;
       chains      = 1;
       len         = 1;
       loc         = 1'b0;
+      comp        = 1'b0;
+      ci          = 1;
+      warm        = 0;
       clear_logs();
       patterns    = 0;
       cap_states.delete();
+      cap_xms.delete();
       cap_lens.delete();
       answers.delete();
-      shifts_done = 0;
+    endfunction
+
+    function void ref_error(input string msg);
+      errors++;
+      $display("ERROR ep_ref %0d: %s", id, msg);
     endfunction
 
     function void clear_logs();
@@ -175,8 +272,11 @@ package kd_scan_ref_pkg;
     function void set_core(input int unsigned l);
       core_len = l;
       st       = new[l];
+      xm       = new[l];
       foreach (st[p]) st[p] = '0;
-      known = 1'b1;
+      foreach (xm[p]) xm[p] = '0;
+      known       = 1'b1;
+      shifts_done = 0;
     endfunction
 
     function bit addressed(input logic [NUM_EPS-1:0] mask);
@@ -199,6 +299,16 @@ package kd_scan_ref_pkg;
         end
         32'(EP_REG_DEAD): begin
           if ((data & ~32'h0000_00FF) != 0) fmt_err = 1'b1;
+        end
+        32'(EP_REG_CONFIG): begin
+          if (comp_config_legal(data)) begin
+            if (data[0] != comp) clear_logs();
+            comp = data[0];
+            ci   = data[11:8];
+            warm = data[21:16];
+          end else begin
+            fmt_err = 1'b1;
+          end
         end
         32'(EP_REG_CTRL): begin
           if ((data & ~32'h0000_0003) != 0) fmt_err = 1'b1;
@@ -223,22 +333,29 @@ package kd_scan_ref_pkg;
     function void do_capture_seq();
       slice_t  tmp [];
       defect_t d [$];
-      if (!known) begin
-        $display("ERROR ep_ref %0d: capture on an unknown state", id);
+      xcell_t  x [$];
+      if (!known) ref_error("capture on an unknown state");
+      for (int unsigned p = 0; p < core_len; p++) begin
+        cap_states.push_back(st[p]);
+        cap_xms.push_back(xm[p]);
       end
-      for (int unsigned p = 0; p < core_len; p++) cap_states.push_back(st[p]);
       cap_lens.push_back(core_len);
       tmp = st;
       d   = defects;
+      x   = xcells;
       capture_once(tmp, core_len, d);
-      if (loc) capture_once(tmp, core_len, d);
+      capture_once_x(xm, core_len, x, d);
+      if (loc) begin
+        capture_once(tmp, core_len, d);
+        capture_once_x(xm, core_len, x, d);
+      end
       st = tmp;
     endfunction
 
     // A SHIFT that arrives whole (length as in its header)
     function void do_shift(input logic [NUM_EPS-1:0] mask, input bit s, input bit e,
                            input bit m, input bit cap, input int unsigned length,
-                           input word_t payload[$]);
+                           input word_t payload[$], input bit [2:0] flags = 3'b000);
       int unsigned nw;
       int unsigned nk;
       word_t       ws[];
@@ -253,6 +370,10 @@ package kd_scan_ref_pkg;
       int unsigned idx;
       longint unsigned total;
       if (!addressed(mask)) return;
+      if (comp) begin
+        do_shift_comp(s, e, m, cap, flags, length, payload);
+        return;
+      end
       nw = kind_words(chains, len);
       nk = int'(s) + int'(e) + int'(m);
       if (length != nk * nw) begin
@@ -260,8 +381,7 @@ package kd_scan_ref_pkg;
         return;
       end
       if (len != core_len) begin
-        $display("ERROR ep_ref %0d: bench core length %0d differs from L %0d", id, core_len,
-                 len);
+        ref_error($sformatf("bench core length %0d differs from L %0d", core_len, len));
       end
       ws  = new[nw];
       we  = new[nw];
@@ -281,8 +401,10 @@ package kd_scan_ref_pkg;
           sl_e  = unpack_slice(we, chains, k);
           sl_m  = m ? unpack_slice(wm, chains, k) : '1;
           fails = (st[k] ^ sl_e) & sl_m & cm;
-          if (!known && fails != 0) begin
-            $display("ERROR ep_ref %0d: compare against an unknown state", id);
+          if (!known && fails != 0) ref_error("compare against an unknown state");
+          if ((xm[k] & sl_m & cm) != 0) begin
+            ref_error($sformatf("slice %0d: compared chains 0x%016h have unknown bits", k,
+                                xm[k] & sl_m & cm));
           end
           if (fails != 0) begin
             if (!any && !first_valid) begin
@@ -295,7 +417,9 @@ package kd_scan_ref_pkg;
             total      += $countones(fails);
           end
         end
+        x_seen += $countones(xm[k] & cm);
         st[k] = sl_s & cm;
+        xm[k] = '0;
       end
       known       = 1'b1;
       shifts_done += len;
@@ -303,6 +427,128 @@ package kd_scan_ref_pkg;
       fail_count = (total > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(total);
       if (e) patterns++;
       if (cap) do_capture_seq();
+    endfunction
+
+    // Compressed SHIFT (endpoint specification 3.3 to 3.9)
+    function void do_shift_comp(input bit s, input bit e, input bit m, input bit cap,
+                                input bit [2:0] flags, input int unsigned length,
+                                input word_t payload[$]);
+      comp_field_a     sf;
+      comp_field_a     ef;
+      comp_field_a     mf;
+      comp_chains_t    blocked;
+      comp_chains_a    ins;
+      comp_chains_a    unload;
+      comp_chains_a    unknown;
+      comp_out_t       fails;
+      int              first_k;
+      int              first_j;
+      int              count;
+      int              x_compared;
+      int unsigned     sw;
+      longint unsigned total;
+      sw = comp_slice_width(ci, s, e, m);
+      if (length != comp_length(flags[0], warm, len, sw)) begin
+        fmt_err = 1'b1;
+        return;
+      end
+      if (len != core_len) begin
+        ref_error($sformatf("bench core length %0d differs from L %0d", core_len, len));
+      end
+      comp_unpack(payload, flags[0], ci, s, e, m, warm + len, sf, ef, mf, blocked);
+      ins     = comp_chain_inputs(sf, ci, s, warm, len, chains);
+      unload  = new[len];
+      unknown = new[len];
+      for (int unsigned k = 0; k < len; k++) begin
+        unload[k]  = comp_chains_t'(st[k]);
+        unknown[k] = comp_chains_t'(xm[k] & chain_mask(chains));
+        x_seen    += $countones(unknown[k]);
+      end
+      comp_compare(unload, unknown, blocked, chains, warm, len, e, m, ef, mf, fails, first_k,
+                   first_j, count, x_compared);
+      if (x_compared != 0) begin
+        ref_error($sformatf("%0d compared compacted bits have an unknown input", x_compared));
+      end
+      if (!known && fails != 0) ref_error("compare against an unknown state");
+      if (fails != 0) begin
+        if (!first_valid) begin
+          first_valid = 1'b1;
+          first_pat   = patterns;
+          first_slice = first_k;
+          first_chain = first_j;
+        end
+        chain_fail[CO_OUTPUTS-1:0] |= fails;
+      end
+      total      = longint'(fail_count) + count;
+      fail_count = (total > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(total);
+      for (int unsigned k = 0; k < len; k++) begin
+        st[k] = slice_t'(ins[k]);
+        xm[k] = '0;
+      end
+      known       = 1'b1;
+      shifts_done += len;
+      if (e) patterns++;
+      if (cap) do_capture_seq();
+    endfunction
+
+    // The first n shifts of a SHIFT that was then cut by an abort flit, a
+    // framing error, the lock or a reset: nothing logged, no capture
+    function void do_partial(input logic [NUM_EPS-1:0] mask, input bit s, input bit e,
+                             input bit m, input bit [2:0] flags, input word_t payload[$],
+                             input int unsigned n, input bit abort, input bit frame);
+      comp_field_a  sf;
+      comp_field_a  ef;
+      comp_field_a  mf;
+      comp_chains_t blocked;
+      comp_chains_a ins;
+      word_t        ws[];
+      int unsigned  nw;
+      int unsigned  nk;
+      slice_t       nst[];
+      slice_t       nxm[];
+      if (!addressed(mask)) return;
+      if (abort) abort_err = 1'b1;
+      if (frame) fmt_err = 1'b1;
+      if (n == 0) return;
+      if (n > len || len != core_len) begin
+        ref_error($sformatf("%0d shifts of a cut SHIFT with L %0d, core %0d", n, len, core_len));
+        known = 1'b0;
+        return;
+      end
+      ins = new[len];
+      if (comp) begin
+        comp_unpack(payload, flags[0], ci, s, e, m, warm + len, sf, ef, mf, blocked);
+        ins = comp_chain_inputs(sf, ci, s, warm, len, chains);
+      end else begin
+        // S words come first in each interleaved group
+        nw  = kind_words(chains, len);
+        nk  = 0;
+        if (s) nk++;
+        if (e) nk++;
+        if (m) nk++;
+        ws  = new[nw];
+        for (int unsigned i = 0; i < nw; i++) begin
+          if (s) ws[i] = payload[i * nk];
+          else ws[i] = '0;
+        end
+        for (int unsigned k = 0; k < len; k++) begin
+          ins[k] = comp_chains_t'(unpack_slice(ws, chains, k) & chain_mask(chains));
+        end
+      end
+      nst = new[len];
+      nxm = new[len];
+      for (int unsigned p = 0; p < len; p++) begin
+        if (p < len - n) begin
+          nst[p] = st[p + n];
+          nxm[p] = xm[p + n];
+        end else begin
+          nst[p] = slice_t'(ins[p - (len - n)]);
+          nxm[p] = '0;
+        end
+      end
+      st = nst;
+      xm = nxm;
+      shifts_done += n;
     endfunction
 
     // A SHIFT cut by an abort flit: some shifts made, nothing logged
@@ -321,7 +567,7 @@ package kd_scan_ref_pkg;
       resp_t r;
       if (!addressed(mask)) return;
       r[RESP_TAG]        = tag;
-      r[RESP_STATUS]     = {16'h0, 8'(merges), 5'h0, abort_err, fmt_err, (chain_fail != 0)};
+      r[RESP_STATUS]     = {16'h0, 8'(merges), 4'h0, comp, abort_err, fmt_err, (chain_fail != 0)};
       r[RESP_PATTERNS]   = patterns;
       r[RESP_FIRST_PAT]  = first_valid ? first_pat : 0;
       r[RESP_FIRST_LOC]  = first_valid ? {1'b1, 9'h0, 6'(first_chain), 16'(first_slice)} : 0;
@@ -352,6 +598,7 @@ package kd_scan_ref_pkg;
     int unsigned length;
     word_t       payload[$];
     bit          fetched;
+    bit [2:0]    flags;
     logic [AXI_ADDR_W-1:0] addr;
     word_t       tag;
 
@@ -370,6 +617,7 @@ package kd_scan_ref_pkg;
         h.kind_m  = m;
         h.capture = cap;
       end
+      h.flags  = {1'b0, flags};
       h.length = PKT_LEN_W'(length);
       return word_t'(h);
     endfunction

@@ -11,6 +11,7 @@ module kd_scan_tb;
   import kd_proc_pkg::*;
   import kd_asm_pkg::*;
   import kd_scan_ref_pkg::*;
+  import kd_comp_ref_pkg::*;
 
   // ===========================================================================
   // Clock, resets, run control
@@ -56,6 +57,7 @@ module kd_scan_tb;
   task automatic finish_test();
     errors += u_axi.errors;
     errors += link_errors();
+    errors += rst_errors;
     if (u_axi.errors != 0) $display("ERROR %s: %0d AXI protocol errors", test_name, u_axi.errors);
     if (checks == 0) begin
       errors++;
@@ -133,6 +135,10 @@ module kd_scan_tb;
   logic                        lock;
 
   assign net_rst_n = net_rst_follow ? func_rst_n : net_rst_hold;
+
+  // Reset seen at the previous edge, for the flop outputs
+  logic net_rst_seen = 1'b0;
+  always @(posedge clk) net_rst_seen <= !net_rst_n;
 
   // Router inputs after the root-link gates
   logic [NUM_ROUTERS-1:0]      rt_valid;
@@ -309,6 +315,24 @@ module kd_scan_tb;
   bit    core_check = 1'b0;
   int unsigned core_checked = 0;
 
+  // Unknown draws, link cuts, shift counts and shift utilization per core
+  longint unsigned x_seed = 0;
+  bit              x_flip = 1'b0;
+  int              cut_pkt [NUM_EPS];
+  int unsigned     cut_flit [NUM_EPS];
+  int unsigned     cuts_done [NUM_EPS];
+  longint unsigned core_shifts [NUM_EPS];
+  longint unsigned core_pulses [NUM_EPS];
+  bit              util_on = 1'b0;
+  longint unsigned util_first [NUM_EPS];
+  longint unsigned util_last [NUM_EPS];
+  longint unsigned util_shifts [NUM_EPS];
+  int unsigned     rst_errors = 0;
+
+  initial begin
+    for (int e = 0; e < NUM_EPS; e++) cut_pkt[e] = -1;
+  end
+
   for (genvar e = 0; e < NUM_EPS; e++) begin : g_ep
     logic        scan_en;
     logic        shift_en;
@@ -371,9 +395,36 @@ module kd_scan_tb;
       slice_t      st [];
       int unsigned idx;
       if (shift_en || cap_en || ep_valid[e] || ring_valid[e]) last_act = cycle;
+      u_gate.cut_pkt  = cut_pkt[e];
+      u_gate.cut_flit = cut_flit[e];
+      cuts_done[e]    = u_gate.cuts_done;
+      core_shifts[e]  = u_core.shifts;
+      core_pulses[e]  = u_core.pulses;
+      if (util_on && shift_en) begin
+        if (util_shifts[e] == 0) util_first[e] = cycle;
+        util_last[e] = cycle;
+        util_shifts[e]++;
+      end
+      // Nothing reaches the core in reset, and no input accepts a flit
+      // from the first edge of reset on
+      if (!net_rst_n && (scan_en || shift_en || cap_en || scan_in != '0)) begin
+        rst_errors++;
+        if (rst_errors <= 5) $display("ERROR endpoint %0d: core outputs active in reset at cycle %0d",
+                                      e, cycle);
+      end
+      if (!net_rst_n && net_rst_seen && (ep_ready[e] || ep_rin_ready[e])) begin
+        rst_errors++;
+        if (rst_errors <= 5) $display("ERROR endpoint %0d: ready high in reset at cycle %0d", e,
+                                      cycle);
+      end
       if (core_setup) begin
         u_core.set_length(refs[e].core_len);
         u_core.defects = refs[e].defects;
+        u_core.xcells  = refs[e].xcells;
+        u_core.x_seed  = x_seed;
+        u_core.x_flip  = x_flip;
+        u_gate.clear_counters();
+        u_gate.cuts_done = 0;
         u_gate.stall_pct      = stall_pct;
         u_ring_gate.stall_pct = stall_pct;
         // Flits seen before reset took effect are not link traffic
@@ -393,10 +444,12 @@ module kd_scan_tb;
           idx = 0;
           for (int i = 0; i < refs[e].cap_lens.size(); i++) begin
             for (int unsigned p = 0; p < refs[e].cap_lens[i]; p++) begin
-              if (u_core.cap_states[idx] !== refs[e].cap_states[idx]) begin
+              if ((u_core.cap_states[idx] & ~refs[e].cap_xms[idx])
+                  !== (refs[e].cap_states[idx] & ~refs[e].cap_xms[idx])) begin
                 check(1'b0, $sformatf({"endpoint %0d load %0d position %0d: chain state ",
-                                       "0x%016h, expected 0x%016h"}, e, i, p,
-                                      u_core.cap_states[idx], refs[e].cap_states[idx]));
+                                       "0x%016h, expected 0x%016h, unknown 0x%016h"}, e, i,
+                                      p, u_core.cap_states[idx], refs[e].cap_states[idx],
+                                      refs[e].cap_xms[idx]));
                 p   = refs[e].cap_lens[i];
               end
               idx++;
@@ -407,17 +460,22 @@ module kd_scan_tb;
         if (refs[e].known) begin
           u_core.linear(st);
           for (int unsigned p = 0; p < refs[e].core_len; p++) begin
-            if (st[p] !== refs[e].st[p]) begin
-              check(1'b0, $sformatf("endpoint %0d final state position %0d: 0x%016h, expected 0x%016h",
-                                    e, p, st[p], refs[e].st[p]));
+            if ((st[p] & ~refs[e].xm[p]) !== (refs[e].st[p] & ~refs[e].xm[p])) begin
+              check(1'b0, $sformatf({"endpoint %0d final state position %0d: 0x%016h, ",
+                                     "expected 0x%016h, unknown 0x%016h"}, e, p, st[p],
+                                    refs[e].st[p], refs[e].xm[p]));
               break;
             end
           end
           checks++;
         end
+        check(refs[e].errors == 0,
+              $sformatf("endpoint %0d: %0d reference model errors", e, refs[e].errors));
+        refs[e].errors = 0;
         u_core.cap_states.delete();
         u_core.cap_lens.delete();
         refs[e].cap_states.delete();
+        refs[e].cap_xms.delete();
         refs[e].cap_lens.delete();
         core_checked++;
       end
@@ -563,5 +621,6 @@ module kd_scan_tb;
   endtask
 
   `include "kd_scan_tests.svh"
+  `include "kd_scan_comp_tests.svh"
 
 endmodule

@@ -142,7 +142,8 @@
     for (int e = 0; e < NUM_EPS; e++) begin
       case (op.kind)
         SOP_CONFIG:  good[e].do_config(op.mask, op.payload);
-        SOP_SHIFT:   good[e].do_shift(op.mask, op.s, op.e, op.m, op.cap, op.length, op.payload);
+        SOP_SHIFT:   good[e].do_shift(op.mask, op.s, op.e, op.m, op.cap, op.length, op.payload,
+                                      op.flags);
         SOP_CAPTURE: good[e].do_capture(op.mask);
         default: ;
       endcase
@@ -356,14 +357,14 @@
   // Reference application and end-of-run checks
   // ===========================================================================
   // Ops before n_ok take effect; op abort_idx (or none, -1) is cut by an abort
-  function automatic void apply_ops(input int n_ok, input int abort_idx);
-    for (int i = 0; i < ops.size(); i++) begin
+  function automatic void apply_ops(input int n_ok, input int abort_idx, input int first = 0);
+    for (int i = first; i < ops.size(); i++) begin
       for (int e = 0; e < NUM_EPS; e++) begin
         if (i < n_ok) begin
           case (ops[i].kind)
             SOP_CONFIG:  refs[e].do_config(ops[i].mask, ops[i].payload);
             SOP_SHIFT:   refs[e].do_shift(ops[i].mask, ops[i].s, ops[i].e, ops[i].m, ops[i].cap,
-                                          ops[i].length, ops[i].payload);
+                                          ops[i].length, ops[i].payload, ops[i].flags);
             SOP_CAPTURE: refs[e].do_capture(ops[i].mask);
             default:     refs[e].do_read(ops[i].mask, ops[i].tag);
           endcase
@@ -375,13 +376,13 @@
   endfunction
 
   // Every root link carried exactly the packets addressed to its router
-  function automatic void check_links(input int n_sent, input int abort_idx);
+  function automatic void check_links(input int n_sent, input int abort_idx, input int first = 0);
     int unsigned j;
     int unsigned w;
     for (int r = 0; r < NUM_ROUTERS; r++) begin
       j = 0;
       w = 0;
-      for (int i = 0; i < ops.size() && i <= n_sent; i++) begin
+      for (int i = first; i < ops.size() && i <= n_sent; i++) begin
         if (i == n_sent && i != abort_idx) break;
         if (ops[i].mask[8*r +: 8] == 0) continue;
         if (j >= link_pkts[r].size()) begin
@@ -1083,6 +1084,7 @@
     void'($urandom(seed));
     case (test_name)
       "long":  watchdog_limit = 3_000_000;
+      "comp_sizes": watchdog_limit = 1_500_000;
       "perf":  watchdog_limit = 400_000;
       default: watchdog_limit = 600_000;
     endcase
@@ -1100,6 +1102,17 @@
       "format":      t_format();
       "perf":        t_perf();
       "long":        t_long();
+      "comp_bcast":  t_comp_bcast();
+      "comp_mode":   t_comp_mode();
+      "comp_sizes":  t_comp_sizes();
+      "comp_axi_err": t_comp_axi_err();
+      "comp_frame":  t_comp_frame();
+      "comp_lock":   t_comp_lock();
+      "comp_reset_func": t_comp_reset(RST_FUNC);
+      "comp_reset_por": t_comp_reset(RST_POR);
+      "comp_reset_tap": t_comp_reset_tap();
+      "perf_comp":   t_perf_comp(12);
+      "perf_comp_short": t_perf_comp(3);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

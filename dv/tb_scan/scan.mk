@@ -5,6 +5,7 @@
 #   make -f dv/tb_scan/scan.mk test-scan [SCAN_SEEDS="1 2"]
 #   make -f dv/tb_scan/scan.mk scan-long
 #   make -f dv/tb_scan/scan.mk perf-net
+#   make -f dv/tb_scan/scan.mk perf-comp
 
 BUILD      ?= build
 VERILATOR  ?= verilator
@@ -12,13 +13,15 @@ SCAN_DIR   ?= $(BUILD)/vscan
 SCAN_SEEDS ?= 1
 SCAN_TESTS := matrix deliver axi_err fetch_dest_mask rsp_drop bcast_read inline_read tlr \
               format
+SCAN_COMP_TESTS := comp_bcast comp_mode comp_sizes comp_axi_err comp_frame comp_lock \
+              comp_reset_func comp_reset_por comp_reset_tap perf_comp_short
 
 SCAN_BIN   := $(SCAN_DIR)/obj/Vkd_scan_tb
 SCAN_RTL   := $(shell cat rtl/kd_top.f) rtl/pkg/kd_ep_pkg.sv rtl/common/kd_link_rx.sv \
               rtl/net/kd_net_router.sv \
               $(filter-out rtl/ep/kd_scan_ep.sv,$(sort $(wildcard rtl/ep/*.sv))) \
               rtl/ep/kd_scan_ep.sv
-SCAN_DV    := dv/ref/kd_ref_pkg.sv dv/tb/kd_asm_pkg.sv dv/tb/kd_apb_bfm.sv \
+SCAN_DV    := dv/ref/kd_ref_pkg.sv dv/ref/kd_comp_ref_pkg.sv dv/tb/kd_asm_pkg.sv dv/tb/kd_apb_bfm.sv \
               dv/tb/kd_jtag_bfm.sv dv/tb/kd_quad_harness.sv dv/models/kd_efuse_model.sv \
               dv/tb_scan/kd_scan_ref_pkg.sv dv/tb_scan/kd_axi_mem_bfm.sv \
               dv/tb_scan/kd_scan_core_model.sv dv/tb_scan/kd_link_throttle.sv \
@@ -29,7 +32,7 @@ SCAN_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wn
               -Irtl/top -Idv/tb_scan --top-module kd_scan_tb $(KD_VFLAGS) \
               $(addprefix -y ,$(sort $(dir $(wildcard rtl/*/*.sv))))
 
-$(SCAN_BIN): $(SCAN_RTL) $(SCAN_DV) dv/tb_scan/kd_scan_tests.svh
+$(SCAN_BIN): $(SCAN_RTL) $(SCAN_DV) dv/tb_scan/kd_scan_tests.svh dv/tb_scan/kd_scan_comp_tests.svh
 	@mkdir -p $(SCAN_DIR)
 	$(VERILATOR) $(SCAN_FLAGS) -Mdir $(SCAN_DIR)/obj $(SCAN_RTL) $(SCAN_DV) \
 	  > $(SCAN_DIR)/build.log 2>&1 || (tail -40 $(SCAN_DIR)/build.log; exit 1)
@@ -42,11 +45,11 @@ define scan_run
 	  || echo "FAIL $(1) seed=$(2) no-result"
 endef
 
-.PHONY: test-scan scan-long perf-net scan-build
+.PHONY: test-scan scan-long perf-net perf-comp scan-build
 scan-build: $(SCAN_BIN)
 
 test-scan: $(SCAN_BIN)
-	@for t in $(SCAN_TESTS); do for s in $(SCAN_SEEDS); do \
+	@for t in $(SCAN_TESTS) $(SCAN_COMP_TESTS); do for s in $(SCAN_SEEDS); do \
 	  $(call scan_run,$$t,$$s); \
 	done; done
 
@@ -57,3 +60,8 @@ perf-net: $(SCAN_BIN)
 	@echo "command: $(SCAN_BIN) +test=perf +seed=1 +verilator+seed+1"
 	@$(call scan_run,perf,1)
 	@grep '^UTIL' $(SCAN_DIR)/perf.1.log
+
+perf-comp: $(SCAN_BIN)
+	@echo "command: $(SCAN_BIN) +test=perf_comp +seed=1 +verilator+seed+1"
+	@$(call scan_run,perf_comp,1)
+	@grep '^SHIFT_UTIL' $(SCAN_DIR)/perf_comp.1.log
