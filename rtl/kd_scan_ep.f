@@ -8,6 +8,8 @@ rtl/common/kd_link_rx.sv
 rtl/ep/kd_scan_ep_bitbuf.sv
 rtl/ep/kd_scan_ep_parse.sv
 rtl/ep/kd_scan_ep_seq.sv
+rtl/ep/kd_scan_ep_decomp.sv
+rtl/ep/kd_scan_ep_compact.sv
 rtl/ep/kd_scan_ep_cmp.sv
 rtl/ep/kd_scan_ep_log.sv
 rtl/ep/kd_scan_ep_ring.sv

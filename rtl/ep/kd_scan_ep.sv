@@ -79,6 +79,11 @@ module kd_scan_ep
   capture_mode_e                  capmode;
   logic [GAP_W-1:0]               gap;
   logic [DEAD_W-1:0]              dead;
+  ep_mode_e                       mode;
+  logic [CI_W-1:0]                ci;
+  logic [W_W-1:0]                 warm;
+  logic [SLICE_CNT_W-1:0]         slices;
+  logic [MAX_CHAINS-1:0]          block;
   logic [2:0]                     push;
   logic [DATA_W-1:0]              word;
   logic [2:0]                     room;
@@ -114,6 +119,10 @@ module kd_scan_ep
     .o_capmode      (capmode),
     .o_gap          (gap),
     .o_dead         (dead),
+    .o_mode         (mode),
+    .o_ci           (ci),
+    .o_warm         (warm),
+    .o_slices       (slices),
     .o_push         (push),
     .o_word         (word),
     .i_room         (room),
@@ -123,6 +132,7 @@ module kd_scan_ep
     .o_cap_start    (cap_start),
     .o_pkt_end      (pkt_end),
     .o_pkt_ok       (pkt_ok),
+    .o_block        (block),
     .o_clear_logs   (clear_logs),
     .o_clear_count  (clear_count),
     .o_fmt_err      (parse_fmt_err),
@@ -138,21 +148,46 @@ module kd_scan_ep
   logic [2:0]                  take;
   logic                        flush;
   logic [2:0][MAX_CHAINS-1:0]  slice;
+  logic [SLICE_W_W-1:0]        slice_width;
+  logic [2:0][CHAIN_CNT_W-1:0] width;
+
+  // The compressed mode cuts its whole slice from the first buffer
+  assign width[0] = (mode == EP_MODE_COMP) ? CHAIN_CNT_W'(slice_width) : chains;
+  assign width[1] = chains;
+  assign width[2] = chains;
 
   for (genvar k = 0; k < 3; k++) begin : g_kind
     kd_scan_ep_bitbuf u_bitbuf (
-      .i_clk    (i_clk),
-      .i_rst_n  (rst_n),
-      .i_flush  (flush),
-      .i_push   (push[k]),
-      .i_word   (word),
-      .o_room   (room[k]),
-      .i_chains (chains),
-      .o_avail  (avail[k]),
-      .i_take   (take[k]),
-      .o_slice  (slice[k])
+      .i_clk   (i_clk),
+      .i_rst_n (rst_n),
+      .i_flush (flush),
+      .i_push  (push[k]),
+      .i_word  (word),
+      .o_room  (room[k]),
+      .i_width (width[k]),
+      .o_avail (avail[k]),
+      .i_take  (take[k]),
+      .o_slice (slice[k])
     );
   end
+
+  // ===========================================================================
+  // Decompressor
+  // ===========================================================================
+  logic                        gen_step;
+  logic [CI_MAX-1:0]           gen_inject;
+  logic [MAX_CHAINS-1:0]       gen_chain;
+
+  kd_scan_ep_decomp u_decomp (
+    .i_clk    (i_clk),
+    .i_rst_n  (rst_n),
+    .i_clear  (shift_start && (mode == EP_MODE_COMP)),
+    .i_step   (gen_step),
+    .i_ci     (ci),
+    .i_inject (gen_inject),
+    .i_chains (chains),
+    .o_chain  (gen_chain)
+  );
 
   // ===========================================================================
   // Shift and capture sequencer
@@ -178,6 +213,10 @@ module kd_scan_ep
     .i_capmode        (capmode),
     .i_gap            (gap),
     .i_dead           (dead),
+    .i_mode           (mode),
+    .i_ci             (ci),
+    .i_warm           (warm),
+    .i_slices         (slices),
     .i_shift_start    (shift_start),
     .i_kinds          (kinds),
     .i_capture        (capture),
@@ -188,6 +227,10 @@ module kd_scan_ep
     .i_slice          (slice),
     .o_take           (take),
     .o_flush          (flush),
+    .o_slice_width    (slice_width),
+    .o_gen_step       (gen_step),
+    .o_gen_inject     (gen_inject),
+    .i_gen_chain      (gen_chain),
     .o_scan_en        (scan_en_q),
     .o_shift_en       (shift_en_q),
     .o_cap_en         (cap_en_q),
@@ -227,6 +270,9 @@ module kd_scan_ep
     .i_clk         (i_clk),
     .i_rst_n       (rst_n),
     .i_start       (shift_start),
+    .i_mode        (mode),
+    .i_chains      (chains),
+    .i_block       (block),
     .i_valid       (cmp_valid),
     .i_exp         (cmp_exp),
     .i_mask        (cmp_mask),
@@ -254,6 +300,7 @@ module kd_scan_ep
     .i_clear_count    (clear_count),
     .i_fmt_err        (parse_fmt_err),
     .i_abort_err      (parse_abort_err || seq_abort_err),
+    .i_mode           (mode),
     .i_read_req       (read_req),
     .i_read_tag       (read_tag),
     .o_snap_valid     (snap_valid),

@@ -16,7 +16,7 @@ module kd_scan_ep_bitbuf
   output logic                    o_room,
 
   // Slices to the shift sequencer
-  input  logic [CHAIN_CNT_W-1:0]  i_chains,
+  input  logic [CHAIN_CNT_W-1:0]  i_width,
   output logic                    o_avail,
   input  logic                    i_take,
   output logic [MAX_CHAINS-1:0]   o_slice
@@ -41,7 +41,7 @@ module kd_scan_ep_bitbuf
   // Availability and funnel
   // ===========================================================================
   assign avail_bits = {1'b0, count_r, {BIT_PTR_W{1'b0}}} - AVAIL_W'(ptr_r);
-  assign o_avail    = (avail_bits >= AVAIL_W'(i_chains));
+  assign o_avail    = (avail_bits >= AVAIL_W'(i_width));
   assign o_room     = (count_r < BITBUF_CNT_W'(BITBUF_WORDS));
   assign window     = {word_r[2], word_r[1], word_r[0]};
   assign o_slice    = MAX_CHAINS'(window >> ptr_r);
@@ -49,7 +49,7 @@ module kd_scan_ep_bitbuf
   // ===========================================================================
   // Word queue update
   // ===========================================================================
-  assign ptr_sum = CHAIN_CNT_W'(ptr_r) + i_chains;
+  assign ptr_sum = CHAIN_CNT_W'(ptr_r) + i_width;
 
   always_comb begin
     drop    = 2'd0;

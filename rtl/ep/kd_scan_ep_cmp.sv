@@ -10,6 +10,11 @@ module kd_scan_ep_cmp
   input  logic                    i_rst_n,
   input  logic                    i_start,
 
+  // Compressed mode and the compactor chain mask
+  input  ep_mode_e                i_mode,
+  input  logic [CHAIN_CNT_W-1:0]  i_chains,
+  input  logic [MAX_CHAINS-1:0]   i_block,
+
   // Shift stage, sampled at the shift edge
   input  logic                    i_valid,
   input  logic [MAX_CHAINS-1:0]   i_exp,
@@ -32,6 +37,15 @@ module kd_scan_ep_cmp
   logic [MAX_CHAINS-1:0]   unl_exp_r;
   logic [MAX_CHAINS-1:0]   unl_mask_r;
   logic [SCAN_LEN_W-1:0]   unl_slice_r;
+
+  // Compactor, compressed mode only
+  logic                    comp;
+  logic                    cpt_valid;
+  logic [CO-1:0]           cpt_bits;
+  logic [CO-1:0]           cpt_exp_r;
+  logic [CO-1:0]           cpt_mask_r;
+  logic [SCAN_LEN_W-1:0]   cpt_slice_r;
+  logic [CO-1:0]           cpt_diff;
 
   // Difference
   logic                    diff_valid_r;
@@ -63,6 +77,32 @@ module kd_scan_ep_cmp
   logic [SCAN_LEN_W-1:0]   first_slice_r;
   logic [CHAIN_IDX_W-1:0]  first_chain_r;
 
+  assign comp = (i_mode == EP_MODE_COMP);
+
+  // ===========================================================================
+  // Compactor stage
+  // ===========================================================================
+  // The compressed compare takes one more stage than the uncompressed one,
+  // which keeps its own latency.
+  kd_scan_ep_compact u_compact (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_chains  (i_chains),
+    .i_block   (i_block),
+    .i_valid   (unl_valid_r && comp),
+    .i_unload  (unl_r),
+    .o_valid   (cpt_valid),
+    .o_compact (cpt_bits)
+  );
+
+  assign cpt_diff = (cpt_bits ^ cpt_exp_r) & cpt_mask_r;
+
+  always_ff @(posedge i_clk) begin
+    cpt_exp_r   <= unl_exp_r[CO-1:0];
+    cpt_mask_r  <= unl_mask_r[CO-1:0];
+    cpt_slice_r <= unl_slice_r;
+  end
+
   // ===========================================================================
   // Stages
   // ===========================================================================
@@ -74,7 +114,7 @@ module kd_scan_ep_cmp
       red_valid_r  <= 1'b0;
     end else begin
       unl_valid_r  <= i_valid;
-      diff_valid_r <= unl_valid_r;
+      diff_valid_r <= comp ? cpt_valid : unl_valid_r;
       grp_valid_r  <= diff_valid_r;
       red_valid_r  <= grp_valid_r;
     end
@@ -85,8 +125,13 @@ module kd_scan_ep_cmp
     unl_exp_r    <= i_exp;
     unl_mask_r   <= i_mask;
     unl_slice_r  <= i_slice;
-    diff_r       <= (unl_r ^ unl_exp_r) & unl_mask_r;
-    diff_slice_r <= unl_slice_r;
+    if (comp) begin
+      diff_r       <= MAX_CHAINS'(cpt_diff);
+      diff_slice_r <= cpt_slice_r;
+    end else begin
+      diff_r       <= (unl_r ^ unl_exp_r) & unl_mask_r;
+      diff_slice_r <= unl_slice_r;
+    end
     grp_count_r  <= grp_count;
     grp_any_r    <= (diff_r != '0);
     grp_chain_r  <= lowest;
@@ -158,7 +203,8 @@ module kd_scan_ep_cmp
   assign o_first_valid = first_valid_r;
   assign o_first_slice = first_slice_r;
   assign o_first_chain = first_chain_r;
-  assign o_busy        = i_valid || unl_valid_r || diff_valid_r || grp_valid_r || red_valid_r;
+  assign o_busy        = i_valid || unl_valid_r || cpt_valid || diff_valid_r || grp_valid_r ||
+                         red_valid_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -168,6 +214,10 @@ module kd_scan_ep_cmp
     i_start |-> !o_busy);
   a_first_implies_fail : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     first_valid_r |-> (chain_fail_r != '0));
+  a_comp_outputs_only : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (comp && diff_valid_r) |-> (diff_r[MAX_CHAINS-1:CO] == '0));
+  a_comp_no_bypass : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(cpt_valid && !comp));
 `endif
 
 endmodule

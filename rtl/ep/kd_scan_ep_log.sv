@@ -23,6 +23,7 @@ module kd_scan_ep_log
   input  logic                    i_clear_count,
   input  logic                    i_fmt_err,
   input  logic                    i_abort_err,
+  input  ep_mode_e                i_mode,
 
   // READ snapshot
   input  logic                    i_read_req,
@@ -121,6 +122,7 @@ module kd_scan_ep_log
     status_word[RESP_ST_FAIL_BIT]                     = (chain_fail_r != '0);
     status_word[RESP_ST_FORMAT_BIT]                   = fmt_err_r;
     status_word[RESP_ST_ABORT_BIT]                    = abort_err_r;
+    status_word[RESP_ST_COMP_BIT]                     = (i_mode == EP_MODE_COMP);
     status_word[RESP_ST_MERGE_LSB +: RESP_ST_MERGE_W] = merge_nxt;
 
     loc_word = '0;

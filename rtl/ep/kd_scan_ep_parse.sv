@@ -23,6 +23,10 @@ module kd_scan_ep_parse
   output capture_mode_e           o_capmode,
   output logic [GAP_W-1:0]        o_gap,
   output logic [DEAD_W-1:0]       o_dead,
+  output ep_mode_e                o_mode,
+  output logic [CI_W-1:0]         o_ci,
+  output logic [W_W-1:0]          o_warm,
+  output logic [SLICE_CNT_W-1:0]  o_slices,
 
   // Bit buffers, kind order S, E, M
   output logic [2:0]              o_push,
@@ -36,6 +40,9 @@ module kd_scan_ep_parse
   output logic                    o_cap_start,
   output logic                    o_pkt_end,
   output logic                    o_pkt_ok,
+
+  // Compactor chain mask of the current SHIFT
+  output logic [MAX_CHAINS-1:0]   o_block,
 
   // Logs
   output logic                    o_clear_logs,
@@ -59,11 +66,25 @@ module kd_scan_ep_parse
   localparam int unsigned PROD_W   = CHAIN_CNT_W + SCAN_LEN_W;
   localparam int unsigned WPK_W    = PROD_W - 5;
   localparam int unsigned SETTLE_W = 2;
+  localparam int unsigned TCI_W    = SLICE_CNT_W + CI_W;
+  localparam int unsigned CSUM_W   = SLICE_CNT_W + SLICE_W_W;
+
+  // Compressed lengths kept per slice width: S alone, one 8-bit field, S and
+  // one field, two fields, all three
+  typedef enum logic [2:0] {
+    CW_S   = 3'd0,
+    CW_F   = 3'd1,
+    CW_SF  = 3'd2,
+    CW_FF  = 3'd3,
+    CW_SFF = 3'd4
+  } cwidth_e;
+  localparam int unsigned CWIDTHS = 5;
 
   pstate_e                 state_r;
   pstate_e                 state_nxt;
   pkt_type_e               hdr_type_r;
   logic                    hdr_capture_r;
+  logic                    hdr_cmask_r;
   logic [PKT_LEN_W-1:0]    hdr_len_r;
   logic                    hdr_ok_r;
   logic                    hdr_ok;
@@ -89,6 +110,19 @@ module kd_scan_ep_parse
   logic [PKT_LEN_W-1:0]    len3_r;
   logic [SETTLE_W-1:0]     settle_r;
 
+  ep_mode_e                mode_r;
+  logic [CI_W-1:0]         ci_r;
+  logic [W_W-1:0]          warm_r;
+  logic [SLICE_CNT_W-1:0]  slices_r;
+  logic [TCI_W-1:0]        slices_ci_r;
+  logic [CWIDTHS-1:0][PKT_LEN_W-1:0] clen_r;
+  logic [PKT_LEN_W-1:0]    comp_len;
+  logic [1:0]              cmask_left_r;
+  logic [1:0]              cmask_left_nxt;
+  logic [MAX_CHAINS-1:0]   block_r;
+  logic [2:0]              push_kinds;
+  logic                    mode_change;
+
   logic                    ends;
   logic                    addressed;
   logic                    cfg_write;
@@ -96,7 +130,7 @@ module kd_scan_ep_parse
   logic [2:0]              hdr_kinds;
   logic [PKT_LEN_W-1:0]    shift_len;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The flags field is ignored by the endpoint
+  // Only the CMASK flag is read
   pkt_hdr_t                in_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -110,6 +144,11 @@ module kd_scan_ep_parse
   assign o_capmode = capmode_r;
   assign o_gap     = gap_r;
   assign o_dead    = dead_r;
+  assign o_mode    = mode_r;
+  assign o_ci      = ci_r;
+  assign o_warm    = warm_r;
+  assign o_slices  = slices_r;
+  assign o_block   = block_r;
   assign o_kinds   = kinds_r;
   assign o_capture = hdr_capture_r;
   assign o_word    = i_flit.data;
@@ -145,10 +184,48 @@ module kd_scan_ep_parse
     endcase
   end
 
+  // Compressed: W + L slices, then the word count for each slice width.
+  // The three stages settle in the same three cycles as the product above.
+  function automatic logic [PKT_LEN_W-1:0] ceil_words(input logic [CSUM_W-1:0] bits);
+    return PKT_LEN_W'((bits + CSUM_W'(DATA_W - 1)) >> 5);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slices_r    <= SLICE_CNT_W'(1);
+      slices_ci_r <= '0;
+      clen_r      <= '0;
+    end else begin
+      slices_r         <= SLICE_CNT_W'(length_r) + SLICE_CNT_W'(warm_r);
+      slices_ci_r      <= TCI_W'(slices_r) * TCI_W'(ci_r);
+      clen_r[CW_S]     <= ceil_words(CSUM_W'(slices_ci_r));
+      clen_r[CW_F]     <= ceil_words(CSUM_W'(slices_r) << 3);
+      clen_r[CW_SF]    <= ceil_words(CSUM_W'(slices_ci_r) + (CSUM_W'(slices_r) << 3));
+      clen_r[CW_FF]    <= ceil_words(CSUM_W'(slices_r) << 4);
+      clen_r[CW_SFF]   <= ceil_words(CSUM_W'(slices_ci_r) + (CSUM_W'(slices_r) << 4));
+    end
+  end
+
+  always_comb begin
+    case ({in_hdr.kind_s, in_hdr.kind_e, in_hdr.kind_m})
+      3'b100:  comp_len = clen_r[CW_S];
+      3'b010:  comp_len = clen_r[CW_F];
+      3'b001:  comp_len = clen_r[CW_F];
+      3'b110:  comp_len = clen_r[CW_SF];
+      3'b101:  comp_len = clen_r[CW_SF];
+      3'b011:  comp_len = clen_r[CW_FF];
+      3'b111:  comp_len = clen_r[CW_SFF];
+      default: comp_len = '0;
+    endcase
+    if (in_hdr.flags[HDR_FLAG_CMASK]) begin
+      comp_len = comp_len + PKT_LEN_W'(CMASK_WORDS);
+    end
+  end
+
   always_comb begin
     case (in_hdr.ptype)
       PKT_CONFIG:  hdr_ok = !in_hdr.length[0];
-      PKT_SHIFT:   hdr_ok = (in_hdr.length == shift_len);
+      PKT_SHIFT:   hdr_ok = (in_hdr.length == ((mode_r == EP_MODE_COMP) ? comp_len : shift_len));
       PKT_CAPTURE: hdr_ok = (in_hdr.length == '0);
       PKT_READ:    hdr_ok = (in_hdr.length == PKT_LEN_W'(1));
       default:     hdr_ok = 1'b0;
@@ -169,6 +246,9 @@ module kd_scan_ep_parse
         EP_REG_CAPMODE: cfg_legal = ((i_flit.data & ~CAPMODE_LEGAL) == '0);
         EP_REG_DEAD:    cfg_legal = ((i_flit.data & ~DEAD_LEGAL) == '0);
         EP_REG_CTRL:    cfg_legal = ((i_flit.data & ~CTRL_LEGAL) == '0);
+        EP_REG_CONFIG:  cfg_legal = ((i_flit.data & ~CONFIG_LEGAL) == '0) &&
+                                    (i_flit.data[CONFIG_CI_LSB +: CI_W] != '0) &&
+                                    (i_flit.data[CONFIG_CI_LSB +: CI_W] <= CI_W'(CI_MAX));
         default:        cfg_legal = 1'b0;
       endcase
     end
@@ -181,6 +261,9 @@ module kd_scan_ep_parse
       capmode_r <= CAPMODE_STUCK_AT;
       gap_r     <= '0;
       dead_r    <= '0;
+      mode_r    <= ep_mode_e'(CONFIG_RESET[CONFIG_MODE_BIT]);
+      ci_r      <= CONFIG_RESET[CONFIG_CI_LSB +: CI_W];
+      warm_r    <= CONFIG_RESET[CONFIG_W_LSB +: W_W];
       settle_r  <= '1;
     end else begin
       if (settle_r != '0) begin
@@ -203,6 +286,12 @@ module kd_scan_ep_parse
           EP_REG_DEAD: begin
             dead_r <= i_flit.data[DEAD_W-1:0];
           end
+          EP_REG_CONFIG: begin
+            mode_r   <= ep_mode_e'(i_flit.data[CONFIG_MODE_BIT]);
+            ci_r     <= i_flit.data[CONFIG_CI_LSB +: CI_W];
+            warm_r   <= i_flit.data[CONFIG_W_LSB +: W_W];
+            settle_r <= '1;
+          end
           default: begin
           end
         endcase
@@ -210,8 +299,11 @@ module kd_scan_ep_parse
     end
   end
 
-  assign o_clear_logs  = cfg_write && cfg_legal && (ep_reg_e'(cfg_idx_r) == EP_REG_CTRL) &&
-                         i_flit.data[EP_CTRL_CLEAR_LOGS_BIT];
+  // A change of mode clears the logs so that no log mixes the two modes
+  assign mode_change   = cfg_write && cfg_legal && (ep_reg_e'(cfg_idx_r) == EP_REG_CONFIG) &&
+                         (i_flit.data[CONFIG_MODE_BIT] != mode_r);
+  assign o_clear_logs  = (cfg_write && cfg_legal && (ep_reg_e'(cfg_idx_r) == EP_REG_CTRL) &&
+                          i_flit.data[EP_CTRL_CLEAR_LOGS_BIT]) || mode_change;
   assign o_clear_count = cfg_write && cfg_legal && (ep_reg_e'(cfg_idx_r) == EP_REG_CTRL) &&
                          i_flit.data[EP_CTRL_CLEAR_COUNT_BIT];
 
@@ -243,10 +335,14 @@ module kd_scan_ep_parse
   // ===========================================================================
   // Packet state machine
   // ===========================================================================
+  // A compressed SHIFT sends every slice word to the first bit buffer
+  assign push_kinds = (mode_r == EP_MODE_COMP) ? 3'b001 : kinds_r;
+
   always_comb begin
-    state_nxt     = state_r;
-    remain_nxt    = remain_r;
-    kind_nxt      = kind_r;
+    state_nxt      = state_r;
+    remain_nxt     = remain_r;
+    kind_nxt       = kind_r;
+    cmask_left_nxt = cmask_left_r;
     skip_addr_nxt = skip_addr_r;
     o_pop         = 1'b0;
     o_push        = '0;
@@ -305,8 +401,11 @@ module kd_scan_ep_parse
                     o_pkt_end = 1'b1;
                     o_fmt_err = 1'b1;
                   end else begin
-                    kind_nxt  = first_kind(kinds_r[1:0]);
+                    kind_nxt  = first_kind(push_kinds[1:0]);
                     state_nxt = P_SHIFT;
+                    if ((mode_r == EP_MODE_COMP) && hdr_cmask_r) begin
+                      cmask_left_nxt = 2'(CMASK_WORDS);
+                    end
                   end
                 end
               end
@@ -384,11 +483,15 @@ module kd_scan_ep_parse
           o_pkt_end   = 1'b1;
           o_abort_err = 1'b1;
           state_nxt   = P_HDR;
-        end else if (i_valid && i_room[kind_r]) begin
-          o_pop          = 1'b1;
-          o_push[kind_r] = 1'b1;
-          remain_nxt     = remain_r - 1'b1;
-          kind_nxt       = next_kind(kind_r, kinds_r);
+        end else if (i_valid && ((cmask_left_r != '0) || i_room[kind_r])) begin
+          o_pop      = 1'b1;
+          remain_nxt = remain_r - 1'b1;
+          if (cmask_left_r != '0) begin
+            cmask_left_nxt = cmask_left_r - 1'b1;
+          end else begin
+            o_push[kind_r] = 1'b1;
+            kind_nxt       = next_kind(kind_r, push_kinds);
+          end
           if (i_flit.last) begin
             o_pkt_end = 1'b1;
             o_pkt_ok  = (remain_r == PKT_LEN_W'(1));
@@ -426,6 +529,10 @@ module kd_scan_ep_parse
         end
       end
     endcase
+
+    if (state_nxt != P_SHIFT) begin
+      cmask_left_nxt = '0;
+    end
   end
 
   assign o_read_tag = i_flit.data;
@@ -435,9 +542,11 @@ module kd_scan_ep_parse
       state_r      <= P_HDR;
       hdr_type_r    <= PKT_CONFIG;
       hdr_capture_r <= 1'b0;
+      hdr_cmask_r   <= 1'b0;
       hdr_len_r     <= '0;
       hdr_ok_r     <= 1'b0;
       remain_r     <= '0;
+      cmask_left_r <= '0;
       kind_r       <= '0;
       kinds_r      <= '0;
       skip_addr_r  <= 1'b0;
@@ -446,11 +555,13 @@ module kd_scan_ep_parse
     end else begin
       state_r     <= state_nxt;
       remain_r    <= remain_nxt;
+      cmask_left_r <= cmask_left_nxt;
       kind_r      <= kind_nxt;
       skip_addr_r <= skip_addr_nxt;
       if (state_r == P_HDR && o_pop) begin
         hdr_type_r    <= in_hdr.ptype;
         hdr_capture_r <= in_hdr.capture;
+        hdr_cmask_r   <= in_hdr.flags[HDR_FLAG_CMASK];
         hdr_len_r     <= in_hdr.length;
         hdr_ok_r <= hdr_ok;
         kinds_r  <= hdr_kinds;
@@ -458,6 +569,22 @@ module kd_scan_ep_parse
       if (state_r == P_CFG_IDX && o_pop) begin
         cfg_idx_r    <= i_flit.data[3:0];
         cfg_idx_ok_r <= (i_flit.data < DATA_W'(NUM_EP_REGS));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Chain mask
+  // ===========================================================================
+  // Cleared by every SHIFT and read only by its own compares
+  always_ff @(posedge i_clk) begin
+    if (o_shift_start) begin
+      block_r <= '0;
+    end else if (state_r == P_SHIFT && o_pop && (cmask_left_r != '0)) begin
+      if (cmask_left_r == 2'(CMASK_WORDS)) begin
+        block_r[DATA_W-1:0] <= i_flit.data;
+      end else begin
+        block_r[MAX_CHAINS-1:DATA_W] <= i_flit.data;
       end
     end
   end
@@ -475,6 +602,14 @@ module kd_scan_ep_parse
   a_settled_len : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == P_HDR && o_pop && !ends && in_hdr.ptype == PKT_SHIFT && settle_r == '0)
     |-> (len1_r == PKT_LEN_W'((32'(chains_r) * 32'(length_r) + 32'd31) >> 5)));
+  a_settled_comp_len : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == P_HDR && o_pop && !ends && in_hdr.ptype == PKT_SHIFT && settle_r == '0)
+    |-> (clen_r[CW_SFF] ==
+         PKT_LEN_W'(((32'(length_r) + 32'(warm_r)) * (32'(ci_r) + 32'd16) + 32'd31) >> 5)));
+  a_cmask_in_shift : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cmask_left_r != '0) |-> (state_r == P_SHIFT));
+  a_config_legal : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ci_r != '0) && (ci_r <= CI_W'(CI_MAX)));
 `endif
 
 endmodule

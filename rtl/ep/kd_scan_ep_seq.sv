@@ -16,6 +16,10 @@ module kd_scan_ep_seq
   input  capture_mode_e           i_capmode,
   input  logic [GAP_W-1:0]        i_gap,
   input  logic [DEAD_W-1:0]       i_dead,
+  input  ep_mode_e                i_mode,
+  input  logic [CI_W-1:0]         i_ci,
+  input  logic [W_W-1:0]          i_warm,
+  input  logic [SLICE_CNT_W-1:0]  i_slices,
 
   // Parser
   input  logic                    i_shift_start,
@@ -30,6 +34,12 @@ module kd_scan_ep_seq
   input  logic [2:0][MAX_CHAINS-1:0] i_slice,
   output logic [2:0]              o_take,
   output logic                    o_flush,
+  output logic [SLICE_W_W-1:0]    o_slice_width,
+
+  // Generator, compressed mode
+  output logic                    o_gen_step,
+  output logic [CI_MAX-1:0]       o_gen_inject,
+  input  logic [MAX_CHAINS-1:0]   i_gen_chain,
 
   // Core interface, before the lock gate
   output logic                    o_scan_en,
@@ -86,6 +96,18 @@ module kd_scan_ep_seq
   logic [MAX_CHAINS-1:0]   mask_r;
   logic [SCAN_LEN_W-1:0]   cmp_slice_r;
   logic [MAX_CHAINS-1:0]   emask_r;
+  logic                    comp_r;
+  logic [2:0]              need_r;
+  logic [SLICE_W_W-1:0]    width_r;
+  logic [CI_W-1:0]         exp_off_r;
+  logic [SLICE_W_W-1:0]    mask_off_r;
+  logic [SLICE_W_W-1:0]    width_nxt;
+  logic [CI_W-1:0]         s_width;
+  logic [SLICE_CNT_W-1:0]  slices_target;
+  logic                    warm;
+  logic [SLICE_MAX_W-1:0]  comp_slice;
+  logic [CO-1:0]           exp_field;
+  logic [CO-1:0]           mask_field;
 
   logic                    fire;
   logic                    data_ready;
@@ -123,13 +145,32 @@ module kd_scan_ep_seq
   endfunction
 
   // ===========================================================================
+  // Compressed slice layout
+  // ===========================================================================
+  // Fields S, E and M in that order from bit 0, each only when present
+  assign s_width   = i_kinds[KIND_S] ? i_ci : '0;
+  assign width_nxt = SLICE_W_W'(s_width) + (i_kinds[KIND_E] ? SLICE_W_W'(CO) : '0) +
+                     (i_kinds[KIND_M] ? SLICE_W_W'(CO) : '0);
+
+  assign comp_slice   = i_slice[KIND_S][SLICE_MAX_W-1:0];
+  assign exp_field    = CO'(comp_slice >> exp_off_r);
+  assign mask_field   = kinds_r[KIND_M] ? CO'(comp_slice >> mask_off_r) : '1;
+  assign o_gen_inject = kinds_r[KIND_S] ? comp_slice[CI_MAX-1:0] : '0;
+
+  // ===========================================================================
   // Shift decision
   // ===========================================================================
-  assign slices_left = (slice_r != {1'b0, i_length});
-  assign data_ready  = ((kinds_r & ~i_avail) == '0);
-  assign fire        = (state_r == S_SHIFT) && slices_left && data_ready && !i_locked &&
-                       !(i_pkt_end && !i_pkt_ok) && !(seen_r && !ok_r);
-  assign o_take      = fire ? kinds_r : '0;
+  // In the compressed mode slices 0 to W-1 are the warm-up, which steps the
+  // generator without a shift.
+  assign slices_target = comp_r ? i_slices : {1'b0, i_length};
+  assign warm          = comp_r && (slice_r < SLICE_CNT_W'(i_warm));
+  assign slices_left   = (slice_r != slices_target);
+  assign data_ready    = ((need_r & ~i_avail) == '0);
+  assign fire          = (state_r == S_SHIFT) && slices_left && data_ready && !i_locked &&
+                         !(i_pkt_end && !i_pkt_ok) && !(seen_r && !ok_r);
+  assign o_take        = fire ? need_r : '0;
+  assign o_gen_step    = fire && comp_r;
+  assign o_slice_width = width_r;
 
   always_comb begin
     state_nxt        = state_r;
@@ -230,6 +271,11 @@ module kd_scan_ep_seq
     if (!i_rst_n) begin
       state_r    <= S_IDLE;
       kinds_r    <= '0;
+      comp_r     <= 1'b0;
+      need_r     <= '0;
+      width_r    <= '0;
+      exp_off_r  <= '0;
+      mask_off_r <= '0;
       capture_r  <= 1'b0;
       seen_r     <= 1'b0;
       ok_r       <= 1'b0;
@@ -248,12 +294,27 @@ module kd_scan_ep_seq
       cap_cnt_r   <= cap_cnt_nxt;
       scan_en_r   <= scan_en_nxt;
       cap_en_r    <= cap_en_nxt;
-      shift_en_r  <= fire;
-      scan_in_r   <= (fire && kinds_r[KIND_S]) ? (i_slice[KIND_S] & emask_r) : '0;
-      cmp_valid_r <= fire && kinds_r[KIND_E];
+      shift_en_r  <= fire && !warm;
+      cmp_valid_r <= fire && !warm && kinds_r[KIND_E];
+      if (!fire || warm) begin
+        scan_in_r <= '0;
+      end else if (comp_r) begin
+        scan_in_r <= i_gen_chain;
+      end else begin
+        scan_in_r <= kinds_r[KIND_S] ? (i_slice[KIND_S] & emask_r) : '0;
+      end
       if (state_r == S_IDLE && i_shift_start) begin
-        kinds_r   <= i_kinds;
-        capture_r <= i_capture;
+        kinds_r    <= i_kinds;
+        capture_r  <= i_capture;
+        comp_r     <= (i_mode == EP_MODE_COMP);
+        width_r    <= width_nxt;
+        exp_off_r  <= s_width;
+        mask_off_r <= SLICE_W_W'(s_width) + (i_kinds[KIND_E] ? SLICE_W_W'(CO) : '0);
+        if (i_mode == EP_MODE_COMP) begin
+          need_r <= {2'b00, (width_nxt != '0)};
+        end else begin
+          need_r <= i_kinds;
+        end
       end
     end
   end
@@ -261,9 +322,15 @@ module kd_scan_ep_seq
   // Compare operands need no reset; cmp_valid_r qualifies them
   always_ff @(posedge i_clk) begin
     if (fire) begin
-      exp_r       <= i_slice[KIND_E];
-      mask_r      <= (kinds_r[KIND_M] ? i_slice[KIND_M] : '1) & emask_r;
-      cmp_slice_r <= slice_r[SCAN_LEN_W-1:0];
+      if (comp_r) begin
+        exp_r       <= MAX_CHAINS'(exp_field);
+        mask_r      <= MAX_CHAINS'(mask_field);
+        cmp_slice_r <= SCAN_LEN_W'(slice_r - SLICE_CNT_W'(i_warm));
+      end else begin
+        exp_r       <= i_slice[KIND_E];
+        mask_r      <= (kinds_r[KIND_M] ? i_slice[KIND_M] : '1) & emask_r;
+        cmp_slice_r <= slice_r[SCAN_LEN_W-1:0];
+      end
     end
   end
 
@@ -288,7 +355,15 @@ module kd_scan_ep_seq
   a_no_shift_and_cap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(shift_en_r && cap_en_r));
   a_slice_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == S_SHIFT) |-> (slice_r <= {1'b0, i_length}));
+    (state_r == S_SHIFT) |-> (slice_r <= slices_target));
+  a_warm_no_shift : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (fire && warm) |=> (!shift_en_r && !cmp_valid_r && (scan_in_r == '0)));
+  a_scan_in_idle_zero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !shift_en_r |-> (scan_in_r == '0));
+  a_comp_width : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    comp_r |-> (width_r <= SLICE_W_W'(SLICE_MAX_W)));
+  a_comp_one_buffer : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    comp_r |-> (o_take[2:1] == '0));
 `endif
 
 endmodule

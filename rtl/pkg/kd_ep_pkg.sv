@@ -78,6 +78,7 @@ package kd_ep_pkg;
   localparam int unsigned CO              = 8;
   localparam int unsigned CO_IDX_W        = 3;
   localparam int unsigned SLICE_MAX_W     = CI_MAX + 2 * CO;
+  localparam int unsigned SLICE_W_W       = 5;
   localparam int unsigned SLICE_CNT_W     = SCAN_LEN_W + 1;
   localparam int unsigned GEN_W           = 32;
   localparam int unsigned GEN_IDX_W       = 5;
