@@ -109,6 +109,7 @@ module kd_scan_ep_seq
   logic [CO-1:0]           exp_field;
   logic [CO-1:0]           mask_field;
 
+  logic                    take;
   logic                    fire;
   logic                    data_ready;
   logic                    slices_left;
@@ -166,10 +167,11 @@ module kd_scan_ep_seq
   assign warm          = comp_r && (slice_r < SLICE_CNT_W'(i_warm));
   assign slices_left   = (slice_r != slices_target);
   assign data_ready    = ((need_r & ~i_avail) == '0);
-  assign fire          = (state_r == S_SHIFT) && slices_left && data_ready && !i_locked &&
+  assign take          = (state_r == S_SHIFT) && slices_left && data_ready && !i_locked &&
                          !(i_pkt_end && !i_pkt_ok) && !(seen_r && !ok_r);
-  assign o_take        = fire ? need_r : '0;
-  assign o_gen_step    = fire && comp_r;
+  assign fire          = take && !warm;
+  assign o_take        = take ? need_r : '0;
+  assign o_gen_step    = take && comp_r;
   assign o_slice_width = width_r;
 
   always_comb begin
@@ -204,7 +206,7 @@ module kd_scan_ep_seq
       end
 
       S_SHIFT: begin
-        if (fire) begin
+        if (take) begin
           slice_nxt = slice_r + 1'b1;
         end
         if (i_pkt_end) begin
@@ -294,9 +296,9 @@ module kd_scan_ep_seq
       cap_cnt_r   <= cap_cnt_nxt;
       scan_en_r   <= scan_en_nxt;
       cap_en_r    <= cap_en_nxt;
-      shift_en_r  <= fire && !warm;
-      cmp_valid_r <= fire && !warm && kinds_r[KIND_E];
-      if (!fire || warm) begin
+      shift_en_r  <= fire;
+      cmp_valid_r <= fire && kinds_r[KIND_E];
+      if (!fire) begin
         scan_in_r <= '0;
       end else if (comp_r) begin
         scan_in_r <= i_gen_chain;
@@ -357,7 +359,7 @@ module kd_scan_ep_seq
   a_slice_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == S_SHIFT) |-> (slice_r <= slices_target));
   a_warm_no_shift : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (fire && warm) |=> (!shift_en_r && !cmp_valid_r && (scan_in_r == '0)));
+    (take && warm) |=> (!shift_en_r && !cmp_valid_r && (scan_in_r == '0)));
   a_scan_in_idle_zero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !shift_en_r |-> (scan_in_r == '0));
   a_comp_width : assert property (@(posedge i_clk) disable iff (!i_rst_n)
