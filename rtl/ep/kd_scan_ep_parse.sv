@@ -117,8 +117,8 @@ module kd_scan_ep_parse
   logic [TCI_W-1:0]        slices_ci_r;
   logic [CWIDTHS-1:0][PKT_LEN_W-1:0] clen_r;
   logic [PKT_LEN_W-1:0]    comp_len;
-  logic [1:0]              cmask_left_r;
-  logic [1:0]              cmask_left_nxt;
+  logic [1:0]              cmask_cnt_r;
+  logic [1:0]              cmask_cnt_nxt;
   logic [MAX_CHAINS-1:0]   block_r;
   logic [2:0]              push_kinds;
   logic                    mode_change;
@@ -339,10 +339,10 @@ module kd_scan_ep_parse
   assign push_kinds = (mode_r == EP_MODE_COMP) ? 3'b001 : kinds_r;
 
   always_comb begin
-    state_nxt      = state_r;
-    remain_nxt     = remain_r;
-    kind_nxt       = kind_r;
-    cmask_left_nxt = cmask_left_r;
+    state_nxt     = state_r;
+    remain_nxt    = remain_r;
+    kind_nxt      = kind_r;
+    cmask_cnt_nxt = cmask_cnt_r;
     skip_addr_nxt = skip_addr_r;
     o_pop         = 1'b0;
     o_push        = '0;
@@ -404,7 +404,7 @@ module kd_scan_ep_parse
                     kind_nxt  = first_kind(push_kinds[1:0]);
                     state_nxt = P_SHIFT;
                     if ((mode_r == EP_MODE_COMP) && hdr_cmask_r) begin
-                      cmask_left_nxt = 2'(CMASK_WORDS);
+                      cmask_cnt_nxt = 2'(CMASK_WORDS);
                     end
                   end
                 end
@@ -483,11 +483,11 @@ module kd_scan_ep_parse
           o_pkt_end   = 1'b1;
           o_abort_err = 1'b1;
           state_nxt   = P_HDR;
-        end else if (i_valid && ((cmask_left_r != '0) || i_room[kind_r])) begin
+        end else if (i_valid && ((cmask_cnt_r != '0) || i_room[kind_r])) begin
           o_pop      = 1'b1;
           remain_nxt = remain_r - 1'b1;
-          if (cmask_left_r != '0) begin
-            cmask_left_nxt = cmask_left_r - 1'b1;
+          if (cmask_cnt_r != '0) begin
+            cmask_cnt_nxt = cmask_cnt_r - 1'b1;
           end else begin
             o_push[kind_r] = 1'b1;
             kind_nxt       = next_kind(kind_r, push_kinds);
@@ -531,7 +531,7 @@ module kd_scan_ep_parse
     endcase
 
     if (state_nxt != P_SHIFT) begin
-      cmask_left_nxt = '0;
+      cmask_cnt_nxt = '0;
     end
   end
 
@@ -546,7 +546,7 @@ module kd_scan_ep_parse
       hdr_len_r     <= '0;
       hdr_ok_r     <= 1'b0;
       remain_r     <= '0;
-      cmask_left_r <= '0;
+      cmask_cnt_r  <= '0;
       kind_r       <= '0;
       kinds_r      <= '0;
       skip_addr_r  <= 1'b0;
@@ -555,7 +555,7 @@ module kd_scan_ep_parse
     end else begin
       state_r     <= state_nxt;
       remain_r    <= remain_nxt;
-      cmask_left_r <= cmask_left_nxt;
+      cmask_cnt_r <= cmask_cnt_nxt;
       kind_r      <= kind_nxt;
       skip_addr_r <= skip_addr_nxt;
       if (state_r == P_HDR && o_pop) begin
@@ -580,8 +580,8 @@ module kd_scan_ep_parse
   always_ff @(posedge i_clk) begin
     if (o_shift_start) begin
       block_r <= '0;
-    end else if (state_r == P_SHIFT && o_pop && (cmask_left_r != '0)) begin
-      if (cmask_left_r == 2'(CMASK_WORDS)) begin
+    end else if (state_r == P_SHIFT && o_pop && (cmask_cnt_r != '0)) begin
+      if (cmask_cnt_r == 2'(CMASK_WORDS)) begin
         block_r[DATA_W-1:0] <= i_flit.data;
       end else begin
         block_r[MAX_CHAINS-1:DATA_W] <= i_flit.data;
@@ -607,7 +607,7 @@ module kd_scan_ep_parse
     |-> (clen_r[CW_SFF] ==
          PKT_LEN_W'(((32'(length_r) + 32'(warm_r)) * (32'(ci_r) + 32'd16) + 32'd31) >> 5)));
   a_cmask_in_shift : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (cmask_left_r != '0) |-> (state_r == P_SHIFT));
+    (cmask_cnt_r != '0) |-> (state_r == P_SHIFT));
   a_config_legal : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (ci_r != '0) && (ci_r <= CI_W'(CI_MAX)));
 `endif
