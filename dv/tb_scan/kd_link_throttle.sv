@@ -8,6 +8,7 @@
 
 module kd_link_throttle (
   input  logic          i_clk,
+  input  logic          i_rst_n = 1'b1,
   input  logic          i_valid,
   output logic          o_ready,
   input  kd_pkg::flit_t i_flit,
@@ -82,8 +83,16 @@ module kd_link_throttle (
         flit_idx++;
       end
     end
-    // The sender holds a presented flit until taken (specification 4.1)
-    if (held_valid && !(i_valid && i_flit == held_flit)) begin
+    // The sender holds a presented flit until taken (specification 4.1).
+    // A reset on either side drops the flit and whatever the relay held.
+    if (!i_rst_n) begin
+      held_valid = 1'b0;
+      fifo.delete();
+      dropping = 1'b0;
+      valid_r <= 1'b0;
+      ready_r <= 1'b0;
+    end
+    if (i_rst_n && held_valid && !(i_valid && i_flit == held_flit)) begin
       errors++;
       if (errors <= 5) $display("ERROR link %m: flit changed or withdrawn before taken at %0t",
                                 $time);
@@ -91,7 +100,7 @@ module kd_link_throttle (
     held_valid = i_valid && !o_ready;
     held_flit  = i_flit;
 
-    if (stall_pct != 0) begin
+    if (stall_pct != 0 && i_rst_n) begin
       if (take && !drop_now) fifo.push_back(in_flit);
       if (valid_r && i_ready) valid_r <= 1'b0;
       if (!valid_r || i_ready) begin

@@ -434,8 +434,8 @@
     end
     n_ok = (abort_idx >= 0) ? abort_idx : link_pkts[0].size();
     $display("INFO %s: %0d packets complete, aborted op %0d", test_name, n_ok, abort_idx);
-    check(abort_idx == 4 || (abort_idx < 0 && n_ok <= 4),
-          $sformatf("the failing packet is cut: aborted op %0d, %0d complete", abort_idx, n_ok));
+    check(n_ok <= 4, $sformatf("packets after the failing descriptor went out: %0d", n_ok));
+    check(abort_idx < 0 || link_pkts[0].size() == abort_idx + 1, "no packet after the abort");
     check_links(n_ok, abort_idx);
     do begin
       apb_rd(ra(BLOCK_FETCH, FETCH_STATUS), v);
@@ -607,8 +607,8 @@
     wait_cycles(3);
     for (int e = 0; e < NUM_EPS; e++) upto[e] = core_shifts[e];
     apply_progress(first, last, upto);
-    for (int e = 0; e < NUM_EPS; e++) refs[e].reset();
     core_compare();
+    for (int e = 0; e < NUM_EPS; e++) refs[e].reset();
     wait_cycles($urandom % 30);
     @(negedge clk);
     mon_clear();

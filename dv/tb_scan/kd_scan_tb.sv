@@ -134,7 +134,13 @@ module kd_scan_tb;
   logic [DATA_W-1:0]           fuse_rdata;
   logic                        lock;
 
-  assign net_rst_n = net_rst_follow ? func_rst_n : net_rst_hold;
+  // Routers and endpoints take the hub's functional reset combined with
+  // power-on reset, not o_func_rst_n
+  assign net_rst_n = net_rst_follow ? (rst_n && por_n) : net_rst_hold;
+
+  // Any reset on either side of a link relay
+  logic link_rst_n;
+  assign link_rst_n = rst_n && por_n && net_rst_n;
 
   // Reset seen at the previous edge, for the flop outputs
   logic net_rst_seen = 1'b0;
@@ -288,6 +294,7 @@ module kd_scan_tb;
   for (genvar r = 0; r < NUM_ROUTERS; r++) begin : g_rt
     kd_link_throttle u_gate (
       .i_clk   (clk),
+      .i_rst_n (link_rst_n),
       .i_valid (net_valid[r]),
       .o_ready (net_ready[r]),
       .i_flit  (net_flit[r]),
@@ -342,6 +349,7 @@ module kd_scan_tb;
 
     kd_link_throttle u_gate (
       .i_clk   (clk),
+      .i_rst_n (link_rst_n),
       .i_valid (ro_valid[e]),
       .o_ready (ro_ready[e]),
       .i_flit  (ro_flit[e]),
@@ -382,6 +390,7 @@ module kd_scan_tb;
 
     kd_link_throttle u_ring_gate (
       .i_clk   (clk),
+      .i_rst_n (link_rst_n),
       .i_valid (ring_valid[e]),
       .o_ready (ring_ready[e]),
       .i_flit  (ring_flit[e]),
@@ -543,7 +552,7 @@ module kd_scan_tb;
     pkt_hdr_t  h;
     any_payload = 1'b0;
     any_shift   = 1'b0;
-    if (func_rst_n && mon_on) begin
+    if (rst_n && por_n && mon_on) begin
       for (int r = 0; r < NUM_ROUTERS; r++) begin
         if (net_valid[r] && net_ready[r]) begin
           if (link_idx[r] == 0) begin
@@ -594,6 +603,7 @@ module kd_scan_tb;
     for (int r = 0; r < NUM_ROUTERS; r++) begin
       link_pkts[r].delete();
       link_words[r].delete();
+      link_idx[r] = 0;
     end
     pay_seen    = 1'b0;
     pay_cycles  = 0;
