@@ -39,6 +39,20 @@
     p_config(dm, id, pair(32'(EP_REG_CONFIG), comp_config_word(mode, ci, warm)));
   endfunction
 
+  // Inline READ with a tag outside the sync stub's range, so no NSYNC
+  // counts its answers
+  function automatic void p_read(input dest_mode_e dm, input int unsigned id);
+    scan_op    op = new();
+    pkt_spec_t sp = mkspec(dm, id, PSEL_READ);
+    op.kind   = SOP_READ;
+    op.mask   = dest_mask(dm, id);
+    op.length = 1;
+    op.tag    = {16'hC0DE, 16'($urandom)};
+    op.payload.push_back(op.tag);
+    emit_send(op, sp);
+    ops.push_back(op);
+  endfunction
+
   // A compressed SHIFT. Expected values are the fault-free compacted unload
   // of the lowest addressed endpoint. With cmask, a chain that carries an
   // unknown bit is blocked with probability block_pct, and every output an
@@ -282,6 +296,11 @@
     for (int p = 0; p < 3; p++) p_shift_comp(DEST_BROADCAST, 0, 1, 1, 1, 1, 1, 50, 90);
     p_shift_comp(DEST_BROADCAST, 0, 1, 1, 1, 1, 0, 0, 95);
     p_shift_comp(DEST_BROADCAST, 0, 1, 1, 0, 1, 1, 100, 100, 0, 0);
+    p_shift_comp(DEST_BROADCAST, 0, 1, 0, 1, 0, $urandom % 2, 0, 100);
+    p_capture(DEST_BROADCAST, 0);
+    p_shift_comp(DEST_BROADCAST, 0, 0, 1, 1, 1, 1, 50, 90);
+    p_shift_comp(DEST_BROADCAST, 0, 0, 0, 0, 1, $urandom % 2, 0, 100, 0, $urandom % 2);
+    p_shift_comp(DEST_BROADCAST, 0, 1, 1, 1, 1, 1, 50, 90);
     p_shift_comp(DEST_BROADCAST, 0, 0, 1, 1, 0, 1, 50, 90);
     p_end();
     $display("INFO %s: E %0d L %0d CI %0d W %0d, %0d unknown sources, %0d ops", test_name,
@@ -307,7 +326,7 @@
     bcast_setup(40, 50, 12);
     ma = '0;
     mb = '0;
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < 3; i++) begin
       ma[$urandom % NUM_EPS] = 1'b1;
       mb[$urandom % NUM_EPS] = 1'b1;
     end
@@ -319,18 +338,20 @@
     p_config_ep(DEST_BROADCAST, 0, 40, 50, $urandom % 2, $urandom % 3, $urandom % 3, 1);
     p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
     p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 90);
-    p_nsync(ma);
 
-    // Into the compressed mode: logs cleared, pattern counter kept
+    // Into the compressed mode right behind a broadcast READ, whose
+    // snapshots must keep the uncompressed logs: logs cleared, pattern
+    // counter kept
+    p_read(DEST_BROADCAST, 0);
     p_mode(DEST_BROADCAST, 0, 1'b1, ci, warm);
     p_nsync(ma);
-    p_shift_comp(DEST_BROADCAST, 0, 1, 1, 1, 1, 1, 0, 90);
+    p_shift_comp(DEST_BROADCAST, 0, 1, 1, 1, 1, 1, 0, 90, 0, 0);
     p_shift_comp(DEST_BROADCAST, 0, 1, 1, 0, 1, 0, 0, 100, 0, 0);
     p_nsync(mb);
 
     // Same mode, new CI and W: nothing cleared, the next SHIFT uses them
     p_mode(DEST_BROADCAST, 0, 1'b1, 1 + (ci % 8), (warm + 17) % 64);
-    p_shift_comp(DEST_BROADCAST, 0, 1, 1, 1, 1, $urandom % 2, 0, 90);
+    p_shift_comp(DEST_BROADCAST, 0, 1, 1, 1, 1, $urandom % 2, 0, 90, 0, 0);
     p_nsync(ma);
 
     // Illegal words: CI of 0 and 9, a bit outside the fields, a mode change
@@ -344,7 +365,7 @@
 
     // Back to the uncompressed mode, then a same-mode write with a new CI
     p_mode(DEST_BROADCAST, 0, 1'b0, ci, warm);
-    p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 90);
+    p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 90, 0, 0);
     p_nsync(ma);
     p_mode(DEST_BROADCAST, 0, 1'b0, 8, 63);
     p_shift(DEST_BROADCAST, 0, 1, 1, 0, 1, 100);
@@ -551,8 +572,7 @@
     $display("INFO %s: lock high at cycle %0d, endpoint 0 at shift %0d", test_name, t_lock,
              core_shifts[0]);
 
-    // Nothing shifts or captures from the cycle after the lock
-    @(negedge clk);
+    // Nothing shifts or captures from the edge after the lock rises
     for (int e = 0; e < NUM_EPS; e++) begin
       held_shifts[e] = core_shifts[e];
       held_pulses[e] = core_pulses[e];
