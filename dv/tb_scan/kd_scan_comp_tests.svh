@@ -7,6 +7,10 @@
     RST_POR
   } comp_rst_e;
 
+  // S fields for the next p_shift_comp in place of random ones
+  comp_field_a s_fields;
+  bit          s_given = 1'b0;
+
   // ===========================================================================
   // Compressed packets
   // ===========================================================================
@@ -120,6 +124,14 @@
     // E and M, extra masking
     sf = new[warm + len];
     foreach (sf[t]) sf[t] = comp_field_t'($urandom);
+    if (s_given) begin
+      if (s_fields.size() != warm + len) begin
+        $display("ERROR %s: %0d given S fields for %0d slices", test_name, s_fields.size(),
+                 warm + len);
+        errors++;
+      end
+      foreach (sf[t]) if (t < s_fields.size()) sf[t] = s_fields[t];
+    end
     comp_expect(ef, mf, unload, unknown, blocked, chains, warm, len);
     for (int unsigned t = 0; t < warm; t++) begin
       ef[t] = comp_field_t'($urandom);
@@ -805,4 +817,96 @@
              patterns, u_axi.max_outstanding);
     check(util_min >= 90.0, $sformatf("shift utilization %0.2f%% below 90%%", util_min));
     finish_run(status);
+  endtask
+
+  // Patterns encoded by the NumPy GF(2) encoder from care bits: every care
+  // bit is in its chain position at the capture, at every endpoint
+  task automatic t_comp_encode();
+    string       path;
+    int          fd;
+    int          n;
+    int          index;
+    int          pseed;
+    int          ci;
+    int          warm;
+    int          chains;
+    int          len;
+    int          ncare;
+    int          field;
+    int          chain;
+    int          pos;
+    int          value;
+    int unsigned wrong;
+    int unsigned pats;
+    int unsigned packets;
+    logic [31:0] status;
+    int unsigned care_chain [3][$];
+    int unsigned care_pos [3][$];
+    bit          care_value [3][$];
+    if (!$value$plusargs("encoded=%s", path)) begin
+      fail("no +encoded file of encoded patterns");
+      finish_test();
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      finish_test();
+    end
+    stall_pct = $urandom % 10;
+    axi_knobs(200, 50, 60, 70);
+    bcast_setup(64, 1000, 6);
+    p_begin();
+    p_config_comp(DEST_BROADCAST, 0, 64, 1000, $urandom % 2, 1, 2, 4, 8, 1);
+    pats = 0;
+    for (int p = 0; p < 3; p++) begin
+      n = $fscanf(fd, "P %d %d %d %d %d %d %d\n", index, pseed, ci, warm, chains, len, ncare);
+      if (n != 7) break;
+      check(ci == 4 && warm == 8 && chains == 64 && len == 1000,
+            $sformatf("encoded pattern %0d: CI %0d W %0d E %0d L %0d", index, ci, warm,
+                      chains, len));
+      s_fields = new[warm + len];
+      for (int t = 0; t < warm + len; t++) begin
+        void'($fscanf(fd, "%h\n", field));
+        s_fields[t] = comp_field_t'(field);
+      end
+      for (int i = 0; i < ncare; i++) begin
+        void'($fscanf(fd, "%d %d %d\n", chain, pos, value));
+        care_chain[p].push_back(chain);
+        care_pos[p].push_back(pos);
+        care_value[p].push_back(value[0]);
+      end
+      s_given = 1'b1;
+      p_shift_comp(DEST_BROADCAST, 0, 1, 1, 1, 1, 1, 0, 90);
+      s_given = 1'b0;
+      pats++;
+    end
+    $fclose(fd);
+    check(pats == 3, $sformatf("%0d encoded patterns read from %s", pats, path));
+    p_shift_comp(DEST_BROADCAST, 0, 0, 1, 1, 0, 1, 0, 90);
+    p_end();
+    run_main(status);
+    expect_halt(status, MAIN_HALT);
+    wait_quiet();
+    check_links(ops.size(), -1);
+    apply_ops(ops.size(), -1);
+
+    // Care bits in the reference loads; core_compare then holds every core
+    // to the same loads
+    for (int e = 0; e < NUM_EPS; e++) begin
+      wrong = 0;
+      for (int p = 0; p < int'(pats); p++) begin
+        foreach (care_pos[p][i]) begin
+          if (refs[e].cap_states[p * 1000 + care_pos[p][i]][care_chain[p][i]]
+              !== care_value[p][i]) wrong++;
+        end
+      end
+      check(wrong == 0, $sformatf("endpoint %0d: %0d care bits not at their positions", e,
+                                  wrong));
+    end
+    $display("INFO %s: %0d patterns of %0d care bits checked at 32 endpoints", test_name, pats,
+             care_pos[0].size());
+    drain_responses(packets);
+    expect_no_answers_left();
+    sync_all();
+    core_compare();
   endtask

@@ -1111,6 +1111,7 @@
       "comp_reset_func": t_comp_reset(RST_FUNC);
       "comp_reset_por": t_comp_reset(RST_POR);
       "comp_reset_tap": t_comp_reset_tap();
+      "comp_encode": t_comp_encode();
       "perf_comp":   t_perf_comp(12);
       "perf_comp_short": t_perf_comp(3);
       default: fail($sformatf("unknown test %s", test_name));

@@ -9,14 +9,16 @@
 
 BUILD      ?= build
 VERILATOR  ?= verilator
+PYTHON     ?= python3
 SCAN_DIR   ?= $(BUILD)/vscan
 SCAN_SEEDS ?= 1
 SCAN_TESTS := matrix deliver axi_err fetch_dest_mask rsp_drop bcast_read inline_read tlr \
               format
 SCAN_COMP_TESTS := comp_bcast comp_mode comp_sizes comp_axi_err comp_frame comp_lock \
-              comp_reset_func comp_reset_por comp_reset_tap perf_comp_short
+              comp_reset_func comp_reset_por comp_reset_tap comp_encode perf_comp_short
 
 SCAN_BIN   := $(SCAN_DIR)/obj/Vkd_scan_tb
+SCAN_ENC   := $(SCAN_DIR)/comp_encode.txt
 SCAN_RTL   := $(shell cat rtl/kd_top.f) rtl/pkg/kd_ep_pkg.sv rtl/common/kd_link_rx.sv \
               rtl/net/kd_net_router.sv \
               $(filter-out rtl/ep/kd_scan_ep.sv,$(sort $(wildcard rtl/ep/*.sv))) \
@@ -37,9 +39,17 @@ $(SCAN_BIN): $(SCAN_RTL) $(SCAN_DV) dv/tb_scan/kd_scan_tests.svh dv/tb_scan/kd_s
 	$(VERILATOR) $(SCAN_FLAGS) -Mdir $(SCAN_DIR)/obj $(SCAN_RTL) $(SCAN_DV) \
 	  > $(SCAN_DIR)/build.log 2>&1 || (tail -40 $(SCAN_DIR)/build.log; exit 1)
 
+# Three patterns encoded by the NumPy encoder for the comp_encode test
+$(SCAN_ENC): dv/comp/kd_comp_encode.py
+	@mkdir -p $(SCAN_DIR)
+	@$(PYTHON) dv/comp/kd_comp_encode.py --ci 4 --w 8 --e 64 --l 1000 --patterns 3 \
+	  --out $@ --name comp-encode-quad > $(SCAN_DIR)/comp_encode.log 2>&1 \
+	  || (cat $(SCAN_DIR)/comp_encode.log; rm -f $@; exit 1)
+
 # One line per run: the PASS or FAIL line of the log, or FAIL when none
 define scan_run
 	$(SCAN_BIN) +test=$(1) +seed=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 \
+	  +encoded=$(SCAN_ENC) \
 	  $(call kd_cov_run,scan-$(1)-$(2)) > $(SCAN_DIR)/$(1).$(2).log 2>&1; \
 	grep -E '^(PASS|FAIL)' $(SCAN_DIR)/$(1).$(2).log | tail -1 | grep . \
 	  || echo "FAIL $(1) seed=$(2) no-result"
@@ -48,7 +58,7 @@ endef
 .PHONY: test-scan scan-long perf-net perf-comp scan-build
 scan-build: $(SCAN_BIN)
 
-test-scan: $(SCAN_BIN)
+test-scan: $(SCAN_BIN) $(SCAN_ENC)
 	@for t in $(SCAN_TESTS) $(SCAN_COMP_TESTS); do for s in $(SCAN_SEEDS); do \
 	  $(call scan_run,$$t,$$s); \
 	done; done
