@@ -208,3 +208,137 @@ regacc_tlr      Follows from the same fault through the repeated command. The
 * Lock is lifted only by the first lifecycle read after power-on reset. The
   tests unlock the part by booting from a blank fuse model; there is no other
   way, and none is asked for.
+
+2. Compressed scan mode at the top level
+========================================
+
+2.1 Testbench
+-------------
+
+The quadrant scan testbench ``kd_scan_tb`` holds ``kd_top``, four routers and
+32 endpoints, each with a core model of 64 chains. Patterns reach the
+endpoints as the processor program sends them: inline CONFIG, READ and
+CAPTURE packets, and SHIFT packets fetched over AXI from descriptors whose
+``imm16`` bit 0 becomes ``CMASK``. The expected values of every compressed
+SHIFT come from ``kd_comp_ref_pkg`` and the endpoint reference of the
+testbench, never from the design. Every READ answer, the chain state before
+every capture and the final chain state of every core are compared with the
+reference.
+
+The parts added for the compressed mode are given in the following table.
+
+=========================  ==================================================
+Part                       Behaviour
+=========================  ==================================================
+Unknown sources            Chosen flops of a core capture an unknown value
+                           at every capture pulse. The core model draws the
+                           value from the test seed, and the second run of a
+                           program inverts every draw. The reference marks
+                           each bit known or unknown through stuck-at and
+                           launch-off-capture captures and reports any
+                           compared compacted bit with an unknown input.
+Pattern generator          Blocks chains that carry unknowns by the chain
+                           mask or clears the M bits of the outputs they
+                           reach, and clears further M bits at random.
+                           Warm-up E and M fields are random.
+Link cut                   The relay in front of an endpoint sets ``last``
+                           on a chosen flit and drops the rest of the
+                           packet, which makes a framing error.
+Cut SHIFTs                 After an abort, framing error, lock or reset the
+                           reference takes the shift count of each core and
+                           applies exactly those shifts, so the next pattern
+                           compares against the chains as they were left.
+Reset monitor              Scan, shift and capture enables and scan-in are
+                           low at every edge in reset, and every endpoint
+                           ready is low from the second edge.
+=========================  ==================================================
+
+Routers and endpoints take ``i_rst_n`` combined with ``i_por_n``, as the
+interface specification requires, and the link relays and the root monitor
+are reset with them.
+
+2.2 Tests
+---------
+
+Each test runs from a random initial state with a seed, a cycle watchdog and
+one PASS or FAIL line. Tests with unknowns run their program twice with
+opposite draws and must pass both runs. The tests are listed in the
+following table.
+
+=================  ==========================================================
+Test               Checks
+=================  ==========================================================
+comp_bcast         Broadcast to 32 endpoints with unknowns blocked or
+                   masked, defects in about ten cores, random ``CI``, ``W``
+                   and capture mode, every kind set including none, a
+                   CAPTURE packet, and random link stalls.
+comp_mode          A mode change between packets clears the logs and keeps
+                   the pattern counter, a same-mode write with a new ``CI``
+                   and ``W`` clears nothing, illegal CONFIG words are
+                   ignored, a broadcast READ right before a mode change keeps
+                   its snapshot, and an inline SHIFT right after each write
+                   uses the new length.
+comp_mixed         Even endpoints compressed and odd ones uncompressed.
+                   Broadcast SHIFTs in either format are taken by one half
+                   and refused with a format error by the other, and group
+                   SHIFTs serve each half in its own mode.
+comp_sizes         One endpoint for each combination of ``E`` at 1 and 64,
+                   ``L`` at 1 and 1,000, ``CI`` at 1 and 8 and ``W`` at 0
+                   and 63, two of each, unknowns in half of them.
+comp_axi_err       AXI read error inside a compressed packet. The cut
+                   pattern logs nothing and sets the abort error.
+comp_frame         Framing errors in the chain-mask words, in the warm-up and
+                   in the shifts, each at a few endpoints of a broadcast.
+comp_lock          Software lock in the middle of a compressed SHIFT. No
+                   shift or capture from the edge after the lock rises,
+                   then power-on reset and new patterns.
+comp_reset_func    Functional reset alone in the middle of a compressed
+                   SHIFT, with a START set up in the release cycle.
+comp_reset_por     Power-on reset alone in the middle of a compressed SHIFT.
+                   A START set up in the release cycle is refused.
+comp_reset_tap     TRST and Test-Logic-Reset during compressed SHIFTs, with
+                   an IDCODE scan right after each TRST.
+comp_encode        Three patterns encoded by ``dv/comp/kd_comp_encode.py``
+                   from 640 care bits each. Every care bit is at its chain
+                   position at the capture of every endpoint.
+perf_comp_short    The throughput case of 2.4 with three patterns.
+=================  ==========================================================
+
+2.3 Running
+-----------
+
+``make -f dv/tb_scan/scan.mk test-scan`` runs the uncompressed and compressed
+tests with seed 1, and ``SCAN_SEEDS`` lists more seeds. ``make -f
+dv/tb_scan/scan.mk perf-comp`` runs the throughput case with twelve patterns
+and prints ``SHIFT_UTIL``.
+
+2.4 Results
+-----------
+
+The throughput case broadcasts compressed patterns with ``CI`` = 4, ``W`` =
+8, S, E and M and a chain mask to 32 endpoints of 64 chains of 1,000, fed by
+AXI at a latency of 200 ± 50 cycles with ARREADY at 50% and RVALID at 60%.
+The figure is the lowest over the 32 endpoints of the shift cycles divided
+by the cycles from their first shift to their last. Every test of 2.2
+passed with seeds 1 to 8, and the uncompressed tests of ``test-scan`` still
+pass with seeds 1 and 2. The measured figure is given in the following
+table.
+
+=========================================  ==========  ==========  ==========
+Measurement                                Target      Result      Target run
+=========================================  ==========  ==========  ==========
+Endpoint shift cycles, twelve patterns     at least    97.8%       perf-comp
+                                           90%
+=========================================  ==========  ==========  ==========
+
+2.5 Open questions on the specification
+---------------------------------------
+
+* The throughput target does not say whether the 90% holds for each
+  endpoint or for the endpoints together. The test applies it to the lowest
+  endpoint.
+* The throughput target does not give ``W``. The test uses 8, the value of
+  the encoding target.
+* A lock abort sets the endpoint's abort error, but only power-on reset
+  unlocks a quadrant and it clears the logs, so the bit cannot be read at
+  the top level. The test checks the chain state instead.

@@ -387,6 +387,39 @@
     finish_run(status);
   endtask
 
+  // Even endpoints compressed and odd ones uncompressed at once: broadcasts
+  // in either format are taken by one half and refused with a format error
+  // by the other, and group SHIFTs serve each half in its own mode
+  task automatic t_comp_mixed();
+    logic [31:0]        status;
+    logic [NUM_EPS-1:0] even;
+    even = '0;
+    for (int e = 0; e < NUM_EPS; e += 2) even[e] = 1'b1;
+    for (int g = 0; g < NUM_GROUPS; g++) group_regs[g] = '0;
+    group_regs[5] = even;
+    group_regs[9] = ~even;
+    apb_wr(ra(BLOCK_NET, NET_GROUP0 + 8'd20), even);
+    apb_wr(ra(BLOCK_NET, NET_GROUP0 + 8'd36), ~even);
+    stall_pct = $urandom % 15;
+    axi_knobs(80, 40, 70, 70);
+    bcast_setup(40, 50, 12);
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 40, 50, $urandom % 2, $urandom % 3, $urandom % 3, 1);
+    p_mode(DEST_GROUP, 5, 1'b1, 1 + $urandom % 8, $urandom % 64);
+    p_shift(DEST_GROUP, 9, 1, 0, 0, 1, 100);
+    p_shift_comp(DEST_GROUP, 5, 1, 0, 0, 1, $urandom % 2, 0, 100);
+    p_shift_comp(DEST_BROADCAST, 0, 1, 1, 1, 1, 1, 0, 90);
+    p_shift(DEST_BROADCAST, 1, 1, 1, 1, 1, 90);
+    p_shift_comp(DEST_GROUP, 5, 1, 1, 1, 1, 1, 0, 90, 0, 0);
+    p_shift(DEST_GROUP, 9, 1, 1, 1, 1, 90, 0, 0);
+    p_shift_comp(DEST_GROUP, 5, 0, 1, 1, 0, 1, 0, 90);
+    p_shift(DEST_GROUP, 9, 0, 1, 1, 0, 90);
+    p_end();
+    run_main(status);
+    finish_run(status);
+    for (int e = 0; e < NUM_EPS; e++) check(refs[e].fmt_err, "reference format error set");
+  endtask
+
   // One endpoint per combination of E at 1 and 64, L at 1 and 1,000, CI at 1
   // and 8 and W at 0 and 63, two of each; unknowns in half of them
   task automatic t_comp_sizes();

@@ -71,7 +71,7 @@ package kd_scan_ref_pkg;
     for (int unsigned p = 0; p < len; p++) xm[p] = nx[p];
   endfunction
 
-  // Value of unknown source i at capture pulse n, from the test seed
+  // Value of an unknown source at one capture pulse, from the test seed
   function automatic logic x_draw(input longint unsigned seed, input longint unsigned pulse,
                                   input int unsigned pos, input int unsigned chain);
     longint unsigned z;
@@ -143,8 +143,8 @@ package kd_scan_ref_pkg;
   // Compacted outputs of the compressed mode
   localparam int unsigned CO_OUTPUTS = 8;
 
-  // Fields of a compressed SHIFT payload (endpoint specification 3.3); the
-  // chain mask is zero without CMASK
+  // Fields of a compressed SHIFT payload. The chain mask is zero without
+  // CMASK.
   function automatic void comp_unpack(input word_t payload[$], input bit cmask,
                                       input int unsigned ci, input bit s, input bit e,
                                       input bit m, input int unsigned slices,
@@ -429,7 +429,7 @@ package kd_scan_ref_pkg;
       if (cap) do_capture_seq();
     endfunction
 
-    // Compressed SHIFT (endpoint specification 3.3 to 3.9)
+    // Compressed SHIFT
     function void do_shift_comp(input bit s, input bit e, input bit m, input bit cap,
                                 input bit [2:0] flags, input int unsigned length,
                                 input word_t payload[$]);

@@ -1104,6 +1104,7 @@
       "long":        t_long();
       "comp_bcast":  t_comp_bcast();
       "comp_mode":   t_comp_mode();
+      "comp_mixed":  t_comp_mixed();
       "comp_sizes":  t_comp_sizes();
       "comp_axi_err": t_comp_axi_err();
       "comp_frame":  t_comp_frame();
