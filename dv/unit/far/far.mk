@@ -18,10 +18,13 @@ FAR_TB_PKG  := dv/unit/far/tb_far_pkg.sv
 FAR_ROUTER_BIN := $(FAR_BUILD)/router/Vtb_kd_net_router
 FAR_ROUTER_IDS ?= 0 1 2 3
 FAR_EP_BIN     := $(FAR_BUILD)/ep/Vtb_kd_scan_ep
+FAR_COMP_BIN   := $(FAR_BUILD)/ep_comp/Vtb_kd_scan_ep_comp
+FAR_COMP_TESTS ?= comp_config comp_payload comp_gen comp_logs comp_detect comp_unknown \
+                  comp_abort comp_uncomp
 
-.PHONY: test-far test-router test-ep
+.PHONY: test-far test-router test-ep test-ep-comp
 
-test-far: test-router test-ep
+test-far: test-router test-ep test-ep-comp
 
 test-router: $(FAR_ROUTER_BIN)
 	@for s in $(FAR_SEEDS); do for id in $(FAR_ROUTER_IDS); do \
@@ -38,6 +41,15 @@ test-ep: $(FAR_EP_BIN)
 	  else grep -E "^(FAIL|ERROR)" $(FAR_BUILD)/ep_$$s.log | head -5; echo "FAIL endpoint seed=$$s"; fi; \
 	done
 
+# Compressed-mode cases, a short run of each
+test-ep-comp: $(FAR_COMP_BIN)
+	@for s in $(FAR_SEEDS); do for t in $(FAR_COMP_TESTS); do \
+	  $(FAR_COMP_BIN) +seed=$$s +test=$$t +quick=1 +verilator+seed+$$s \
+	    $(call kd_cov_run,far-$$t-$$s) > $(FAR_BUILD)/$${t}_$$s.log 2>&1; \
+	  if grep -q "^PASS" $(FAR_BUILD)/$${t}_$$s.log; then echo "PASS $$t seed=$$s"; \
+	  else grep -E "^(FAIL|ERROR)" $(FAR_BUILD)/$${t}_$$s.log | head -5; echo "FAIL $$t seed=$$s"; fi; \
+	done; done
+
 $(FAR_ROUTER_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_RT_RTL) $(FAR_TB_PKG) dv/unit/far/tb_kd_net_router.sv
 	@mkdir -p $(FAR_BUILD)
 	$(VERILATOR) $(FAR_VFLAGS) --Mdir $(FAR_BUILD)/router --top-module tb_kd_net_router $^ \
@@ -48,3 +60,10 @@ $(FAR_EP_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_EP_RTL) $(FAR_TB_PKG) dv/unit/far/
 	@mkdir -p $(FAR_BUILD)
 	$(VERILATOR) $(FAR_VFLAGS) --Mdir $(FAR_BUILD)/ep --top-module tb_kd_scan_ep $^ \
 	  > $(FAR_BUILD)/build_ep.log 2>&1 || { tail -30 $(FAR_BUILD)/build_ep.log; exit 1; }
+
+$(FAR_COMP_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_EP_RTL) $(FAR_TB_PKG) dv/ref/kd_comp_ref_pkg.sv \
+                 dv/unit/far/tb_far_core.sv dv/unit/far/tb_kd_scan_ep_comp.sv \
+                 $(call kd_cov_src,kd_cov_ep.sv)
+	@mkdir -p $(FAR_BUILD)
+	$(VERILATOR) $(FAR_VFLAGS) --Mdir $(FAR_BUILD)/ep_comp --top-module tb_kd_scan_ep_comp $^ \
+	  > $(FAR_BUILD)/build_ep_comp.log 2>&1 || { tail -30 $(FAR_BUILD)/build_ep_comp.log; exit 1; }

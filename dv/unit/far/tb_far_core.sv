@@ -26,6 +26,25 @@ module tb_far_core
   int      defect_pos   [$];
   bit      defect_val   [$];
 
+  // Unknown capture sources, flags per position, and the plan of each
+  // expected capture sequence: unknowns on or off, draw, and bit flips
+  // applied after its last pulse. Without a plan nothing is unknown.
+  slice_t  xmem [MAXL];
+  int      unk_chain [$];
+  int      unk_pos   [$];
+  int      draw_seed = 1;
+  bit      plan_x     [$];
+  int      plan_id    [$];
+  bit      plan_pol   [$];
+  int      plan_flips [$];
+  int      flip_chain [$];
+  int      flip_pos   [$];
+  bit      cur_x = 1'b0;
+  int      cur_id = 0;
+  bit      cur_pol = 1'b0;
+  int      cur_flip_chain [$];
+  int      cur_flip_pos   [$];
+
   // Capture timing expectation
   int      exp_dead = 0;
   int      exp_gap = 0;
@@ -51,7 +70,8 @@ module tb_far_core
     len  = l;
     head = 0;
     for (int p = 0; p < MAXL; p++) begin
-      mem[p] = '0;
+      mem[p]  = '0;
+      xmem[p] = '0;
     end
   endfunction
 
@@ -77,6 +97,62 @@ module tb_far_core
     return mem[(head + p) % len];
   endfunction
 
+  function automatic slice_t get_unknown(int p);
+    return xmem[(head + p) % len];
+  endfunction
+
+  function automatic void clear_unknowns();
+    unk_chain.delete();
+    unk_pos.delete();
+  endfunction
+
+  function automatic void add_unknown(int c, int p);
+    unk_chain.push_back(c);
+    unk_pos.push_back(p);
+  endfunction
+
+  function automatic void set_draw_seed(int s);
+    draw_seed = s;
+  endfunction
+
+  function automatic void expect_plan(bit x_en, int id, bit pol, int fl_chain [$],
+                                      int fl_pos [$]);
+    plan_x.push_back(x_en);
+    plan_id.push_back(id);
+    plan_pol.push_back(pol);
+    plan_flips.push_back(fl_chain.size());
+    for (int i = 0; i < fl_chain.size(); i++) begin
+      flip_chain.push_back(fl_chain[i]);
+      flip_pos.push_back(fl_pos[i]);
+    end
+  endfunction
+
+  // Drops the newest plan, for a capture that a lock or abort cancelled
+  function automatic void cancel_plan();
+    int n;
+    if (plan_x.size() == 0) return;
+    n = plan_flips.pop_back();
+    void'(plan_x.pop_back());
+    void'(plan_id.pop_back());
+    void'(plan_pol.pop_back());
+    for (int i = 0; i < n; i++) begin
+      void'(flip_chain.pop_back());
+      void'(flip_pos.pop_back());
+    end
+  endfunction
+
+  // Value of an unknown flop, from the seed, the draw id and the flop. The
+  // polarity inverts every value, so two runs see opposite draws.
+  function automatic bit draw_bit(int id, int c, int p, int pulse, bit pol);
+    bit [63:0] h;
+    h = ({32'(draw_seed), 32'(id)} ^ 64'h243F_6A88_85A3_08D3) * 64'h9E37_79B9_7F4A_7C15;
+    h ^= {16'(c), 32'(p), 16'(pulse)};
+    h *= 64'hBF58_476D_1CE4_E5B9;
+    h ^= h >> 31;
+    h *= 64'h94D0_49BB_1331_11EB;
+    h ^= h >> 29;
+    return h[40] ^ pol;
+  endfunction
   function automatic void expect_load(bit enable, slice_t st[]);
     chk_enable.push_back(enable);
     chk_state.push_back(st);
@@ -90,17 +166,50 @@ module tb_far_core
   // Reference capture shared with the test: applies the capture function and
   // the defects once.
   function automatic void capture_array(ref slice_t st[], input int l);
+    slice_t xs [];
+    int     none [$];
+    xs = new[l];
+    capture_array_x(st, xs, l, 1'b0, 0, 1'b0, 0, 1'b0, none, none);
+  endfunction
+
+  // Capture with unknown flags: a flop is unknown when an input of its
+  // capture function is, a defect makes it known, and an unknown source
+  // makes it unknown with a drawn value. Flips go on after the last pulse.
+  function automatic void capture_array_x(ref slice_t st[], ref slice_t xs[], input int l,
+                                          input bit x_en, input int id, input bit pol,
+                                          input int pulse, input bit last,
+                                          input int fl_chain [$], input int fl_pos [$]);
     slice_t nxt [];
+    slice_t nx [];
     nxt = new[l];
+    nx  = new[l];
     for (int p = 0; p < l; p++) begin
       nxt[p] = st[p] ^ st[(p + 1) % l] ^ cap_const(p);
+      nx[p]  = xs[p] | xs[(p + 1) % l];
     end
     for (int d = 0; d < defect_chain.size(); d++) begin
       if (defect_pos[d] < l) begin
         nxt[defect_pos[d]][defect_chain[d]] = defect_val[d];
+        nx[defect_pos[d]][defect_chain[d]]  = 1'b0;
+      end
+    end
+    if (x_en) begin
+      for (int u = 0; u < unk_chain.size(); u++) begin
+        if (unk_pos[u] < l) begin
+          nx[unk_pos[u]][unk_chain[u]]  = 1'b1;
+          nxt[unk_pos[u]][unk_chain[u]] = draw_bit(id, unk_chain[u], unk_pos[u], pulse, pol);
+        end
+      end
+    end
+    if (last) begin
+      for (int f = 0; f < fl_chain.size(); f++) begin
+        if (fl_pos[f] < l) begin
+          nxt[fl_pos[f]][fl_chain[f]] ^= 1'b1;
+        end
       end
     end
     st = nxt;
+    xs = nx;
   endfunction
 
   // ===========================================================================
@@ -127,13 +236,16 @@ module tb_far_core
       if (!i_scan_en) begin
         fail("shift without scan enable");
       end
-      mem[head] = i_scan_in;
-      head      = (head + 1) % len;
+      mem[head]  = i_scan_in;
+      xmem[head] = '0;
+      head       = (head + 1) % len;
       shift_count++;
     end
 
     if (i_cap_en) begin
       slice_t st [];
+      slice_t xs [];
+      bit     last_pulse;
       if (i_scan_en) begin
         fail("capture with scan enable high");
       end
@@ -151,6 +263,22 @@ module tb_far_core
           slice_t want [];
           en   = chk_enable.pop_front();
           want = chk_state.pop_front();
+          cur_x   = 1'b0;
+          cur_id  = 0;
+          cur_pol = 1'b0;
+          cur_flip_chain.delete();
+          cur_flip_pos.delete();
+          if (plan_x.size() != 0) begin
+            int n;
+            cur_x   = plan_x.pop_front();
+            cur_id  = plan_id.pop_front();
+            cur_pol = plan_pol.pop_front();
+            n       = plan_flips.pop_front();
+            for (int i = 0; i < n; i++) begin
+              cur_flip_chain.push_back(flip_chain.pop_front());
+              cur_flip_pos.push_back(flip_pos.pop_front());
+            end
+          end
           if (en) begin
             for (int p = 0; p < len; p++) begin
               if (get_pos(p) !== want[p]) begin
@@ -163,12 +291,17 @@ module tb_far_core
         end
       end
       st = new[len];
+      xs = new[len];
       for (int p = 0; p < len; p++) begin
         st[p] = get_pos(p);
+        xs[p] = get_unknown(p);
       end
-      capture_array(st, len);
+      last_pulse = (pulse_at.size() == (exp_loc ? 1 : 0));
+      capture_array_x(st, xs, len, cur_x, cur_id, cur_pol, pulse_at.size(), last_pulse,
+                      cur_flip_chain, cur_flip_pos);
       for (int p = 0; p < len; p++) begin
-        mem[p] = st[p];
+        mem[p]  = st[p];
+        xmem[p] = xs[p];
       end
       head = 0;
       cap_count++;

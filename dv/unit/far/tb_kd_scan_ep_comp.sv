@@ -1,0 +1,1636 @@
+// =============================================================================
+// tb_kd_scan_ep_comp.sv : scan endpoint compressed-mode unit test
+// =============================================================================
+
+module tb_kd_scan_ep_comp;
+
+  import kd_pkg::*;
+  import tb_far_pkg::*;
+  import kd_comp_ref_pkg::*;
+
+  localparam int          EP_ID    = 9;
+  localparam int unsigned WATCHDOG = 40_000_000;
+
+  // ===========================================================================
+  // Clock, reset, DUT
+  // ===========================================================================
+  logic                  clk = 1'b0;
+  logic                  rst_n = 1'b0;
+  logic                  lock = 1'b0;
+  logic                  in_valid = 1'b0;
+  logic                  in_ready;
+  flit_t                 in_flit = '0;
+  logic                  ring_in_valid = 1'b0;
+  logic                  ring_in_ready;
+  flit_t                 ring_in_flit = '0;
+  logic                  ring_out_valid;
+  logic                  ring_out_ready = 1'b0;
+  flit_t                 ring_out_flit;
+  logic                  scan_en;
+  logic                  shift_en;
+  logic                  cap_en;
+  logic [MAX_CHAINS-1:0] scan_in;
+  logic [MAX_CHAINS-1:0] scan_out;
+
+  always #1 clk = !clk;
+
+  kd_scan_ep u_dut (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_lock       (lock),
+    .i_ep_id      (EP_ID_W'(EP_ID)),
+    .i_valid      (in_valid),
+    .o_ready      (in_ready),
+    .i_flit       (in_flit),
+    .i_ring_valid (ring_in_valid),
+    .o_ring_ready (ring_in_ready),
+    .i_ring_flit  (ring_in_flit),
+    .o_ring_valid (ring_out_valid),
+    .i_ring_ready (ring_out_ready),
+    .o_ring_flit  (ring_out_flit),
+    .o_scan_en    (scan_en),
+    .o_shift_en   (shift_en),
+    .o_cap_en     (cap_en),
+    .o_scan_in    (scan_in),
+    .i_scan_out   (scan_out)
+  );
+
+  tb_far_core u_core (
+    .i_clk      (clk),
+    .i_rst_n    (rst_n),
+    .i_lock     (lock),
+    .i_scan_en  (scan_en),
+    .i_shift_en (shift_en),
+    .i_cap_en   (cap_en),
+    .i_scan_in  (scan_in),
+    .o_scan_out (scan_out)
+  );
+
+  int unsigned cycle = 0;
+  int          errors = 0;
+  int unsigned seed = 1;
+  string       test_name = "all";
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR @%0t cycle %0d: %s", $time, cycle, msg);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL tb_kd_scan_ep_comp %s seed %0d: watchdog at cycle %0d", test_name, seed,
+               cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ===========================================================================
+  // Stimulus driver
+  // ===========================================================================
+  flit_t       in_q [$];
+  int          in_gap_pct = 0;
+  int unsigned in_xfers = 0;
+  int unsigned in_stop_at = '1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else begin
+      if (in_valid && in_ready) begin
+        in_xfers++;
+      end
+      if (!in_valid || in_ready) begin
+        if (in_q.size() != 0 && ($urandom_range(99) >= in_gap_pct) &&
+            (in_xfers < in_stop_at)) begin
+          in_valid <= 1'b1;
+          in_flit  <= in_q.pop_front();
+        end else begin
+          in_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Ring upstream driver and downstream monitor
+  // ===========================================================================
+  flit_t       ring_q [$];
+  flit_t       pass_q [$];
+  int          ring_gap_pct = 50;
+  int          ring_ready_pct = 70;
+  int          ring_pkt_id = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring_in_valid <= 1'b0;
+    end else if (!ring_in_valid || ring_in_ready) begin
+      if (ring_q.size() != 0 && ($urandom_range(99) >= ring_gap_pct)) begin
+        ring_in_valid <= 1'b1;
+        ring_in_flit  <= ring_q.pop_front();
+      end else begin
+        ring_in_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    ring_out_ready <= ($urandom_range(99) < ring_ready_pct);
+  end
+
+  task automatic ring_send(int words);
+    resp_hdr_t h;
+    int        other;
+    other    = (EP_ID + 1 + $urandom_range(30)) % NUM_EPS;
+    h        = '0;
+    h.ptype  = PKT_RESP;
+    h.ep_id  = EP_ID_W'(other);
+    h.length = PKT_LEN_W'(words);
+    ring_q.push_back(mk_flit(h, words == 0));
+    pass_q.push_back(mk_flit(h, words == 0));
+    for (int w = 0; w < words; w++) begin
+      bit [31:0] d;
+      d = {16'(ring_pkt_id), 16'(w)};
+      ring_q.push_back(mk_flit(d, w == words - 1));
+      pass_q.push_back(mk_flit(d, w == words - 1));
+    end
+    ring_pkt_id++;
+  endtask
+
+  // Expected answers, matched by tag; a skipped answer was merged away
+  typedef bit [RESP_WORDS-1:0][31:0] words_t;
+
+  words_t      ans_words [$];
+  int          ans_epoch [$];
+  int          merges_by_epoch [int];
+  int          epoch = 0;
+  int          answers = 0;
+  int          skipped = 0;
+  bit          mon_in_pkt = 1'b0;
+  bit          mon_own = 1'b0;
+  int          mon_idx = 0;
+  words_t      mon_words;
+  words_t      last_answer;
+
+  function automatic bit is_own_hdr(flit_t f);
+    resp_hdr_t h;
+    h = resp_hdr_t'(f.data);
+    return (h.ptype == PKT_RESP) && (h.ep_id == EP_ID_W'(EP_ID)) &&
+           (h.length == PKT_LEN_W'(RESP_WORDS)) && !f.last && !f.abort;
+  endfunction
+
+  function automatic void check_answer();
+    int found;
+    found = -1;
+    for (int i = 0; i < ans_words.size(); i++) begin
+      if (ans_words[i][RESP_TAG] == mon_words[RESP_TAG]) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("answer with unknown tag %h", mon_words[RESP_TAG]));
+      return;
+    end
+    for (int i = 0; i < found; i++) begin
+      int e;
+      e = ans_epoch[1];
+      if (!merges_by_epoch.exists(e)) begin
+        merges_by_epoch[e] = 0;
+      end
+      if (merges_by_epoch[e] < 255) begin
+        merges_by_epoch[e]++;
+      end
+      void'(ans_words.pop_front());
+      void'(ans_epoch.pop_front());
+      skipped++;
+    end
+    begin
+      words_t want;
+      int     m;
+      want = ans_words.pop_front();
+      m    = merges_by_epoch.exists(ans_epoch[0]) ? merges_by_epoch[ans_epoch[0]] : 0;
+      void'(ans_epoch.pop_front());
+      want[RESP_STATUS][RESP_ST_MERGE_LSB +: RESP_ST_MERGE_W] = 8'(m);
+      for (int w = 0; w < RESP_WORDS; w++) begin
+        if (mon_words[w] !== want[w]) begin
+          fail($sformatf("answer tag %h word %0d: got %h want %h", want[RESP_TAG], w,
+                         mon_words[w], want[w]));
+        end
+      end
+    end
+    last_answer = mon_words;
+    answers++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mon_in_pkt = 1'b0;
+    end else if (ring_out_valid && ring_out_ready) begin
+      flit_t f;
+      f = ring_out_flit;
+      if (!mon_in_pkt) begin
+        mon_in_pkt = 1'b1;
+        mon_own    = is_own_hdr(f);
+        mon_idx    = 0;
+        if (!mon_own) begin
+          if (pass_q.size() == 0 || pass_q[0] !== f) begin
+            fail($sformatf("ring pass-through header %h unexpected", f.data));
+          end
+          if (pass_q.size() != 0) begin
+            void'(pass_q.pop_front());
+          end
+        end
+      end else if (mon_own) begin
+        mon_words[mon_idx] = f.data;
+        if (f.abort || (f.last != (mon_idx == RESP_WORDS - 1))) begin
+          fail("own answer framing");
+        end
+        mon_idx++;
+        if (mon_idx == RESP_WORDS) begin
+          check_answer();
+        end
+      end else begin
+        if (pass_q.size() == 0 || pass_q[0] !== f) begin
+          fail($sformatf("ring pass-through flit %h/%0d unexpected", f.data, f.last));
+        end
+        if (pass_q.size() != 0) begin
+          void'(pass_q.pop_front());
+        end
+      end
+      if (f.last || f.abort) begin
+        mon_in_pkt = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Chain input monitor
+  // ===========================================================================
+  // Every o_shift_en cycle takes the next expected chain input. A SHIFT cut
+  // by an abort, framing error, lock or reset leaves entries behind, which
+  // the test drops with sin_flush once the endpoint is idle.
+  slice_t      sin_q [$];
+  int unsigned sin_checked = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (shift_en) begin
+        if (sin_q.size() == 0) begin
+          fail("shift with no expected chain input");
+        end else begin
+          slice_t want;
+          want = sin_q.pop_front();
+          if (scan_in !== want) begin
+            fail($sformatf("chain inputs %h, want %h", scan_in, want));
+          end
+          sin_checked++;
+        end
+      end else if (scan_in !== '0) begin
+        fail($sformatf("chain inputs %h without a shift", scan_in));
+      end
+    end
+  end
+
+  function automatic void sin_flush();
+    sin_q.delete();
+  endfunction
+
+  // ===========================================================================
+  // Reference model of the endpoint
+  // ===========================================================================
+  int           r_e = 1;
+  int           r_l = 1;
+  bit           r_loc = 1'b0;
+  int           r_gap = 0;
+  int           r_dead = 0;
+  bit           r_mode = 1'b0;
+  int           r_ci = 1;
+  int           r_w = 0;
+  comp_chains_a r_state;
+  comp_chains_a r_xs;
+  comp_chains_a r_gold;
+  bit           r_known = 1'b0;
+  slice_t       r_fail_bits = '0;
+  bit [31:0]    r_patterns = 0;
+  bit           r_first_v = 1'b0;
+  bit [31:0]    r_first_pat = 0;
+  int           r_first_slice = 0;
+  int           r_first_chain = 0;
+  bit [31:0]    r_fail_count = 0;
+  bit           r_fmt = 1'b0;
+  bit           r_abort = 1'b0;
+  bit           r_locked = 1'b0;
+
+  // Result of the newest compare in the reference
+  comp_out_t    last_fails;
+  int           last_first_k;
+  int           last_first_j;
+  int           last_count;
+
+  function automatic void ref_clear_logs();
+    r_fail_bits   = '0;
+    r_first_v     = 1'b0;
+    r_first_pat   = 0;
+    r_first_slice = 0;
+    r_first_chain = 0;
+    r_fail_count  = 0;
+    r_fmt         = 1'b0;
+    r_abort       = 1'b0;
+    epoch++;
+  endfunction
+
+  function automatic void ref_reset();
+    r_e     = 1;
+    r_l     = 1;
+    r_loc   = 1'b0;
+    r_gap   = 0;
+    r_dead  = 0;
+    r_mode  = 1'b0;
+    r_ci    = 1;
+    r_w     = 0;
+    r_known = 1'b0;
+    r_patterns = 0;
+    ref_clear_logs();
+  endfunction
+
+  function automatic slice_t emask(int e);
+    return (e >= 64) ? '1 : ((64'd1 << e) - 1);
+  endfunction
+
+  function automatic int words_per_kind();
+    return (r_e * r_l + 31) / 32;
+  endfunction
+
+  function automatic void ref_config(bit [31:0] idx, bit [31:0] data);
+    bit legal;
+    legal = 1'b0;
+    case (idx)
+      32'h0: legal = (data >= 1) && (data <= 64);
+      32'h1: legal = (data >= 1) && (data <= 65535);
+      32'h2: legal = ((data & ~32'h0000_FF01) == 0);
+      32'h3: legal = (data <= 255);
+      32'h4: legal = (data <= 3);
+      32'h5: legal = comp_config_legal(data);
+      default: legal = 1'b0;
+    endcase
+    if (!legal) begin
+      r_fmt = 1'b1;
+      return;
+    end
+    case (idx)
+      32'h0: r_e = int'(data);
+      32'h1: r_l = int'(data);
+      32'h2: begin
+        r_loc = data[0];
+        r_gap = int'(data[15:8]);
+      end
+      32'h3: r_dead = int'(data);
+      32'h4: begin
+        if (data[0]) ref_clear_logs();
+        if (data[1]) r_patterns = 0;
+      end
+      default: begin
+        if (data[0] != r_mode) ref_clear_logs();
+        r_mode = data[0];
+        r_ci   = int'(data[11:8]);
+        r_w    = int'(data[21:16]);
+      end
+    endcase
+  endfunction
+
+  function automatic void ref_snapshot(bit [31:0] tag);
+    words_t w;
+    w[RESP_TAG]        = tag;
+    w[RESP_STATUS]     = {28'd0, r_mode, r_abort, r_fmt, (r_fail_bits != '0)};
+    w[RESP_PATTERNS]   = r_patterns;
+    w[RESP_FIRST_PAT]  = r_first_v ? r_first_pat : 0;
+    w[RESP_FIRST_LOC]  = r_first_v ? {1'b1, 9'd0, 6'(r_first_chain), 16'(r_first_slice)} : 0;
+    w[RESP_FAIL_COUNT] = r_fail_count;
+    w[RESP_CHAIN_LO]   = r_fail_bits[31:0];
+    w[RESP_CHAIN_HI]   = r_fail_bits[63:32];
+    ans_words.push_back(w);
+    ans_epoch.push_back(epoch);
+  endfunction
+
+  // Merge one SHIFT's compare into the logs
+  function automatic void ref_merge(slice_t fails, int first_k, int first_c, int count);
+    if (fails != '0 && !r_first_v) begin
+      r_first_v     = 1'b1;
+      r_first_pat   = r_patterns;
+      r_first_slice = first_k;
+      r_first_chain = first_c;
+    end
+    r_fail_bits |= fails;
+    r_fail_count = ({1'b0, r_fail_count} + 33'(count) > 33'hFFFF_FFFF) ? 32'hFFFF_FFFF :
+                   r_fail_count + 32'(count);
+    r_patterns++;
+  endfunction
+
+  // ===========================================================================
+  // Capture plan and reference capture
+  // ===========================================================================
+  bit  plan_x_en = 1'b0;
+  int  plan_id = 0;
+  bit  plan_pol = 1'b0;
+  int  plan_fc [$];
+  int  plan_fp [$];
+
+  function automatic void set_plan(bit x_en, int id, bit pol, int fc [$], int fp [$]);
+    plan_x_en = x_en;
+    plan_id   = id;
+    plan_pol  = pol;
+    plan_fc   = fc;
+    plan_fp   = fp;
+  endfunction
+
+  function automatic void clear_plan();
+    plan_x_en = 1'b0;
+    plan_id   = 0;
+    plan_pol  = 1'b0;
+    plan_fc.delete();
+    plan_fp.delete();
+  endfunction
+
+  // One capture sequence in the reference and in the core's queues. The
+  // fault-free copy r_gold sees the same draws and no flips.
+  function automatic void ref_capture();
+    int npulse;
+    int none [$];
+    u_core.expect_load(r_known, r_state);
+    u_core.expect_plan(plan_x_en, plan_id, plan_pol, plan_fc, plan_fp);
+    if (r_known) begin
+      comp_chains_a gx;
+      npulse = r_loc ? 2 : 1;
+      r_gold = new[r_l];
+      gx     = new[r_l];
+      for (int p = 0; p < r_l; p++) begin
+        r_gold[p] = r_state[p];
+        gx[p]     = r_xs[p];
+      end
+      for (int n = 0; n < npulse; n++) begin
+        u_core.capture_array_x(r_state, r_xs, r_l, plan_x_en, plan_id, plan_pol, n,
+                               n == npulse - 1, plan_fc, plan_fp);
+        u_core.capture_array_x(r_gold, gx, r_l, plan_x_en, plan_id, plan_pol, n, 1'b0, none,
+                               none);
+      end
+    end
+    clear_plan();
+  endfunction
+
+  function automatic void ref_load(comp_chains_a sin);
+    r_state = new[r_l];
+    r_xs    = new[r_l];
+    r_gold  = new[r_l];
+    for (int p = 0; p < r_l; p++) begin
+      r_state[p] = sin[p];
+      r_xs[p]    = '0;
+      r_gold[p]  = sin[p];
+    end
+    r_known = 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Packet builder
+  // ===========================================================================
+  bit [31:0] dest_mask = 32'd1 << EP_ID;
+  bit        rand_flags = 1'b1;
+
+  function automatic void push_hdr(bit [31:0] hdr, bit [31:0] mask, bit last_at_mask);
+    in_q.push_back(mk_flit(hdr, 1'b0));
+    in_q.push_back(mk_flit(mask, last_at_mask));
+  endfunction
+
+  // Header flags other than CMASK are ignored, so they are drawn at random
+  function automatic bit [31:0] with_flags(bit [31:0] hdr, bit cmask);
+    bit [3:0] flags;
+    flags    = rand_flags ? 4'($urandom) : 4'd0;
+    flags[0] = cmask;
+    hdr[23:20] = flags;
+    return hdr;
+  endfunction
+
+  task automatic send_config(bit [31:0] pairs [$]);
+    push_hdr(mk_hdr(PKT_CONFIG, 0, 0, 0, 0, pairs.size()), dest_mask, pairs.size() == 0);
+    for (int i = 0; i < pairs.size(); i++) begin
+      in_q.push_back(mk_flit(pairs[i], i == pairs.size() - 1));
+    end
+    for (int i = 0; i + 1 < pairs.size(); i += 2) begin
+      ref_config(pairs[i], pairs[i+1]);
+    end
+  endtask
+
+  task automatic cfg1(bit [31:0] idx, bit [31:0] data);
+    bit [31:0] p [$];
+    p.push_back(idx);
+    p.push_back(data);
+    send_config(p);
+  endtask
+
+  task automatic set_mode(bit mode, int ci, int w);
+    cfg1(32'h5, comp_config_word(mode, ci, w));
+  endtask
+
+  task automatic clear_logs();
+    cfg1(32'h4, 32'h1);
+  endtask
+
+  task automatic send_read(bit [31:0] tag);
+    push_hdr(mk_hdr(PKT_READ, 0, 0, 0, 0, 1), dest_mask, 1'b0);
+    in_q.push_back(mk_flit(tag, 1'b1));
+    ref_snapshot(tag);
+  endtask
+
+  task automatic send_capture();
+    push_hdr(mk_hdr(PKT_CAPTURE, 0, 0, 0, 0, 0), dest_mask, 1'b1);
+    if (r_locked) begin
+      r_abort = 1'b1;
+      clear_plan();
+      return;
+    end
+    ref_capture();
+  endtask
+
+  // Uncompressed SHIFT, as in section 2, with random header flags.
+  // Framing: 0 exact, 1 ends early, 2 runs past its length, 3 abort.
+  task automatic send_shift(bit ks, bit ke, bit km, bit cap, comp_chains_a stim,
+                            comp_chains_a expv, comp_chains_a mask, int framing = 0,
+                            int len_error = 0);
+    bit [31:0] ws [$];
+    bit [31:0] we [$];
+    bit [31:0] wm [$];
+    bit [31:0] pay [$];
+    int        n;
+    int        len;
+    bit        complete;
+    n = words_per_kind();
+    for (int w = 0; w < n; w++) begin
+      ws.push_back('0);
+      we.push_back('0);
+      wm.push_back('0);
+    end
+    for (int k = 0; k < r_l; k++) begin
+      for (int c = 0; c < r_e; c++) begin
+        int b;
+        b = k * r_e + c;
+        if (ks) ws[b / 32][b % 32] = stim[k][c];
+        if (ke) we[b / 32][b % 32] = expv[k][c];
+        if (km) wm[b / 32][b % 32] = mask[k][c];
+      end
+    end
+    for (int w = 0; w < n; w++) begin
+      if (ks) pay.push_back(ws[w]);
+      if (ke) pay.push_back(we[w]);
+      if (km) pay.push_back(wm[w]);
+    end
+    len = pay.size() + len_error;
+    for (int i = 0; i < len_error; i++) pay.push_back($urandom);
+    if (framing == 1) void'(pay.pop_back());
+    if (framing == 2) pay.push_back($urandom);
+    push_hdr(with_flags(mk_hdr(PKT_SHIFT, ks, ke, km, cap, len), 1'($urandom)), dest_mask,
+             pay.size() == 0);
+    for (int i = 0; i < pay.size(); i++) begin
+      bit ab;
+      ab = (framing == 3) && (i == pay.size() / 2);
+      in_q.push_back(mk_flit(pay[i], (i == pay.size() - 1) || (ab && 1'($urandom)), ab));
+      if (ab) break;
+    end
+
+    if (len_error != 0) begin
+      r_fmt = 1'b1;
+      clear_plan();
+      return;
+    end
+    if (r_locked) begin
+      r_abort = 1'b1;
+      clear_plan();
+      return;
+    end
+    for (int k = 0; k < r_l; k++) begin
+      sin_q.push_back(ks ? (stim[k] & emask(r_e)) : '0);
+    end
+    complete = (framing == 0) || (framing == 3 && pay.size() == 0);
+    if (!complete) begin
+      if (framing == 3) r_abort = 1'b1;
+      else r_fmt = 1'b1;
+      r_known = 1'b0;
+      clear_plan();
+      return;
+    end
+    if (ke) begin
+      slice_t fails;
+      int     cnt;
+      int     first_k;
+      int     first_c;
+      if (!r_known) $fatal(1, "test bug: compare with unknown chain state");
+      fails   = '0;
+      cnt     = 0;
+      first_k = -1;
+      first_c = 0;
+      for (int k = 0; k < r_l; k++) begin
+        slice_t d;
+        slice_t sel;
+        sel = (km ? mask[k] : '1) & emask(r_e);
+        if ((r_xs[k] & sel) != '0) $fatal(1, "test bug: compared chain bit is unknown");
+        d = (r_state[k] ^ expv[k]) & sel;
+        if (d != '0 && first_k < 0) begin
+          first_k = k;
+          for (int c = 63; c >= 0; c--) begin
+            if (d[c]) first_c = c;
+          end
+        end
+        fails |= d;
+        cnt += $countones(d);
+      end
+      ref_merge(fails, first_k, first_c, cnt);
+    end
+    begin
+      comp_chains_a sin;
+      sin = new[r_l];
+      for (int k = 0; k < r_l; k++) sin[k] = ks ? (stim[k] & emask(r_e)) : '0;
+      ref_load(sin);
+    end
+    if (cap) ref_capture();
+    else clear_plan();
+  endtask
+
+  // Compressed SHIFT. Framing: 0 exact, 1 ends after cut_at payload words,
+  // 2 runs one word past its length, 3 abort flit at payload word cut_at,
+  // 4 sent whole but cut by a lock that the test raises.
+  // Pad bits and warm-up E and M fields carry random junk.
+  task automatic send_cshift(bit ks, bit ke, bit km, bit cap, bit cm, comp_chains_t chain_mask,
+                             comp_field_a s, comp_field_a ex, comp_field_a m,
+                             int framing = 0, int len_error = 0, int cut_at = -1);
+    bit [31:0]    pay [$];
+    comp_field_a  ex_sent;
+    comp_field_a  m_sent;
+    int           sw;
+    int           nbits;
+    int           len;
+    int           slices;
+    bit           complete;
+    comp_chains_a sin;
+    slices  = r_w + r_l;
+    sw      = comp_slice_width(r_ci, ks, ke, km);
+    ex_sent = new[slices];
+    m_sent  = new[slices];
+    if (ke && ex.size() != slices) $fatal(1, "test bug: %0d E fields", ex.size());
+    for (int t = 0; t < slices; t++) begin
+      ex_sent[t] = (t < r_w || !ke) ? 8'($urandom) : ex[t];
+      m_sent[t]  = (t < r_w || !km || m.size() != slices) ? 8'($urandom) : m[t];
+    end
+    comp_payload(pay, cm, chain_mask, r_ci, ks, ke, km, s, ex_sent, m_sent, slices);
+    nbits = slices * sw;
+    if (nbits % 32 != 0) begin
+      pay[pay.size() - 1] |= $urandom << (nbits % 32);
+    end
+    len = comp_length(cm, r_w, r_l, sw);
+    if (pay.size() != len) $fatal(1, "test bug: payload %0d words, length %0d", pay.size(), len);
+    len += len_error;
+    for (int i = 0; i < len_error; i++) pay.push_back($urandom);
+    for (int i = 0; i < -len_error && pay.size() != 0; i++) void'(pay.pop_back());
+    if (framing == 1) begin
+      while (pay.size() > cut_at) void'(pay.pop_back());
+    end
+    if (framing == 2) pay.push_back($urandom);
+    push_hdr(with_flags(mk_hdr(PKT_SHIFT, ks, ke, km, cap, len), cm), dest_mask,
+             pay.size() == 0);
+    for (int i = 0; i < pay.size(); i++) begin
+      bit ab;
+      ab = (framing == 3) && (i == cut_at);
+      in_q.push_back(mk_flit(pay[i], (i == pay.size() - 1) || (ab && 1'($urandom)), ab));
+      if (ab) break;
+    end
+
+    if (len_error != 0) begin
+      r_fmt = 1'b1;
+      clear_plan();
+      return;
+    end
+    if (r_locked) begin
+      r_abort = 1'b1;
+      clear_plan();
+      return;
+    end
+    sin = comp_chain_inputs(s, r_ci, ks, r_w, r_l, r_e);
+    for (int k = 0; k < r_l; k++) sin_q.push_back(sin[k]);
+    complete = (framing == 0) || (framing == 3 && cut_at >= pay.size());
+    if (!complete) begin
+      if (framing >= 3) r_abort = 1'b1;
+      else r_fmt = 1'b1;
+      r_known = 1'b0;
+      clear_plan();
+      return;
+    end
+    if (ke) begin
+      comp_out_t fails;
+      int        first_k;
+      int        first_j;
+      int        count;
+      int        x_compared;
+      if (!r_known) $fatal(1, "test bug: compare with unknown chain state");
+      comp_compare(r_state, r_xs, cm ? chain_mask : '0, r_e, r_w, r_l, ke, km, ex_sent, m_sent,
+                   fails, first_k, first_j, count, x_compared);
+      if (x_compared != 0) begin
+        fail($sformatf("reference: %0d compared outputs have an unknown input", x_compared));
+        $display("FAIL tb_kd_scan_ep_comp %s seed %0d: unknown reaches a compared output",
+                 test_name, seed);
+        $fatal(1, "unknown compared");
+      end
+      ref_merge(slice_t'(fails), first_k, first_j, count);
+      last_fails   = fails;
+      last_first_k = first_k;
+      last_first_j = first_j;
+      last_count   = count;
+    end
+    ref_load(sin);
+    if (cap) ref_capture();
+    else clear_plan();
+  endtask
+
+  // ===========================================================================
+  // Test helpers
+  // ===========================================================================
+  int tag_next = 32'h100;
+
+  task automatic wait_idle();
+    while (in_q.size() != 0 || in_valid) begin
+      @(posedge clk);
+    end
+    repeat (60) @(posedge clk);
+  endtask
+
+  task automatic sync_read();
+    send_read(tag_next++);
+    while (ans_words.size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  function automatic comp_field_a rand_fields(int n, int width);
+    comp_field_a f;
+    f = new[n];
+    for (int t = 0; t < n; t++) f[t] = 8'($urandom) & 8'((1 << width) - 1);
+    return f;
+  endfunction
+
+  function automatic comp_chains_a rand_slices(int l);
+    comp_chains_a sl;
+    sl = new[l];
+    for (int k = 0; k < l; k++) sl[k] = {$urandom, $urandom};
+    return sl;
+  endfunction
+
+  function automatic comp_field_a no_fields();
+    comp_field_a f;
+    return f;
+  endfunction
+
+  // Chain length, E, capture timing, then the mode. The core model is
+  // reshaped only while the endpoint is idle.
+  task automatic setup(int e, int l, bit loc, int gap, int dead, bit mode, int ci, int w);
+    bit [31:0] p [$];
+    sync_read();
+    u_core.clear_defects();
+    u_core.clear_unknowns();
+    u_core.set_length(l);
+    u_core.set_timing(dead, gap, loc);
+    p = '{32'h0, 32'(e), 32'h1, 32'(l), 32'h2, {16'd0, 8'(gap), 7'd0, loc}, 32'h3, 32'(dead),
+          32'h5, comp_config_word(mode, ci, w)};
+    send_config(p);
+    r_known = 1'b0;
+  endtask
+
+  // Fault-free expected fields of the current unload, built from r_gold
+  task automatic expect_fields(output comp_field_a ex, output comp_field_a m,
+                               input comp_chains_t chain_mask);
+    comp_expect(ex, m, r_gold, r_xs, chain_mask, r_e, r_w, r_l);
+  endtask
+
+  // Compressed load with random S and a capture
+  task automatic cload(bit cap = 1'b1);
+    comp_field_a s;
+    s = rand_fields(r_w + r_l, r_ci);
+    send_cshift(1, 0, 0, cap, 0, '0, s, no_fields(), no_fields());
+  endtask
+
+  task automatic check_no_fail(string what);
+    sync_read();
+    if (last_answer[RESP_STATUS][RESP_ST_FAIL_BIT] || last_answer[RESP_FAIL_COUNT] != 0) begin
+      fail($sformatf("%s: fail logged", what));
+    end
+  endtask
+
+  // ===========================================================================
+  // comp_config
+  // ===========================================================================
+  task automatic test_config();
+    bit [31:0] bad [$];
+    int        shifts;
+    comp_field_a ex;
+    comp_field_a m;
+
+    // Reset value: uncompressed, STATUS bit 3 clear
+    sync_read();
+    if (last_answer[RESP_STATUS][3]) fail("STATUS bit 3 set after reset");
+
+    // Illegal words: CI of 0, 9 and 15, and each bit outside the fields
+    setup(8, 12, 1'b0, 0, 0, 1'b0, 1, 0);
+    cload();
+    bad = '{comp_config_word(1, 0, 5), comp_config_word(1, 9, 5),
+            comp_config_word(1, 15, 5)};
+    for (int b = 0; b < 32; b++) begin
+      if (!COMP_CONFIG_LEGAL[b]) bad.push_back(comp_config_word(1, 4, 5) | (32'd1 << b));
+    end
+    foreach (bad[i]) begin
+      if (comp_config_legal(bad[i])) $fatal(1, "test bug: %h legal", bad[i]);
+      clear_logs();
+      cfg1(32'h5, bad[i]);
+      sync_read();
+      if (!last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT]) begin
+        fail($sformatf("illegal CONFIG %h without format error", bad[i]));
+      end
+      // Still uncompressed: a SHIFT with the uncompressed length works
+      shifts = u_core.shift_count;
+      send_shift(1, 0, 0, 1, rand_slices(r_l), rand_slices(r_l), rand_slices(r_l));
+      sync_read();
+      if (u_core.shift_count != shifts + r_l) fail($sformatf("mode changed by %h", bad[i]));
+    end
+
+    // A SHIFT right after each legal write uses the new length, with no
+    // wait in between
+    for (int i = 0; i < 12; i++) begin
+      int ci;
+      int w;
+      ci = (i < 8) ? i + 1 : $urandom_range(1, 8);
+      w  = (i % 3 == 0) ? 0 : ((i % 3 == 1) ? 63 : $urandom_range(1, 62));
+      shifts = u_core.shift_count;
+      set_mode(1'b1, ci, w);
+      cload();
+      expect_fields(ex, m, '0);
+      send_cshift(1, 1, 0, 1, 0, '0, rand_fields(r_w + r_l, r_ci), ex, m);
+      set_mode(1'b0, ci, w);
+      send_shift(1, 1, 0, 1, rand_slices(r_l), r_state, r_state);
+      sync_read();
+      if (u_core.shift_count != shifts + 3 * r_l) fail("SHIFT after CONFIG write lost");
+    end
+
+    // A mode change clears the logs and keeps the pattern counter
+    set_mode(1'b1, 4, 2);
+    cload();
+    expect_fields(ex, m, '0);
+    ex[r_w + 3] ^= 8'h10;
+    send_cshift(1, 1, 0, 1, 0, '0, rand_fields(r_w + r_l, r_ci), ex, m);
+    cfg1(32'h0, 32'd99);
+    sync_read();
+    if (!last_answer[RESP_STATUS][RESP_ST_FAIL_BIT] ||
+        !last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT]) begin
+      fail("compressed fail and format error not logged");
+    end
+    // A READ just before the write answers the logs as they were
+    send_read(tag_next++);
+    set_mode(1'b0, 4, 2);
+    sync_read();
+    if (last_answer[RESP_STATUS][3:0] != 4'b0000 || last_answer[RESP_FAIL_COUNT] != 0 ||
+        last_answer[RESP_PATTERNS] == 0) begin
+      fail("mode change did not clear the logs or lost the pattern counter");
+    end
+
+    // A same-mode write with a new CI and W clears nothing
+    set_mode(1'b1, 3, 7);
+    cload();
+    expect_fields(ex, m, '0);
+    ex[r_w] ^= 8'h01;
+    send_cshift(1, 1, 0, 1, 0, '0, rand_fields(r_w + r_l, r_ci), ex, m);
+    cfg1(32'h0, 32'd0);
+    set_mode(1'b1, 8, 63);
+    set_mode(1'b1, 8, 63);
+    sync_read();
+    if (!last_answer[RESP_STATUS][RESP_ST_FAIL_BIT] ||
+        !last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT] || !last_answer[RESP_STATUS][3]) begin
+      fail("same-mode write cleared the logs");
+    end
+
+    // Several pairs in one packet take effect in order
+    begin
+      bit [31:0] p [$];
+      p = '{32'h5, comp_config_word(0, 2, 1), 32'h0, 32'd0, 32'h5, comp_config_word(1, 5, 9)};
+      send_config(p);
+      cload();
+      sync_read();
+    end
+  endtask
+
+  // ===========================================================================
+  // comp_payload
+  // ===========================================================================
+  task automatic test_payload(int rounds);
+    int          shifts;
+    comp_field_a ex;
+    comp_field_a m;
+    for (int r = 0; r < rounds; r++) begin
+      int e_val;
+      int l_val;
+      e_val = (r % 4 == 0) ? 64 : $urandom_range(1, 64);
+      l_val = (r % 5 == 0) ? 1 : $urandom_range(1, 40);
+      setup(e_val, l_val, 1'($urandom), $urandom_range(2), $urandom_range(2), 1'b1,
+            $urandom_range(1, 8), $urandom_range(0, 9));
+      cload();
+      for (int kinds = 0; kinds < 8; kinds++) begin
+        bit           ks;
+        bit           ke;
+        bit           km;
+        bit           cm;
+        comp_chains_t chain_mask;
+        ks = kinds[0];
+        ke = kinds[1];
+        km = kinds[2];
+        cm = 1'($urandom);
+        chain_mask = {$urandom, $urandom} & {$urandom, $urandom};
+        expect_fields(ex, m, cm ? chain_mask : '0);
+        for (int t = r_w; t < r_w + r_l; t++) begin
+          if ($urandom_range(9) == 0) ex[t] ^= 8'(1 << $urandom_range(7));
+          if ($urandom_range(3) == 0) m[t] &= 8'($urandom);
+        end
+
+        // One word short and one long are consumed whole
+        shifts = u_core.shift_count;
+        send_cshift(ks, ke, km, 1, cm, chain_mask, rand_fields(r_w + r_l, r_ci), ex, m, 0,
+                    -1);
+        send_cshift(ks, ke, km, 1, cm, chain_mask, rand_fields(r_w + r_l, r_ci), ex, m, 0,
+                    1);
+        // CMASK flag off but the mask words sent
+        if (cm) begin
+          comp_field_a s;
+          s = rand_fields(r_w + r_l, r_ci);
+          send_cshift(ks, ke, km, 1, 1'b0, chain_mask, s, ex, m, 0, 2);
+        end
+        sync_read();
+        if (u_core.shift_count != shifts) fail("SHIFT with a wrong length shifted");
+        if (!last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT]) fail("length error not logged");
+        clear_logs();
+
+        // The exact length works, with and without a capture
+        send_cshift(ks, ke, km, 1'($urandom), cm, chain_mask, rand_fields(r_w + r_l, r_ci),
+                    ex, m);
+        if (!r_known || $urandom_range(1)) cload();
+        sync_read();
+      end
+    end
+
+    // CMASK in the uncompressed mode is ignored, so mask words there are a
+    // length error
+    setup(5, 7, 1'b0, 0, 0, 1'b0, 1, 0);
+    send_shift(1, 0, 0, 1, rand_slices(r_l), rand_slices(r_l), rand_slices(r_l));
+    for (int i = 0; i < 6; i++) begin
+      comp_chains_a st;
+      st = r_state;
+      send_shift(1, 1, 1, 1, rand_slices(r_l), st, rand_slices(r_l), 0, (i % 2) ? 2 : 0);
+    end
+    sync_read();
+  endtask
+
+  // ===========================================================================
+  // comp_gen
+  // ===========================================================================
+  task automatic test_gen(bit full);
+    int e_list [7] = '{1, 2, 31, 32, 33, 63, 64};
+    int l_list [6] = '{1, 2, 31, 32, 33, 1000};
+    int w_list [3] = '{0, 1, 63};
+    int kinds = 0;
+    int runs = 0;
+    for (int ci = 1; ci <= 8; ci++) begin
+      foreach (w_list[iw]) begin
+        foreach (e_list[ie]) begin
+          foreach (l_list[il]) begin
+            int per;
+            if (!full && (ie + il + ci + iw) % 5 != 0) continue;
+            setup(e_list[ie], l_list[il], 1'($urandom), $urandom_range(2), $urandom_range(2),
+                  1'b1, ci, w_list[iw]);
+            per = (l_list[il] == 1000) ? 2 : 8;
+            for (int n = 0; n < per; n++) begin
+              bit           ks;
+              bit           ke;
+              bit           km;
+              bit           cm;
+              comp_chains_t chain_mask;
+              comp_field_a  ex;
+              comp_field_a  m;
+              ks = kinds[0] | (n == 0);
+              ke = kinds[1] & r_known;
+              km = kinds[2];
+              kinds = (kinds + 1) % 8;
+              cm = 1'($urandom);
+              chain_mask = {$urandom, $urandom};
+              if (ke) begin
+                expect_fields(ex, m, cm ? chain_mask : '0);
+                int at;
+                at = r_w + $urandom_range(r_l - 1);
+                if ($urandom_range(3) == 0) ex[at] ^= 8'h80;
+              end
+              send_cshift(ks, ke, km, 1'($urandom_range(3) != 0), cm, chain_mask,
+                          rand_fields(r_w + r_l, r_ci), ex, m);
+              runs++;
+            end
+            send_read(tag_next++);
+          end
+        end
+      end
+    end
+    sync_read();
+    $display("GEN %0d SHIFTs, %0d shifts compared with the model", runs, sin_checked);
+  endtask
+
+  // ===========================================================================
+  // comp_logs
+  // ===========================================================================
+  task automatic logs_case(int e, int l, int ci, int w, int flips);
+    comp_field_a ex;
+    comp_field_a m;
+    setup(e, l, 1'($urandom), $urandom_range(3), $urandom_range(3), 1'b1, ci, w);
+    clear_logs();
+    cload();
+    for (int n = 0; n < 3; n++) begin
+      bit km;
+      km = 1'($urandom);
+      expect_fields(ex, m, '0);
+      for (int f = 0; f < flips; f++) begin
+        int at;
+        at = w + $urandom_range(l - 1);
+        ex[at] ^= 8'(1 << $urandom_range(7));
+      end
+      for (int t = w; t < w + l; t++) begin
+        if (km) m[t] = 8'($urandom) | 8'h01;
+      end
+      send_cshift(1, 1, km, 1, 0, '0, rand_fields(w + l, ci), ex, m);
+      send_read(tag_next++);
+    end
+    sync_read();
+  endtask
+
+  task automatic test_logs(bit full);
+    int e_list [2] = '{1, 64};
+    int l_list [2] = '{1, 1000};
+    int c_list [2] = '{1, 8};
+    int w_list [2] = '{0, 63};
+    foreach (e_list[ie]) begin
+      foreach (l_list[il]) begin
+        foreach (c_list[ic]) begin
+          foreach (w_list[iw]) begin
+            logs_case(e_list[ie], l_list[il], c_list[ic], w_list[iw], (ie + il) % 2 ? 1 : 4);
+          end
+        end
+      end
+    end
+
+    // First failing shift at 65,500 of 65,535 after 63 warm-up slices
+    if (full) begin
+      comp_field_a ex;
+      comp_field_a m;
+      setup(2, 65535, 1'b0, 0, 0, 1'b1, 3, 63);
+      clear_logs();
+      cload();
+      expect_fields(ex, m, '0);
+      ex[63 + 65500] ^= 8'h04;
+      ex[63 + 65534] ^= 8'h01;
+      send_cshift(1, 1, 0, 0, 0, '0, rand_fields(r_w + r_l, r_ci), ex, m);
+      sync_read();
+      if (last_answer[RESP_FIRST_LOC] != {1'b1, 9'd0, 6'd2, 16'd65500}) begin
+        fail($sformatf("first fail at %h, want shift 65500 output 2",
+                       last_answer[RESP_FIRST_LOC]));
+      end
+    end
+
+    // A compressed fail, a mode change, then an uncompressed fail
+    begin
+      comp_field_a  ex;
+      comp_field_a  m;
+      comp_chains_a expv;
+      setup(40, 20, 1'b0, 0, 1, 1'b1, 5, 3);
+      clear_logs();
+      cload();
+      expect_fields(ex, m, '0);
+      ex[r_w + 4] ^= 8'h08;
+      send_cshift(1, 1, 0, 1, 0, '0, rand_fields(r_w + r_l, r_ci), ex, m);
+      sync_read();
+      set_mode(1'b0, 5, 3);
+      expv = new[r_l];
+      for (int k = 0; k < r_l; k++) expv[k] = r_state[k];
+      expv[7][33] ^= 1'b1;
+      send_shift(1, 1, 0, 1, rand_slices(r_l), expv, expv);
+      sync_read();
+      if (last_answer[RESP_CHAIN_HI] != 32'h2 || last_answer[RESP_CHAIN_LO] != 0 ||
+          last_answer[RESP_STATUS][3] || last_answer[RESP_FAIL_COUNT] != 1) begin
+        fail("uncompressed logs after a mode change hold compressed results");
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // comp_detect and comp_unknown
+  // ===========================================================================
+  int detect_cases = 0;
+  int detect_flagged = 0;
+  int alias_cases = 0;
+  int unknown_cases = 0;
+  int unknown_clean = 0;
+  int single_cases = 0;
+  int single_flagged = 0;
+
+  // Erroneous bits at one shift, no unknowns, every output compared
+  task automatic detect_case(int nerr);
+    int           k;
+    int           chains [$];
+    int           fp [$];
+    comp_chains_t chain_mask;
+    bit           cm;
+    comp_out_t    want;
+    comp_field_a  ex;
+    comp_field_a  m;
+    bit           km;
+    setup($urandom_range(4, 64), $urandom_range(1, 24), 1'($urandom), $urandom_range(2),
+          $urandom_range(2), 1'b1, $urandom_range(1, 8), $urandom_range(0, 12));
+    clear_logs();
+    cload(1'b0);
+    k = $urandom_range(r_l - 1);
+    while (chains.size() < nerr) begin
+      int c;
+      c = $urandom_range(r_e - 1);
+      if (!(c inside {chains})) chains.push_back(c);
+    end
+    cm         = 1'($urandom);
+    chain_mask = {$urandom, $urandom};
+    want       = '0;
+    foreach (chains[i]) begin
+      chain_mask[chains[i]] = 1'b0;
+      fp.push_back(k);
+      want ^= CMP_COLUMN[chains[i]];
+    end
+    set_plan(1'b0, 0, 1'b0, chains, fp);
+    send_capture();
+    expect_fields(ex, m, cm ? chain_mask : '0);
+    km = 1'($urandom);
+    for (int t = r_w; t < r_w + r_l; t++) m[t] = (t == r_w + k) ? 8'hFF : 8'($urandom);
+    send_cshift(1'($urandom), 1, km, 0, cm, chain_mask, rand_fields(r_w + r_l, r_ci), ex, m);
+    detect_cases++;
+    if (last_first_k != k || last_fails != want || want == '0) begin
+      fail($sformatf("reference misses %0d erroneous chains %p at shift %0d", nerr, chains, k));
+    end
+    sync_read();
+    if (last_answer[RESP_CHAIN_LO] == 32'(want) &&
+        last_answer[RESP_FIRST_LOC] == {1'b1, 9'd0, 6'(last_first_j), 16'(k)}) begin
+      detect_flagged++;
+    end
+  endtask
+
+  // The two aliasing cases of the compare section: no fail is expected
+  task automatic alias_case(int which);
+    int          fc [$];
+    int          fp [$];
+    int          k;
+    comp_field_a s_load;
+    comp_field_a ex;
+    comp_field_a m;
+    setup($urandom_range(41, 64), $urandom_range(4, 20), 1'($urandom), 1, 1, 1'b1,
+          $urandom_range(1, 8), $urandom_range(0, 8));
+    k = $urandom_range(r_l - 1);
+    if (which == 0) begin
+      fc = '{0, 11, 27, 40};
+    end else begin
+      fc = '{0, 1};
+      u_core.add_unknown(39, k);
+    end
+    foreach (fc[i]) fp.push_back(k);
+    s_load = rand_fields(r_w + r_l, r_ci);
+    for (int run = 0; run < 2; run++) begin
+      clear_logs();
+      set_plan(which == 1, 7000 + alias_cases, 1'(run), fc, fp);
+      send_cshift(1, 0, 0, 1, 0, '0, s_load, no_fields(), no_fields());
+      if (run == 0) begin
+        expect_fields(ex, m, '0);
+        if (which == 1 && m[r_w + k] != 8'h73) begin
+          fail($sformatf("test bug: chain 39 mask %h, want outputs 2, 3 and 7 cleared",
+                         m[r_w + k]));
+        end
+      end
+      send_cshift(1, 1, 1, 0, 0, '0, rand_fields(r_w + r_l, r_ci), ex, m);
+      if (last_fails != '0) fail($sformatf("reference flags aliasing case %0d", which));
+      check_no_fail($sformatf("aliasing case %0d run %0d", which, run));
+      if (which == 0) break;
+    end
+    alias_cases++;
+    u_core.clear_unknowns();
+  endtask
+
+  // Unknowns blocked by the chain mask or masked by M, each pattern run
+  // with both draws; with single set, one erroneous bit goes beside them
+  task automatic unknown_case(bit single, bit loc);
+    int           nunk;
+    int           unk_c [$];
+    int           unk_p [$];
+    comp_chains_t chain_mask;
+    bit           cm;
+    int           fc [$];
+    int           fp [$];
+    int           err_c;
+    int           err_k;
+    comp_field_a  ex;
+    comp_field_a  m;
+    comp_field_a  s_load;
+    comp_out_t    results [2];
+    int           counts [2];
+    bit [31:0]    seen_bits [2];
+    bit [31:0]    seen_loc [2];
+    int           id;
+
+    setup($urandom_range(8, 64), $urandom_range(2, 30), loc, $urandom_range(2),
+          $urandom_range(2), 1'b1, $urandom_range(1, 8), $urandom_range(0, 12));
+    u_core.set_draw_seed(int'(seed));
+    id = 1000 + unknown_cases;
+
+    // Unknown sources; a blocked chain takes all its unknowns with it
+    cm         = 1'($urandom);
+    chain_mask = '0;
+    nunk       = $urandom_range(1, 6);
+    for (int i = 0; i < nunk; i++) begin
+      int c;
+      int p;
+      c = $urandom_range(r_e - 1);
+      p = $urandom_range(r_l - 1);
+      u_core.add_unknown(c, p);
+      unk_c.push_back(c);
+      unk_p.push_back(p);
+      if (cm && $urandom_range(1)) chain_mask[c] = 1'b1;
+    end
+
+    err_c = -1;
+    err_k = -1;
+    if (single) begin
+      // A chain that is not blocked and captures no unknown
+      for (int tries = 0; tries < 200 && err_c < 0; tries++) begin
+        int c;
+        c = $urandom_range(r_e - 1);
+        if ((cm && chain_mask[c]) || (c inside {unk_c})) continue;
+        err_c = c;
+        err_k = $urandom_range(r_l - 1);
+      end
+      if (err_c >= 0) begin
+        fc.push_back(err_c);
+        fp.push_back(err_k);
+      end
+    end
+
+    s_load = rand_fields(r_w + r_l, r_ci);
+    for (int run = 0; run < 2; run++) begin
+      clear_logs();
+      set_plan(1'b1, id, 1'(run), fc, fp);
+      send_cshift(1, 0, 0, 1, 0, '0, s_load, no_fields(), no_fields());
+      if (run == 0) begin
+        expect_fields(ex, m, cm ? chain_mask : '0);
+        // Extra M bits cleared at random, never on the erroneous shift
+        for (int t = r_w; t < r_w + r_l; t++) begin
+          if ($urandom_range(3) == 0 && t != r_w + err_k) m[t] &= 8'($urandom);
+        end
+        if (single && err_c >= 0 && (m[r_w + err_k] & CMP_COLUMN[err_c]) == '0) begin
+          // Every output of the erroneous chain is masked in its shift
+          err_c = -2;
+        end
+      end
+      send_cshift(1'($urandom), 1, 1, 0, cm, chain_mask, rand_fields(r_w + r_l, r_ci), ex, m);
+      results[run] = last_fails;
+      counts[run]  = last_count;
+      sync_read();
+      seen_bits[run] = last_answer[RESP_CHAIN_LO];
+      seen_loc[run]  = last_answer[RESP_FIRST_LOC];
+    end
+    if (results[0] != results[1] || counts[0] != counts[1]) begin
+      fail("reference results differ between the two draws");
+    end
+
+    unknown_cases++;
+    if (!single || err_c == -1) begin
+      if (results[0] != '0) fail("reference: false fail beside blocked or masked unknowns");
+      else if (seen_bits[0] == 0 && seen_bits[1] == 0) unknown_clean++;
+    end else if (err_c >= 0) begin
+      comp_out_t want;
+      bit [31:0] want_loc;
+      want = CMP_COLUMN[err_c] & m[r_w + err_k];
+      want_loc = {1'b1, 9'd0, 6'(last_first_j), 16'(err_k)};
+      single_cases++;
+      if (results[0] != want || last_first_k != err_k) begin
+        fail($sformatf("reference: single error on chain %0d shift %0d gives %h, want %h",
+                       err_c, err_k, results[0], want));
+      end else if (seen_bits[0] == 32'(want) && seen_bits[1] == 32'(want) &&
+                   seen_loc[0] == want_loc && seen_loc[1] == want_loc) begin
+        single_flagged++;
+      end
+    end
+    u_core.clear_unknowns();
+  endtask
+
+  task automatic test_detect(int cases);
+    for (int i = 0; i < cases; i++) detect_case(1 + (i % 3));
+    for (int i = 0; i < 2; i++) begin
+      alias_case(0);
+      alias_case(1);
+    end
+    for (int i = 0; i < cases / 2; i++) unknown_case(1'b0, 1'($urandom));
+    for (int i = 0; i < cases / 2; i++) unknown_case(1'b1, 1'($urandom));
+    $display("DETECT %0d/%0d erroneous-chain cases flagged", detect_flagged, detect_cases);
+    $display("ALIAS %0d cases without a fail", alias_cases);
+    $display("UNKNOWN %0d/%0d blocked or masked patterns without a false fail, two draws each",
+             unknown_clean, unknown_cases - single_cases);
+    $display("SINGLE %0d/%0d single erroneous bits beside unknowns flagged", single_flagged,
+             single_cases);
+  endtask
+
+  task automatic test_unknown(int cases);
+    for (int i = 0; i < cases; i++) unknown_case(1'(i % 2), 1'(i % 3 == 0));
+    $display("UNKNOWN %0d/%0d blocked or masked patterns without a false fail, two draws each",
+             unknown_clean, unknown_cases - single_cases);
+    $display("SINGLE %0d/%0d single erroneous bits beside unknowns flagged", single_flagged,
+             single_cases);
+  endtask
+
+  // ===========================================================================
+  // comp_abort
+  // ===========================================================================
+  // Region: 0 chain-mask words, 1 warm-up, 2 shifts. How: 0 abort flit,
+  // 1 early last, 2 lock while the parser waits for the next word, 3 lock
+  // while shifting at full rate.
+  task automatic abort_case(int region, int how);
+    int          shifts;
+    int          caps;
+    int          cut;
+    int          sw;
+    int          first_shift_word;
+    int          most;
+    comp_field_a ex;
+    comp_field_a m;
+    setup($urandom_range(1, 64), (region == 2) ? 200 : $urandom_range(2, 40), 1'($urandom),
+          $urandom_range(2), $urandom_range(2), 1'b1, $urandom_range(1, 8),
+          (region == 1) ? 63 : $urandom_range(0, 10));
+    cload();
+    sync_read();
+    clear_logs();
+    wait_idle();
+    sw = comp_slice_width(r_ci, 1, 1, 1);
+    first_shift_word = 2 + (r_w * sw) / 32;
+    case (region)
+      0:       cut = $urandom_range(1);
+      1:       cut = $urandom_range(2, first_shift_word - 1);
+      default: cut = first_shift_word + 20 + $urandom_range(40);
+    endcase
+    // Slices whose words all come before the cut may shift
+    most = (region == 2) ? ((cut - 2) * 32 / sw - r_w) : 0;
+    expect_fields(ex, m, '0);
+    ex[r_w + r_l - 1] ^= 8'hFF;
+    shifts = u_core.shift_count;
+    caps   = u_core.seq_count;
+    if (how >= 2) begin
+      if (how == 2) in_stop_at = in_xfers + 2 + cut;
+      send_cshift(1, 1, 1, 1, 1, '0, rand_fields(r_w + r_l, r_ci), ex, m, 4);
+      if (how == 2) begin
+        while (in_xfers < in_stop_at) @(posedge clk);
+        repeat (40) @(posedge clk);
+      end else begin
+        while (u_core.shift_count < shifts + 30) @(posedge clk);
+        most = r_l;
+      end
+      lock     <= 1'b1;
+      r_locked = 1'b1;
+      @(posedge clk);
+      in_stop_at = '1;
+      wait_idle();
+      // A compressed SHIFT while locked is consumed without effect
+      send_cshift(1, 0, 0, 1, 0, '0, rand_fields(r_w + r_l, r_ci), no_fields(), no_fields());
+      wait_idle();
+      lock     <= 1'b0;
+      r_locked = 1'b0;
+      repeat (3) @(posedge clk);
+    end else begin
+      send_cshift(1, 1, 1, 1, 1, '0, rand_fields(r_w + r_l, r_ci), ex, m, (how == 0) ? 3 : 1,
+                  0, cut);
+      wait_idle();
+    end
+    if (u_core.shift_count > shifts + most) begin
+      fail($sformatf("%0d shifts in a SHIFT cut in region %0d, at most %0d allowed",
+                     u_core.shift_count - shifts, region, most));
+    end
+    if (u_core.seq_count != caps) fail("capture after a cut SHIFT");
+    sin_flush();
+    sync_read();
+    // The next SHIFT starts from a cleared generator
+    cload();
+    expect_fields(ex, m, '0);
+    send_cshift(1, 1, 1, 1, 1, {$urandom, $urandom}, rand_fields(r_w + r_l, r_ci), ex, m);
+    sync_read();
+  endtask
+
+  task automatic test_abort();
+    for (int region = 0; region < 3; region++) begin
+      for (int how = 0; how < ((region == 2) ? 4 : 3); how++) begin
+        abort_case(region, how);
+      end
+    end
+
+    // Reset in the middle of a compressed SHIFT, then CONFIG and a
+    // compressed SHIFT from the first cycle after reset
+    setup(64, 1000, 1'b0, 0, 0, 1'b1, 4, 8);
+    cload();
+    cload();
+    repeat (700) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    in_q.delete();
+    ring_q.delete();
+    pass_q.delete();
+    ans_words.delete();
+    ans_epoch.delete();
+    u_core.chk_enable.delete();
+    u_core.chk_state.delete();
+    while (u_core.plan_x.size() != 0) u_core.cancel_plan();
+    repeat (5) @(posedge clk);
+    if (in_ready || ring_in_ready || ring_out_valid) fail("ports active in reset");
+    sin_flush();
+    ref_reset();
+    u_core.set_length(1);
+    u_core.set_timing(0, 0, 1'b0);
+    rst_n <= 1'b1;
+    set_mode(1'b1, 8, 2);
+    cload();
+    send_read(tag_next++);
+    cload();
+    send_read(tag_next++);
+    sync_read();
+    if (!last_answer[RESP_STATUS][3]) fail("compressed mode lost after reset and CONFIG");
+  endtask
+
+  // ===========================================================================
+  // Uncompressed mode after a switch back
+  // ===========================================================================
+  task automatic test_uncomp(int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      comp_chains_a stim;
+      comp_chains_a expv;
+      comp_chains_a mask;
+      comp_field_a  ex;
+      comp_field_a  m;
+      setup($urandom_range(1, 64), $urandom_range(1, 40), 1'($urandom), $urandom_range(2),
+            $urandom_range(2), 1'b1, $urandom_range(1, 8), $urandom_range(0, 9));
+      cload();
+      expect_fields(ex, m, '0);
+      ex[r_w] ^= 8'h02;
+      send_cshift(1, 1, 0, 1, 0, '0, rand_fields(r_w + r_l, r_ci), ex, m);
+      set_mode(1'b0, $urandom_range(1, 8), $urandom_range(0, 63));
+      for (int n = 0; n < 4; n++) begin
+        bit km;
+        km   = 1'($urandom);
+        mask = rand_slices(r_l);
+        expv = new[r_l];
+        for (int k = 0; k < r_l; k++) begin
+          expv[k] = r_state[k];
+          int c;
+          c = $urandom_range(r_e - 1);
+          if ($urandom_range(9) == 0) expv[k][c] ^= 1'b1;
+        end
+        send_shift(1'($urandom_range(3) != 0), 1, km, 1, rand_slices(r_l), expv, mask);
+        send_read(tag_next++);
+      end
+      sync_read();
+    end
+  endtask
+
+  // ===========================================================================
+  // comp-encode: encoder patterns in simulation
+  // ===========================================================================
+  task automatic test_encode(string path, int limit);
+    int fd;
+    int patterns;
+    int care_total;
+    int care_ok;
+    int ref_ok;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL tb_kd_scan_ep_comp comp_encode: cannot open %s", path);
+      $fatal(1, "no encoder file");
+    end
+    patterns   = 0;
+    care_total = 0;
+    care_ok    = 0;
+    ref_ok     = 0;
+    while (patterns < limit) begin
+      int          index;
+      int          pseed;
+      int          ci;
+      int          w;
+      int          e;
+      int          l;
+      int          ncare;
+      int          got;
+      int          cc [$];
+      int          cp [$];
+      int          cv [$];
+      comp_field_a s;
+      comp_chains_a sin;
+      got = $fscanf(fd, " P %d %d %d %d %d %d %d", index, pseed, ci, w, e, l, ncare);
+      if (got != 7) break;
+      s = new[w + l];
+      for (int t = 0; t < w + l; t++) begin
+        int v;
+        void'($fscanf(fd, " %h", v));
+        s[t] = 8'(v);
+      end
+      for (int i = 0; i < ncare; i++) begin
+        int c;
+        int p;
+        int v;
+        void'($fscanf(fd, " %d %d %d", c, p, v));
+        cc.push_back(c);
+        cp.push_back(p);
+        cv.push_back(v);
+      end
+      if (patterns == 0 || e != r_e || l != r_l || ci != r_ci || w != r_w) begin
+        setup(e, l, 1'b0, 0, 0, 1'b1, ci, w);
+      end
+      // The model agrees with the encoder before the design is asked
+      sin = comp_chain_inputs(s, ci, 1'b1, w, l, e);
+      foreach (cc[i]) begin
+        if (sin[cp[i]][cc[i]] == cv[i][0]) ref_ok++;
+        else fail($sformatf("model: pattern %0d care bit chain %0d position %0d wrong", pseed,
+                            cc[i], cp[i]));
+      end
+      send_cshift(1, 0, 0, 0, 0, '0, s, no_fields(), no_fields());
+      wait_idle();
+      foreach (cc[i]) begin
+        care_total++;
+        if (u_core.get_pos(cp[i])[cc[i]] == cv[i][0]) care_ok++;
+        else fail($sformatf("pattern %0d care bit chain %0d position %0d not loaded", pseed,
+                            cc[i], cp[i]));
+      end
+      patterns++;
+    end
+    $fclose(fd);
+    $display("ENCODE-SIM %0d patterns, %0d/%0d care bits at their chain position (model %0d)",
+             patterns, care_ok, care_total, ref_ok);
+    if (patterns == 0) fail("no encoded pattern simulated");
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    int    quick;
+    int    cases;
+    int    encmax;
+    string encfile;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    if (!$value$plusargs("quick=%d", quick)) quick = 0;
+    if (!$value$plusargs("cases=%d", cases)) cases = quick ? 24 : 300;
+    if (!$value$plusargs("encmax=%d", encmax)) encmax = 20;
+    if (!$value$plusargs("encfile=%s", encfile)) encfile = "";
+    void'($urandom(seed));
+    u_core.set_draw_seed(int'(seed));
+    $display("tb_kd_scan_ep_comp %s seed %0d", test_name, seed);
+    if (comp_table_errors() != 0) begin
+      $display("FAIL tb_kd_scan_ep_comp %s seed %0d: model tables inconsistent", test_name,
+               seed);
+      $fatal(1, "tables");
+    end
+    ref_reset();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    in_gap_pct = 10;
+    for (int i = 0; i < 4; i++) ring_send($urandom_range(8));
+
+    if (test_name == "all" || test_name == "comp_config") test_config();
+    if (test_name == "all" || test_name == "comp_payload") test_payload(quick ? 2 : 6);
+    if (test_name == "all" || test_name == "comp_gen") test_gen(quick == 0);
+    if (test_name == "all" || test_name == "comp_logs") test_logs(quick == 0);
+    if (test_name == "all" || test_name == "comp_detect") test_detect(cases);
+    if (test_name == "all" || test_name == "comp_unknown") test_unknown(cases);
+    if (test_name == "all" || test_name == "comp_abort") test_abort();
+    if (test_name == "all" || test_name == "comp_uncomp") test_uncomp(quick ? 3 : 10);
+    if (test_name == "comp_encode") test_encode(encfile, encmax);
+
+    sync_read();
+    while (ring_q.size() != 0 || pass_q.size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    errors += u_core.errors;
+    if (u_core.chk_enable.size() != 0) fail("expected captures that never happened");
+    if (sin_q.size() != 0) fail($sformatf("%0d expected shifts never happened", sin_q.size()));
+    $display("answers %0d merged %0d captures %0d shifts %0d checked %0d", answers, skipped,
+             u_core.seq_count, u_core.shift_count, sin_checked);
+    if (errors == 0 && answers > 0) begin
+      $display("PASS tb_kd_scan_ep_comp %s seed %0d", test_name, seed);
+    end else begin
+      $display("FAIL tb_kd_scan_ep_comp %s seed %0d errors %0d", test_name, seed, errors);
+      $fatal(1, "failed");
+    end
+    $finish;
+  end
+
+endmodule
