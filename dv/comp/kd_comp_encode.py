@@ -148,8 +148,8 @@ def solve(matrix, rhs, rng):
         solution[col] = False
     free = np.packbits(solution, bitorder="little").view(np.uint64)
     for r, col in pivots:
-        ones = int(np.bitwise_count(packed[r] & free).sum())
-        solution[col] = bool(rhs[r]) ^ bool(ones & 1)
+        folded = int(np.bitwise_xor.reduce(packed[r] & free))
+        solution[col] = bool(rhs[r]) ^ bool(bin(folded).count("1") & 1)
     return solution[:nvars]
 
 

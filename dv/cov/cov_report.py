@@ -28,6 +28,7 @@ SUITE_DATA = {
     "test-ra":      ["ra-directed"],
     "test-mbist":   ["mbist-"],
     "test-far":     ["far-router-", "far-ep-"],
+    "comp-ci":      ["comp-"],
     "test-hub":     ["hub-"],
     "ict-ci":       ["ict-ci", "ict-reset_first", "ict-perf-ci"],
     "perf-ict":     ["perf-ict"],

@@ -46,7 +46,7 @@ test-ep: $(FAR_EP_BIN)
 test-ep-comp: $(FAR_COMP_BIN)
 	@for s in $(FAR_SEEDS); do for t in $(FAR_COMP_TESTS); do \
 	  $(FAR_COMP_BIN) +seed=$$s +test=$$t +quick=1 +verilator+seed+$$s \
-	    $(call kd_cov_run,far-$$t-$$s) > $(FAR_BUILD)/$${t}_$$s.log 2>&1; \
+	    $(call kd_cov_run,far-ep-$$t-$$s) > $(FAR_BUILD)/$${t}_$$s.log 2>&1; \
 	  if grep -q "^PASS" $(FAR_BUILD)/$${t}_$$s.log; then echo "PASS $$t seed=$$s"; \
 	  else grep -E "^(FAIL|ERROR)" $(FAR_BUILD)/$${t}_$$s.log | head -5; echo "FAIL $$t seed=$$s"; fi; \
 	done; done

@@ -752,6 +752,7 @@ module tb_kd_scan_ep_comp;
   // Test helpers
   // ===========================================================================
   int tag_next = 32'h100;
+  bit vary_rate = 1'b1;
 
   task automatic wait_idle();
     while (in_q.size() != 0 || in_valid) begin
@@ -800,6 +801,8 @@ module tb_kd_scan_ep_comp;
           32'h5, comp_config_word(mode, ci, w)};
     send_config(p);
     r_known = 1'b0;
+    if (vary_rate) in_gap_pct = ($urandom_range(2) == 0) ? 0 : $urandom_range(1, 40);
+    if ($urandom_range(3) == 0) ring_send($urandom_range(12));
   endtask
 
   // Fault-free expected fields of the current unload, built from r_gold
@@ -808,9 +811,14 @@ module tb_kd_scan_ep_comp;
     comp_expect(ex, m, r_gold, r_xs, chain_mask, r_e, r_w, r_l);
   endtask
 
-  // Compressed load with random S and a capture
+  // Load with random stimulus and a capture, in the current mode
   task automatic cload(bit cap = 1'b1);
-    comp_field_a s;
+    comp_field_a  s;
+    comp_chains_a none;
+    if (!r_mode) begin
+      send_shift(1, 0, 0, cap, rand_slices(r_l), none, none);
+      return;
+    end
     s = rand_fields(r_w + r_l, r_ci);
     send_cshift(1, 0, 0, cap, 0, '0, s, no_fields(), no_fields());
   endtask
@@ -955,9 +963,12 @@ module tb_kd_scan_ep_comp;
         end
 
         // One word short and one long are consumed whole
+        sync_read();
         shifts = u_core.shift_count;
-        send_cshift(ks, ke, km, 1, cm, chain_mask, rand_fields(r_w + r_l, r_ci), ex, m, 0,
-                    -1);
+        if (comp_length(cm, r_w, r_l, comp_slice_width(r_ci, ks, ke, km)) > 0) begin
+          send_cshift(ks, ke, km, 1, cm, chain_mask, rand_fields(r_w + r_l, r_ci), ex, m, 0,
+                      -1);
+        end
         send_cshift(ks, ke, km, 1, cm, chain_mask, rand_fields(r_w + r_l, r_ci), ex, m, 0,
                     1);
         // CMASK flag off but the mask words sent
@@ -967,7 +978,9 @@ module tb_kd_scan_ep_comp;
           send_cshift(ks, ke, km, 1, 1'b0, chain_mask, s, ex, m, 0, 2);
         end
         sync_read();
-        if (u_core.shift_count != shifts) fail("SHIFT with a wrong length shifted");
+        if (u_core.shift_count != shifts) begin
+          fail($sformatf("SHIFT with a wrong length shifted: kinds %0d CMASK %0d", kinds, cm));
+        end
         if (!last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT]) fail("length error not logged");
         clear_logs();
 
@@ -1024,8 +1037,8 @@ module tb_kd_scan_ep_comp;
               cm = 1'($urandom);
               chain_mask = {$urandom, $urandom};
               if (ke) begin
-                expect_fields(ex, m, cm ? chain_mask : '0);
                 int at;
+                expect_fields(ex, m, cm ? chain_mask : '0);
                 at = r_w + $urandom_range(r_l - 1);
                 if ($urandom_range(3) == 0) ex[at] ^= 8'h80;
               end
@@ -1247,7 +1260,7 @@ module tb_kd_scan_ep_comp;
     setup($urandom_range(8, 64), $urandom_range(2, 30), loc, $urandom_range(2),
           $urandom_range(2), 1'b1, $urandom_range(1, 8), $urandom_range(0, 12));
     u_core.set_draw_seed(int'(seed));
-    id = 1000 + unknown_cases;
+    id = 1000 + unknown_cases + single_cases;
 
     // Unknown sources; a blocked chain takes all its unknowns with it
     cm         = 1'($urandom);
@@ -1308,8 +1321,9 @@ module tb_kd_scan_ep_comp;
       fail("reference results differ between the two draws");
     end
 
-    unknown_cases++;
-    if (!single || err_c == -1) begin
+    // A fully masked erroneous bit must not fail either
+    if (!single || err_c < 0) begin
+      unknown_cases++;
       if (results[0] != '0) fail("reference: false fail beside blocked or masked unknowns");
       else if (seen_bits[0] == 0 && seen_bits[1] == 0) unknown_clean++;
     end else if (err_c >= 0) begin
@@ -1340,7 +1354,7 @@ module tb_kd_scan_ep_comp;
     $display("DETECT %0d/%0d erroneous-chain cases flagged", detect_flagged, detect_cases);
     $display("ALIAS %0d cases without a fail", alias_cases);
     $display("UNKNOWN %0d/%0d blocked or masked patterns without a false fail, two draws each",
-             unknown_clean, unknown_cases - single_cases);
+             unknown_clean, unknown_cases);
     $display("SINGLE %0d/%0d single erroneous bits beside unknowns flagged", single_flagged,
              single_cases);
   endtask
@@ -1348,7 +1362,7 @@ module tb_kd_scan_ep_comp;
   task automatic test_unknown(int cases);
     for (int i = 0; i < cases; i++) unknown_case(1'(i % 2), 1'(i % 3 == 0));
     $display("UNKNOWN %0d/%0d blocked or masked patterns without a false fail, two draws each",
-             unknown_clean, unknown_cases - single_cases);
+             unknown_clean, unknown_cases);
     $display("SINGLE %0d/%0d single erroneous bits beside unknowns flagged", single_flagged,
              single_cases);
   endtask
@@ -1429,11 +1443,71 @@ module tb_kd_scan_ep_comp;
   endtask
 
   task automatic test_abort();
+    comp_field_a ex;
+    comp_field_a m;
+    int          caps;
+    vary_rate = 1'b0;
     for (int region = 0; region < 3; region++) begin
       for (int how = 0; how < ((region == 2) ? 4 : 3); how++) begin
         abort_case(region, how);
       end
     end
+    vary_rate = 1'b1;
+
+    // A payload running past its length shifts everything and counts nothing
+    // The framing error stops shifting at once, which can be before slices
+    // already taken into the bit buffer have shifted, so only the count of
+    // shifts is bounded.
+    setup(30, 25, 1'b0, 0, 1, 1'b1, 6, 5);
+    cload();
+    sync_read();
+    caps = u_core.shift_count;
+    expect_fields(ex, m, '0);
+    ex[r_w + 2] ^= 8'h40;
+    send_cshift(1, 1, 1, 1, 1, {$urandom, $urandom}, rand_fields(r_w + r_l, r_ci), ex, m, 2);
+    sync_read();
+    if (u_core.shift_count - caps > r_l) begin
+      fail($sformatf("%0d shifts for a payload past its length", u_core.shift_count - caps));
+    end
+    sin_flush();
+    cload();
+    sync_read();
+
+    // An abort on the mask flit of a compressed SHIFT
+    push_hdr(with_flags(mk_hdr(PKT_SHIFT, 1, 1, 0, 1, 4), 1'b1), dest_mask, 1'b1);
+    in_q[$].abort = 1'b1;
+    r_abort = 1'b1;
+    sync_read();
+    cload();
+    sync_read();
+
+    // Lock inside the capture sequence of a compressed SHIFT: its compare
+    // is already merged, its capture never comes
+    setup(2, 5, 1'b1, 255, 255, 1'b1, 2, 3);
+    cload();
+    sync_read();
+    clear_logs();
+    sync_read();
+    caps = u_core.cap_count;
+    expect_fields(ex, m, '0);
+    ex[r_w + 1] ^= 8'h21;
+    send_cshift(1, 1, 0, 1, 0, '0, rand_fields(r_w + r_l, r_ci), ex, m);
+    void'(u_core.chk_enable.pop_back());
+    void'(u_core.chk_state.pop_back());
+    u_core.cancel_plan();
+    r_known = 1'b0;
+    r_abort = 1'b1;
+    while (!u_core.in_seq) @(posedge clk);
+    repeat (100) @(posedge clk);
+    lock <= 1'b1;
+    repeat (20) @(posedge clk);
+    lock <= 1'b0;
+    repeat (600) @(posedge clk);
+    if (u_core.cap_count != caps) fail("capture after a lock in a compressed capture sequence");
+    sync_read();
+    if (!last_answer[RESP_STATUS][RESP_ST_FAIL_BIT]) fail("merged compare lost by a lock");
+    cload();
+    sync_read();
 
     // Reset in the middle of a compressed SHIFT, then CONFIG and a
     // compressed SHIFT from the first cycle after reset
@@ -1490,8 +1564,8 @@ module tb_kd_scan_ep_comp;
         mask = rand_slices(r_l);
         expv = new[r_l];
         for (int k = 0; k < r_l; k++) begin
-          expv[k] = r_state[k];
           int c;
+          expv[k] = r_state[k];
           c = $urandom_range(r_e - 1);
           if ($urandom_range(9) == 0) expv[k][c] ^= 1'b1;
         end
@@ -1562,7 +1636,7 @@ module tb_kd_scan_ep_comp;
                             cc[i], cp[i]));
       end
       send_cshift(1, 0, 0, 0, 0, '0, s, no_fields(), no_fields());
-      wait_idle();
+      sync_read();
       foreach (cc[i]) begin
         care_total++;
         if (u_core.get_pos(cp[i])[cc[i]] == cv[i][0]) care_ok++;
