@@ -21,7 +21,7 @@ FAR_ROUTER_IDS ?= 0 1 2 3
 FAR_EP_BIN     := $(FAR_BUILD)/ep/Vtb_kd_scan_ep
 FAR_COMP_BIN   := $(FAR_BUILD)/ep_comp/Vtb_kd_scan_ep_comp
 FAR_COMP_TESTS ?= comp_config comp_payload comp_gen comp_logs comp_detect comp_unknown \
-                  comp_abort comp_uncomp
+                  comp_abort comp_uncomp comp_mix
 
 .PHONY: test-far test-router test-ep test-ep-comp
 

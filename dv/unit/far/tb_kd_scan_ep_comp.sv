@@ -1577,6 +1577,63 @@ module tb_kd_scan_ep_comp;
   endtask
 
   // ===========================================================================
+  // Random mix without waits: mode, CI and W changes, both SHIFT forms,
+  // captures, clears and READs back to back
+  // ===========================================================================
+  task automatic test_mix(int blocks, int packets);
+    for (int b = 0; b < blocks; b++) begin
+      setup($urandom_range(1, 64), ($urandom_range(4) == 0) ? 1000 : $urandom_range(1, 48),
+            1'($urandom), $urandom_range(3), $urandom_range(3), 1'($urandom),
+            $urandom_range(1, 8), $urandom_range(0, 63));
+      cload();
+      for (int n = 0; n < packets; n++) begin
+        int what;
+        what = $urandom_range(9);
+        if (what == 0) begin
+          set_mode(1'($urandom), $urandom_range(1, 8), $urandom_range(0, 63));
+        end else if (what == 1) begin
+          cfg1(32'h4, 32'($urandom_range(3)));
+        end else if (what == 2) begin
+          send_read(tag_next++);
+        end else if (what == 3) begin
+          send_capture();
+        end else if (!r_mode) begin
+          comp_chains_a expv;
+          bit           ke;
+          ke   = r_known && 1'($urandom);
+          expv = new[r_l];
+          for (int k = 0; k < r_l; k++) begin
+            expv[k] = ke ? r_state[k] : '0;
+            if ($urandom_range(19) == 0) expv[k] ^= 64'd1 << $urandom_range(r_e - 1);
+          end
+          send_shift(1'($urandom), ke, 1'($urandom), 1'($urandom), rand_slices(r_l), expv,
+                     rand_slices(r_l));
+        end else begin
+          comp_field_a  ex;
+          comp_field_a  m;
+          comp_chains_t chain_mask;
+          bit           ke;
+          bit           cm;
+          ke         = r_known && 1'($urandom);
+          cm         = 1'($urandom);
+          chain_mask = {$urandom, $urandom} & {$urandom, $urandom};
+          if (ke) begin
+            expect_fields(ex, m, cm ? chain_mask : '0);
+            for (int t = r_w; t < r_w + r_l; t++) begin
+              if ($urandom_range(19) == 0) ex[t] ^= 8'(1 << $urandom_range(7));
+              m[t] = 8'($urandom) | 8'($urandom);
+            end
+          end
+          send_cshift(1'($urandom_range(3) != 0), ke, 1'($urandom), 1'($urandom), cm,
+                      chain_mask, rand_fields(r_w + r_l, r_ci), ex, m);
+        end
+      end
+      send_read(tag_next++);
+    end
+    sync_read();
+  endtask
+
+  // ===========================================================================
   // comp-encode: encoder patterns in simulation
   // ===========================================================================
   task automatic test_encode(string path, int limit);
@@ -1687,6 +1744,7 @@ module tb_kd_scan_ep_comp;
     if (test_name == "all" || test_name == "comp_unknown") test_unknown(cases);
     if (test_name == "all" || test_name == "comp_abort") test_abort();
     if (test_name == "all" || test_name == "comp_uncomp") test_uncomp(quick ? 3 : 10);
+    if (test_name == "all" || test_name == "comp_mix") test_mix(quick ? 6 : 40, 30);
     if (test_name == "comp_encode") test_encode(encfile, encmax);
 
     sync_read();
