@@ -510,8 +510,16 @@ module tb_kd_scan_ep_comp;
     return hdr;
   endfunction
 
+  // Kind, capture and flag bits of other packet types are ignored as well
+  function automatic bit [31:0] other_hdr(pkt_type_e t, int unsigned len);
+    bit [31:0] hdr;
+    hdr = mk_hdr(t, 0, 0, 0, 0, len);
+    if (rand_flags) hdr[27:20] = 8'($urandom);
+    return hdr;
+  endfunction
+
   task automatic send_config(bit [31:0] pairs [$]);
-    push_hdr(mk_hdr(PKT_CONFIG, 0, 0, 0, 0, pairs.size()), dest_mask, pairs.size() == 0);
+    push_hdr(other_hdr(PKT_CONFIG, pairs.size()), dest_mask, pairs.size() == 0);
     for (int i = 0; i < pairs.size(); i++) begin
       in_q.push_back(mk_flit(pairs[i], i == pairs.size() - 1));
     end
@@ -536,13 +544,13 @@ module tb_kd_scan_ep_comp;
   endtask
 
   task automatic send_read(bit [31:0] tag);
-    push_hdr(mk_hdr(PKT_READ, 0, 0, 0, 0, 1), dest_mask, 1'b0);
+    push_hdr(other_hdr(PKT_READ, 1), dest_mask, 1'b0);
     in_q.push_back(mk_flit(tag, 1'b1));
     ref_snapshot(tag);
   endtask
 
   task automatic send_capture();
-    push_hdr(mk_hdr(PKT_CAPTURE, 0, 0, 0, 0, 0), dest_mask, 1'b1);
+    push_hdr(other_hdr(PKT_CAPTURE, 0), dest_mask, 1'b1);
     if (r_locked) begin
       r_abort = 1'b1;
       clear_plan();
@@ -1343,6 +1351,65 @@ module tb_kd_scan_ep_comp;
     u_core.clear_unknowns();
   endtask
 
+  // Every set of one, two or three erroneous chains among 64, one set per
+  // SHIFT of one shift. Each SHIFT compares the capture that carried the
+  // previous set's flips and loads the next, and a READ follows each one.
+  task automatic detect_all(int max_chains);
+    int          sets [$][$];
+    int          flagged;
+    int          skipped_before;
+    int          errors_before;
+    comp_field_a ex;
+    comp_field_a m;
+    int          none [$];
+    for (int a = 0; a < 64; a++) begin
+      sets.push_back('{a});
+    end
+    for (int a = 0; a < 64 && max_chains >= 2; a++) begin
+      for (int b = a + 1; b < 64; b++) sets.push_back('{a, b});
+    end
+    for (int a = 0; a < 64 && max_chains >= 3; a++) begin
+      for (int b = a + 1; b < 64; b++) begin
+        for (int c = b + 1; c < 64; c++) sets.push_back('{a, b, c});
+      end
+    end
+    setup(64, 1, 1'b0, 0, 0, 1'b1, $urandom_range(1, 8), $urandom_range(0, 3));
+    in_gap_pct     = 0;
+    ring_ready_pct = 100;
+    sync_read();
+    skipped_before = skipped;
+    errors_before  = errors;
+    flagged        = 0;
+    set_plan(1'b0, 0, 1'b0, sets[0], '{0, 0, 0});
+    cload();
+    for (int i = 0; i < sets.size(); i++) begin
+      comp_out_t want;
+      int        pos [$];
+      want = '0;
+      foreach (sets[i][n]) want ^= CMP_COLUMN[sets[i][n]];
+      clear_logs();
+      expect_fields(ex, m, '0);
+      if (i + 1 < sets.size()) begin
+        foreach (sets[i+1][n]) pos.push_back(0);
+        set_plan(1'b0, 0, 1'b0, sets[i+1], pos);
+      end
+      foreach (m[t]) m[t] = 8'hFF;
+      send_cshift(1, 1, 1'($urandom), 1, 1'($urandom), '0, rand_fields(r_w + r_l, r_ci), ex, m);
+      if (last_fails != want || want == '0) begin
+        fail($sformatf("reference misses erroneous chains %p", sets[i]));
+      end
+      send_read(tag_next++);
+      while (in_q.size() > 64) @(posedge clk);
+    end
+    sync_read();
+    ring_ready_pct = 70;
+    in_gap_pct     = 10;
+    if (skipped != skipped_before) fail("answers merged away in the exhaustive detection run");
+    if (errors == errors_before) flagged = sets.size();
+    $display("DETECT-ALL %0d/%0d sets of 1 to %0d erroneous chains flagged", flagged,
+             sets.size(), max_chains);
+  endtask
+
   task automatic test_detect(int cases);
     for (int i = 0; i < cases; i++) detect_case(1 + (i % 3));
     for (int i = 0; i < 2; i++) begin
@@ -1740,7 +1807,10 @@ module tb_kd_scan_ep_comp;
     if (test_name == "all" || test_name == "comp_payload") test_payload(quick ? 2 : 6);
     if (test_name == "all" || test_name == "comp_gen") test_gen(quick == 0);
     if (test_name == "all" || test_name == "comp_logs") test_logs(quick == 0);
-    if (test_name == "all" || test_name == "comp_detect") test_detect(cases);
+    if (test_name == "all" || test_name == "comp_detect") begin
+      detect_all(quick ? 2 : 3);
+      test_detect(cases);
+    end
     if (test_name == "all" || test_name == "comp_unknown") test_unknown(cases);
     if (test_name == "all" || test_name == "comp_abort") test_abort();
     if (test_name == "all" || test_name == "comp_uncomp") test_uncomp(quick ? 3 : 10);
