@@ -39,11 +39,16 @@ module tb_far_core
   int      plan_flips [$];
   int      flip_chain [$];
   int      flip_pos   [$];
+  int      plan_unks  [$];
+  int      punk_chain [$];
+  int      punk_pos   [$];
   bit      cur_x = 1'b0;
   int      cur_id = 0;
   bit      cur_pol = 1'b0;
   int      cur_flip_chain [$];
   int      cur_flip_pos   [$];
+  int      cur_unk_chain  [$];
+  int      cur_unk_pos    [$];
 
   // Capture timing expectation
   int      exp_dead = 0;
@@ -117,6 +122,18 @@ module tb_far_core
 
   function automatic void expect_plan(bit x_en, int id, bit pol, int fl_chain [$],
                                       int fl_pos [$]);
+    int none [$];
+    expect_plan_x(x_en, id, pol, fl_chain, fl_pos, none, none);
+  endfunction
+
+  // A plan with unknown sources of its own, beside the common ones
+  function automatic void expect_plan_x(bit x_en, int id, bit pol, int fl_chain [$],
+                                        int fl_pos [$], int ux_chain [$], int ux_pos [$]);
+    plan_unks.push_back(ux_chain.size());
+    for (int i = 0; i < ux_chain.size(); i++) begin
+      punk_chain.push_back(ux_chain[i]);
+      punk_pos.push_back(ux_pos[i]);
+    end
     plan_x.push_back(x_en);
     plan_id.push_back(id);
     plan_pol.push_back(pol);
@@ -131,6 +148,11 @@ module tb_far_core
   function automatic void cancel_plan();
     int n;
     if (plan_x.size() == 0) return;
+    n = plan_unks.pop_back();
+    for (int i = 0; i < n; i++) begin
+      void'(punk_chain.pop_back());
+      void'(punk_pos.pop_back());
+    end
     n = plan_flips.pop_back();
     void'(plan_x.pop_back());
     void'(plan_id.pop_back());
@@ -169,7 +191,7 @@ module tb_far_core
     slice_t xs [];
     int     none [$];
     xs = new[l];
-    capture_array_x(st, xs, l, 1'b0, 0, 1'b0, 0, 1'b0, none, none);
+    capture_array_x(st, xs, l, 1'b0, 0, 1'b0, 0, 1'b0, none, none, none, none);
   endfunction
 
   // Capture with unknown flags: a flop is unknown when an input of its
@@ -178,9 +200,12 @@ module tb_far_core
   function automatic void capture_array_x(ref slice_t st[], ref slice_t xs[], input int l,
                                           input bit x_en, input int id, input bit pol,
                                           input int pulse, input bit last,
-                                          input int fl_chain [$], input int fl_pos [$]);
+                                          input int fl_chain [$], input int fl_pos [$],
+                                          input int ux_chain [$], input int ux_pos [$]);
     slice_t nxt [];
     slice_t nx [];
+    int     src_chain [$];
+    int     src_pos [$];
     nxt = new[l];
     nx  = new[l];
     for (int p = 0; p < l; p++) begin
@@ -194,10 +219,12 @@ module tb_far_core
       end
     end
     if (x_en) begin
-      for (int u = 0; u < unk_chain.size(); u++) begin
-        if (unk_pos[u] < l) begin
-          nx[unk_pos[u]][unk_chain[u]]  = 1'b1;
-          nxt[unk_pos[u]][unk_chain[u]] = draw_bit(id, unk_chain[u], unk_pos[u], pulse, pol);
+      src_chain = {unk_chain, ux_chain};
+      src_pos   = {unk_pos, ux_pos};
+      for (int u = 0; u < src_chain.size(); u++) begin
+        if (src_pos[u] < l) begin
+          nx[src_pos[u]][src_chain[u]]  = 1'b1;
+          nxt[src_pos[u]][src_chain[u]] = draw_bit(id, src_chain[u], src_pos[u], pulse, pol);
         end
       end
     end
@@ -268,8 +295,15 @@ module tb_far_core
           cur_pol = 1'b0;
           cur_flip_chain.delete();
           cur_flip_pos.delete();
+          cur_unk_chain.delete();
+          cur_unk_pos.delete();
           if (plan_x.size() != 0) begin
             int n;
+            n = plan_unks.pop_front();
+            for (int i = 0; i < n; i++) begin
+              cur_unk_chain.push_back(punk_chain.pop_front());
+              cur_unk_pos.push_back(punk_pos.pop_front());
+            end
             cur_x   = plan_x.pop_front();
             cur_id  = plan_id.pop_front();
             cur_pol = plan_pol.pop_front();
@@ -298,7 +332,7 @@ module tb_far_core
       end
       last_pulse = (pulse_at.size() == (exp_loc ? 1 : 0));
       capture_array_x(st, xs, len, cur_x, cur_id, cur_pol, pulse_at.size(), last_pulse,
-                      cur_flip_chain, cur_flip_pos);
+                      cur_flip_chain, cur_flip_pos, cur_unk_chain, cur_unk_pos);
       for (int p = 0; p < len; p++) begin
         mem[p]  = st[p];
         xmem[p] = xs[p];

@@ -435,6 +435,8 @@ module tb_kd_scan_ep_comp;
   bit  plan_pol = 1'b0;
   int  plan_fc [$];
   int  plan_fp [$];
+  int  plan_uc [$];
+  int  plan_up [$];
 
   function automatic void set_plan(bit x_en, int id, bit pol, int fc [$], int fp [$]);
     plan_x_en = x_en;
@@ -444,12 +446,20 @@ module tb_kd_scan_ep_comp;
     plan_fp   = fp;
   endfunction
 
+  // Unknown sources of the next capture only
+  function automatic void set_plan_unknowns(int uc [$], int up [$]);
+    plan_uc = uc;
+    plan_up = up;
+  endfunction
+
   function automatic void clear_plan();
     plan_x_en = 1'b0;
     plan_id   = 0;
     plan_pol  = 1'b0;
     plan_fc.delete();
     plan_fp.delete();
+    plan_uc.delete();
+    plan_up.delete();
   endfunction
 
   // One capture sequence in the reference and in the core's queues. The
@@ -458,7 +468,7 @@ module tb_kd_scan_ep_comp;
     int npulse;
     int none [$];
     u_core.expect_load(r_known, r_state);
-    u_core.expect_plan(plan_x_en, plan_id, plan_pol, plan_fc, plan_fp);
+    u_core.expect_plan_x(plan_x_en, plan_id, plan_pol, plan_fc, plan_fp, plan_uc, plan_up);
     if (r_known) begin
       comp_chains_a gx;
       npulse = r_loc ? 2 : 1;
@@ -470,9 +480,9 @@ module tb_kd_scan_ep_comp;
       end
       for (int n = 0; n < npulse; n++) begin
         u_core.capture_array_x(r_state, r_xs, r_l, plan_x_en, plan_id, plan_pol, n,
-                               n == npulse - 1, plan_fc, plan_fp);
+                               n == npulse - 1, plan_fc, plan_fp, plan_uc, plan_up);
         u_core.capture_array_x(r_gold, gx, r_l, plan_x_en, plan_id, plan_pol, n, 1'b0, none,
-                               none);
+                               none, plan_uc, plan_up);
       end
     end
     clear_plan();
@@ -1410,6 +1420,72 @@ module tb_kd_scan_ep_comp;
              sets.size(), max_chains);
   endtask
 
+  // Every unknown chain beside every other erroneous chain, both draws.
+  // The erroneous chain must fail exactly on its outputs outside the
+  // unknown chain's column, and stays hidden only when a weight-3 column
+  // lies inside a weight-5 one.
+  task automatic detect_beside_unknown();
+    int          pairs [$][2];
+    int          visible;
+    int          hidden;
+    int          skipped_before;
+    int          errors_before;
+    comp_field_a ex;
+    comp_field_a m;
+    comp_field_a s_load;
+    for (int u = 0; u < 64; u++) begin
+      for (int c = 0; c < 64; c++) begin
+        if (c != u) pairs.push_back('{u, c});
+      end
+    end
+    setup(64, 1, 1'b0, 0, 0, 1'b1, $urandom_range(1, 8), $urandom_range(0, 3));
+    in_gap_pct     = 0;
+    ring_ready_pct = 100;
+    sync_read();
+    skipped_before = skipped;
+    errors_before  = errors;
+    visible        = 0;
+    hidden         = 0;
+    s_load         = rand_fields(r_w + r_l, r_ci);
+    foreach (pairs[i]) begin
+      comp_out_t want;
+      bit        covered;
+      int        u;
+      int        c;
+      u      = pairs[i][0];
+      c      = pairs[i][1];
+      want   = CMP_COLUMN[c] & ~CMP_COLUMN[u];
+      covered = ($countones(CMP_COLUMN[u]) == 5) && ($countones(CMP_COLUMN[c]) == 3) &&
+                ((CMP_COLUMN[c] & ~CMP_COLUMN[u]) == '0);
+      if ((want == '0) != covered) begin
+        fail($sformatf("reference: chain %0d beside unknown %0d", c, u));
+      end
+      if (want == '0) hidden++;
+      else visible++;
+      for (int run = 0; run < 2; run++) begin
+        set_plan(1'b1, 20000 + i, 1'(run), '{c}, '{0});
+        set_plan_unknowns('{u}, '{0});
+        send_cshift(1, 0, 0, 1, 0, '0, s_load, no_fields(), no_fields());
+        if (run == 0) begin
+          expect_fields(ex, m, '0);
+          if (m[r_w] != ~CMP_COLUMN[u]) fail("test bug: unknown chain not masked");
+        end
+        clear_logs();
+        send_cshift(1, 1, 1, 0, 0, '0, rand_fields(r_w + r_l, r_ci), ex, m);
+        if (last_fails != want) fail($sformatf("reference: chain %0d beside unknown %0d", c, u));
+        send_read(tag_next++);
+        while (in_q.size() > 64) @(posedge clk);
+      end
+    end
+    sync_read();
+    ring_ready_pct = 70;
+    in_gap_pct     = 10;
+    if (skipped != skipped_before) fail("answers merged away in the unknown pair run");
+    if (errors != errors_before) visible = -1;
+    $display("DETECT-X %0d visible and %0d hidden of %0d pairs of an erroneous chain %s",
+             visible, hidden, pairs.size(), "beside a masked unknown chain, two draws each");
+  endtask
+
   task automatic test_detect(int cases);
     for (int i = 0; i < cases; i++) detect_case(1 + (i % 3));
     for (int i = 0; i < 2; i++) begin
@@ -1809,6 +1885,7 @@ module tb_kd_scan_ep_comp;
     if (test_name == "all" || test_name == "comp_logs") test_logs(quick == 0);
     if (test_name == "all" || test_name == "comp_detect") begin
       detect_all(quick ? 2 : 3);
+      detect_beside_unknown();
       test_detect(cases);
     end
     if (test_name == "all" || test_name == "comp_unknown") test_unknown(cases);
