@@ -819,7 +819,13 @@ module tb_kd_scan_ep_comp;
           32'h5, comp_config_word(mode, ci, w)};
     send_config(p);
     r_known = 1'b0;
-    if (vary_rate) in_gap_pct = ($urandom_range(2) == 0) ? 0 : $urandom_range(1, 40);
+    if (vary_rate) begin
+      case ($urandom_range(3))
+        0:       in_gap_pct = 0;
+        1:       in_gap_pct = $urandom_range(60, 95);
+        default: in_gap_pct = $urandom_range(1, 40);
+      endcase
+    end
     if ($urandom_range(3) == 0) ring_send($urandom_range(12));
   endtask
 
