@@ -13,7 +13,8 @@ module tb_far_core
   input  logic                  i_shift_en,
   input  logic                  i_cap_en,
   input  logic [MAX_CHAINS-1:0] i_scan_in,
-  output logic [MAX_CHAINS-1:0] o_scan_out
+  output logic [MAX_CHAINS-1:0] o_scan_out,
+  output logic [MAX_CHAINS-1:0] o_scan_out_x
 );
 
   // Chain state, position p of every chain at index (head + p) mod len
@@ -374,7 +375,8 @@ module tb_far_core
     end
     scan_en_prev = i_scan_en;
 
-    o_scan_out <= mem[head];
+    o_scan_out   <= mem[head];
+    o_scan_out_x <= xmem[head];
   end
 
 endmodule

@@ -31,6 +31,7 @@ module tb_kd_scan_ep_comp;
   logic                  cap_en;
   logic [MAX_CHAINS-1:0] scan_in;
   logic [MAX_CHAINS-1:0] scan_out;
+  logic [MAX_CHAINS-1:0] scan_out_x;
 
   always #1 clk = !clk;
 
@@ -63,7 +64,8 @@ module tb_kd_scan_ep_comp;
     .i_shift_en (shift_en),
     .i_cap_en   (cap_en),
     .i_scan_in  (scan_in),
-    .o_scan_out (scan_out)
+    .o_scan_out   (scan_out),
+    .o_scan_out_x (scan_out_x)
   );
 
   int unsigned cycle = 0;
@@ -273,6 +275,13 @@ module tb_kd_scan_ep_comp;
   slice_t      sin_q [$];
   int unsigned sin_checked = 0;
 
+  // Unload of each shift as the reference has it: value, unknown flags, and
+  // whether the reference knows the chains at all
+  slice_t      sout_q [$];
+  slice_t      soutx_q [$];
+  bit          soutv_q [$];
+  int unsigned sout_checked = 0;
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (shift_en) begin
@@ -285,6 +294,19 @@ module tb_kd_scan_ep_comp;
             fail($sformatf("chain inputs %h, want %h", scan_in, want));
           end
           sin_checked++;
+          if (sout_q.size() != 0) begin
+            slice_t value;
+            slice_t value_x;
+            value   = sout_q.pop_front();
+            value_x = soutx_q.pop_front();
+            if (soutv_q.pop_front()) begin
+              if (scan_out_x !== value_x || ((scan_out ^ value) & ~value_x) != '0) begin
+                fail($sformatf("unload %h unknown %h, reference %h unknown %h", scan_out,
+                               scan_out_x, value, value_x));
+              end
+              sout_checked++;
+            end
+          end
         end
       end else if (scan_in !== '0) begin
         fail($sformatf("chain inputs %h without a shift", scan_in));
@@ -294,6 +316,18 @@ module tb_kd_scan_ep_comp;
 
   function automatic void sin_flush();
     sin_q.delete();
+    sout_q.delete();
+    soutx_q.delete();
+    soutv_q.delete();
+  endfunction
+
+  // Unload of the L shifts about to happen, from the reference chains
+  function automatic void push_unload();
+    for (int k = 0; k < r_l; k++) begin
+      sout_q.push_back(r_known ? r_state[k] : '0);
+      soutx_q.push_back(r_known ? r_xs[k] : '0);
+      soutv_q.push_back(r_known);
+    end
   endfunction
 
   // ===========================================================================
@@ -627,6 +661,7 @@ module tb_kd_scan_ep_comp;
     for (int k = 0; k < r_l; k++) begin
       sin_q.push_back(ks ? (stim[k] & emask(r_e)) : '0);
     end
+    push_unload();
     complete = (framing == 0) || (framing == 3 && pay.size() == 0);
     if (!complete) begin
       if (framing == 3) r_abort = 1'b1;
@@ -732,6 +767,7 @@ module tb_kd_scan_ep_comp;
     end
     sin = comp_chain_inputs(s, r_ci, ks, r_w, r_l, r_e);
     for (int k = 0; k < r_l; k++) sin_q.push_back(sin[k]);
+    push_unload();
     complete = (framing == 0) || (framing == 3 && cut_at >= pay.size());
     if (!complete) begin
       if (framing >= 3) r_abort = 1'b1;
@@ -1907,8 +1943,9 @@ module tb_kd_scan_ep_comp;
     errors += u_core.errors;
     if (u_core.chk_enable.size() != 0) fail("expected captures that never happened");
     if (sin_q.size() != 0) fail($sformatf("%0d expected shifts never happened", sin_q.size()));
-    $display("answers %0d merged %0d captures %0d shifts %0d checked %0d", answers, skipped,
-             u_core.seq_count, u_core.shift_count, sin_checked);
+    if (sout_q.size() != 0) fail("unload checks left over");
+    $display("answers %0d merged %0d captures %0d shifts %0d checked %0d unloads %0d", answers,
+             skipped, u_core.seq_count, u_core.shift_count, sin_checked, sout_checked);
     if (errors == 0 && answers > 0) begin
       $display("PASS tb_kd_scan_ep_comp %s seed %0d", test_name, seed);
     end else begin
