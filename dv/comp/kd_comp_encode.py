@@ -2,11 +2,6 @@
 # =============================================================================
 # kd_comp_encode.py : GF(2) encoder of compressed scan stimulus
 # =============================================================================
-"""Solves care bits (chain, position, value) for the S fields of a
-compressed SHIFT. With --care it encodes one pattern from a file of
-"chain position value" lines. Otherwise it draws --patterns seeded patterns
-of --density care bits at random places. Encoded patterns go to --out, at
-most --write of them, for the endpoint bench."""
 import argparse
 import sys
 
@@ -215,7 +210,7 @@ def write_pattern(handle, index, seed, args, fields, care):
 # Main
 # =============================================================================
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Encode care bits into compressed S fields.")
     parser.add_argument("--ci", type=int, default=4)
     parser.add_argument("--w", type=int, default=8)
     parser.add_argument("--e", type=int, default=64)
