@@ -17,7 +17,7 @@ comp-tables:
 comp_run = for s in $(COMP_SEEDS); do \
 	  $(FAR_COMP_BIN) +seed=$$s +test=$(1) $(2) +verilator+seed+$$s \
 	    $(call kd_cov_run,$(3)-$$s) > $(COMP_BUILD)/$(3)_$$s.log 2>&1; \
-	  grep -E "^(GEN|DETECT|DETECT-ALL|DETECT-X|ALIAS|UNKNOWN|SINGLE|ENCODE-SIM) " $(COMP_BUILD)/$(3)_$$s.log; \
+	  grep -E "^(GEN|RATE|DETECT|DETECT-ALL|DETECT-X|ALIAS|UNKNOWN|SINGLE|ENCODE-SIM) " $(COMP_BUILD)/$(3)_$$s.log; \
 	  if grep -q "^PASS" $(COMP_BUILD)/$(3)_$$s.log; then echo "PASS $(3) seed=$$s"; \
 	  else grep -E "^(FAIL|ERROR)" $(COMP_BUILD)/$(3)_$$s.log | head -5; echo "FAIL $(3) seed=$$s"; fi; \
 	done

@@ -1112,7 +1112,34 @@ module tb_kd_scan_ep_comp;
       end
     end
     sync_read();
+    gen_rate();
     $display("GEN %0d SHIFTs, %0d shifts compared with the model", runs, sin_checked);
+  endtask
+
+  // Shift rate of a compressed SHIFT at full input rate, widest slice
+  task automatic gen_rate();
+    comp_field_a ex;
+    comp_field_a m;
+    int unsigned first;
+    int unsigned last;
+    int          shifts;
+    setup(64, 1000, 1'b0, 0, 0, 1'b1, 8, 8);
+    cload();
+    sync_read();
+    in_gap_pct     = 0;
+    ring_ready_pct = 100;
+    expect_fields(ex, m, '0);
+    shifts = u_core.shift_count;
+    send_cshift(1, 1, 1, 0, 1, {$urandom, $urandom}, rand_fields(r_w + r_l, r_ci), ex, m);
+    while (u_core.shift_count == shifts) @(posedge clk);
+    first = cycle;
+    while (u_core.shift_count < shifts + r_l) @(posedge clk);
+    last = cycle;
+    $display("RATE %0d shifts in %0d cycles, CI = 8 with E, M and CMASK at full input rate",
+             r_l, last - first + 1);
+    if ((last - first + 1) * 9 > r_l * 10) fail("compressed SHIFT below 90% shift rate");
+    ring_ready_pct = 70;
+    sync_read();
   endtask
 
   // ===========================================================================
