@@ -1195,10 +1195,11 @@ module tb_kd_scan_ep_comp;
       ex[63 + 65500] ^= 8'h04;
       ex[63 + 65534] ^= 8'h01;
       send_cshift(1, 1, 0, 0, 0, '0, rand_fields(r_w + r_l, r_ci), ex, m);
+      if (last_first_k != 65500) fail("reference: first failing shift is not 65500");
       sync_read();
-      if (last_answer[RESP_FIRST_LOC] != {1'b1, 9'd0, 6'd2, 16'd65500}) begin
-        fail($sformatf("first fail at %h, want shift 65500 output 2",
-                       last_answer[RESP_FIRST_LOC]));
+      if (last_answer[RESP_FIRST_LOC] != {1'b1, 9'd0, 6'(last_first_j), 16'(last_first_k)}) begin
+        fail($sformatf("first fail at %h, want shift %0d output %0d",
+                       last_answer[RESP_FIRST_LOC], last_first_k, last_first_j));
       end
     end
 
@@ -1207,6 +1208,8 @@ module tb_kd_scan_ep_comp;
       comp_field_a  ex;
       comp_field_a  m;
       comp_chains_a expv;
+      int           chain;
+      int           slice;
       setup(40, 20, 1'b0, 0, 1, 1'b1, 5, 3);
       clear_logs();
       cload();
@@ -1217,11 +1220,14 @@ module tb_kd_scan_ep_comp;
       set_mode(1'b0, 5, 3);
       expv = new[r_l];
       for (int k = 0; k < r_l; k++) expv[k] = r_state[k];
-      expv[7][33] ^= 1'b1;
+      chain = $urandom_range(r_e - 1);
+      slice = $urandom_range(r_l - 1);
+      expv[slice][chain] ^= 1'b1;
       send_shift(1, 1, 0, 1, rand_slices(r_l), expv, expv);
       sync_read();
-      if (last_answer[RESP_CHAIN_HI] != 32'h2 || last_answer[RESP_CHAIN_LO] != 0 ||
-          last_answer[RESP_STATUS][3] || last_answer[RESP_FAIL_COUNT] != 1) begin
+      if ({last_answer[RESP_CHAIN_HI], last_answer[RESP_CHAIN_LO]} != (64'd1 << chain) ||
+          last_answer[RESP_STATUS][3] || last_answer[RESP_FAIL_COUNT] != 1 ||
+          last_answer[RESP_FIRST_LOC] != {1'b1, 9'd0, 6'(chain), 16'(slice)}) begin
         fail("uncompressed logs after a mode change hold compressed results");
       end
     end
