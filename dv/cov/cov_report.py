@@ -7,7 +7,11 @@ line and branch coverage of rtl/ by unit (rtl/ subfolder) and in total, then
 the hit count of every cover point declared under dv/cov/. Every figure is
 one PASS or FAIL line. Points named in exclusions.txt are left out of the
 figures. A missing data file, unit or cover point, an unparsed line or an
-exclusion that matches nothing is a FAIL."""
+exclusion that matches nothing is a FAIL.
+
+A run of a few suites can be narrowed: --unit keeps the figures and the
+exclusion rules of the named units, --points keeps the cover points of the
+named dv/cov files, and --by-file adds a table of each file's figures."""
 import argparse
 import collections
 import re
@@ -69,10 +73,12 @@ def load_exclusions():
     return rules
 
 
-def expected_cover_points():
+def expected_cover_points(only=None):
     """Cover property labels and covergroup bins declared in dv/cov."""
     names = []
     for path in sorted(COV_DIR.glob("*.sv")):
+        if only and path.name not in only:
+            continue
         text = path.read_text()
         module = None
         group = None
@@ -113,6 +119,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
     parser.add_argument("--unhit", action="store_true", help="list every point never hit")
+    parser.add_argument("--unit", action="append", default=[], help="figures of this unit only")
+    parser.add_argument("--points", action="append", default=[],
+                        help="cover points of this dv/cov file only")
+    parser.add_argument("--by-file", action="store_true", help="figures of every file")
     parser.add_argument("suites", nargs="+")
     args = parser.parse_args()
     build = ROOT / args.build if not Path(args.build).is_absolute() else Path(args.build)
@@ -188,6 +198,8 @@ def main():
         path = key[0]
         if not path.startswith("rtl/"):
             continue
+        if args.unit and path.split("/")[1] not in args.unit:
+            continue
         if path not in sources:
             source = ROOT / path
             sources[path] = source.read_text().splitlines() if source.exists() else []
@@ -200,6 +212,8 @@ def main():
         else:
             kept[key] = count
     for rule in rules:
+        if args.unit and rule["file"].split("/")[1] not in args.unit:
+            continue
         if rule["hits"] == 0:
             ok &= result(False, f"cov-exclusion-{rule['line']}",
                          f"matches no point ({rule['file']} /{rule['pattern'].pattern}/)")
@@ -208,6 +222,11 @@ def main():
     # Figures by unit and in total
     units = sorted({p.parent.name for p in (ROOT / "rtl").glob("*/*.sv")
                     if re.search(r"^module\s", p.read_text(), re.M)})
+    if args.unit:
+        units = [u for u in units if u in args.unit]
+        missing = sorted(set(args.unit) - set(units))
+        for unit in missing:
+            ok &= result(False, f"cov-{unit}", "no such unit under rtl/")
     tally = collections.defaultdict(lambda: [0, 0, 0, 0])
     for (path, _, _, kind, _), count in kept.items():
         unit = path.split("/")[1]
@@ -228,6 +247,20 @@ def main():
             ok &= result(figure >= TARGET, f"cov-{label}-{unit}",
                          f"{figure:.1f}% ({hit}/{total}, target {TARGET:.0f}%)")
 
+    # Figures by file, for information
+    if args.by_file:
+        by_file = collections.defaultdict(lambda: [0, 0, 0, 0])
+        for (path, _, _, kind, _), count in kept.items():
+            index = 0 if kind == "line" else 2
+            by_file[path][index] += 1
+            by_file[path][index + 1] += 1 if count > 0 else 0
+        print(f"{'file':<36} {'lines':<17} branches")
+        for path, (lines, lines_hit, branches, branches_hit) in sorted(by_file.items()):
+            cells = []
+            for total, hit in ((lines, lines_hit), (branches, branches_hit)):
+                cells.append(f"{100.0 * hit / total:5.1f}% {hit:>4}/{total:<4}" if total else "-")
+            print(f"{path:<36} {cells[0]:<17} {cells[1]:<17}".rstrip())
+
     # Points never hit, by file and line
     if args.unhit:
         for (path, line, _, kind, arm), count in sorted(kept.items()):
@@ -236,7 +269,10 @@ def main():
                 print(f"unhit {path}:{line} {kind} {arm}: {text}")
 
     # Cover points
-    for name in expected_cover_points():
+    for name in args.points:
+        if not (COV_DIR / name).is_file():
+            ok &= result(False, f"cover-file-{name}", "no such file in dv/cov")
+    for name in expected_cover_points(args.points):
         if name not in user:
             ok &= result(False, f"cover-{name}", "not in the data (never elaborated)")
         else:

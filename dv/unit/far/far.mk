@@ -64,7 +64,7 @@ $(FAR_EP_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_EP_RTL) $(FAR_TB_PKG) dv/unit/far/
 
 $(FAR_COMP_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_EP_RTL) $(FAR_TB_PKG) dv/ref/kd_comp_ref_pkg.sv \
                  dv/unit/far/tb_far_core.sv dv/unit/far/tb_kd_scan_ep_comp.sv \
-                 $(call kd_cov_src,kd_cov_ep.sv)
+                 $(call kd_cov_src,kd_cov_ep.sv kd_cov_ep_unknown.sv)
 	@mkdir -p $(FAR_BUILD)
 	$(VERILATOR) $(FAR_VFLAGS) --Mdir $(FAR_BUILD)/ep_comp --top-module tb_kd_scan_ep_comp $^ \
 	  > $(FAR_BUILD)/build_ep_comp.log 2>&1 || { tail -30 $(FAR_BUILD)/build_ep_comp.log; exit 1; }
