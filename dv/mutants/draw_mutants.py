@@ -101,7 +101,8 @@ def main(argv):
         TABLE.write_text(HEADER)
     rows = TABLE.read_text().splitlines()[1:]
     taken = {(r.split("\t")[3], r.split("\t")[4]) for r in rows}
-    next_id = len(rows) + 1
+    # Ids follow the highest one, as rows whose line is gone leave gaps
+    next_id = max((int(r.split("\t")[0][1:]) for r in rows), default=0) + 1
     control = sum(1 for r in rows if r.split("\t")[1] == unit and r.split("\t")[2] == "control")
     data = sum(1 for r in rows if r.split("\t")[1] == unit and r.split("\t")[2] == "data")
     added = []
