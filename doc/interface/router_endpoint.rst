@@ -807,7 +807,8 @@ comp_gen          Chain inputs against the model for every ``CI`` from 1 to
                   kind sets, with and without ``CMASK``.
 comp_payload      Lengths one word short and one long, ``CMASK`` set in the
                   uncompressed mode (ignored, so mask words there make a
-                  format error), random header flags in both modes.
+                  format error), random header flags in both modes, and a
+                  READ ending at its mask flit.
 comp_detect       One to three erroneous unblocked chains in a shift always
                   fail. The two aliasing cases of 3.8 give no fail.
 comp_unknown      Unknowns blocked by the chain mask or masked by M bits,
@@ -819,8 +820,9 @@ comp_logs         Output fail bits, fail count, STATUS bit 3, and the first
                   mixed-mode case of a compressed fail followed by an
                   uncompressed fail, with a mode change between them.
 comp_abort        Abort flits, framing errors and lock in the chain-mask
-                  words, the warm-up and the shifts. Reset in mid-SHIFT and
-                  a compressed SHIFT in the first cycle after reset.
+                  words, the warm-up and the shifts. Lock after the last
+                  shift while the compares drain. Reset in mid-SHIFT and a
+                  compressed SHIFT in the first cycle after reset.
 ================  ============================================================
 
 The uncompressed cases of section 4 keep running unchanged and also send

@@ -1062,6 +1062,13 @@ module tb_kd_scan_ep_comp;
       send_shift(1, 1, 1, 1, rand_slices(r_l), st, rand_slices(r_l), 0, (i % 2) ? 2 : 0);
     end
     sync_read();
+
+    // A READ ending at its mask flit is a framing error and gets no answer
+    set_mode(1'b1, $urandom_range(1, 8), $urandom_range(0, 63));
+    clear_logs();
+    push_hdr(other_hdr(PKT_READ, 1), dest_mask, 1'b1);
+    r_fmt = 1'b1;
+    sync_read();
   endtask
 
   // ===========================================================================
@@ -1724,6 +1731,65 @@ module tb_kd_scan_ep_comp;
     if (u_core.cap_count != caps) fail("capture after a lock in a compressed capture sequence");
     sync_read();
     if (!last_answer[RESP_STATUS][RESP_ST_FAIL_BIT]) fail("merged compare lost by a lock");
+    cload();
+    sync_read();
+
+    // Lock after the last shift, while the compactor and compare stages
+    // still drain: the SHIFT is aborted, its fail is discarded, it is not
+    // counted and its capture never comes
+    setup(64, 12, 1'b0, 0, 0, 1'b1, 4, 2);
+    cload();
+    sync_read();
+    clear_logs();
+    sync_read();
+    begin
+      slice_t       kept_fail_bits;
+      bit [31:0]    kept_patterns;
+      bit [31:0]    kept_fail_count;
+      bit           kept_first_v;
+      bit [31:0]    kept_first_pat;
+      int           kept_first_slice;
+      int           kept_first_chain;
+      int           shifts;
+      comp_chains_t chain_mask;
+      kept_fail_bits   = r_fail_bits;
+      kept_patterns    = r_patterns;
+      kept_fail_count  = r_fail_count;
+      kept_first_v     = r_first_v;
+      kept_first_pat   = r_first_pat;
+      kept_first_slice = r_first_slice;
+      kept_first_chain = r_first_chain;
+      caps       = u_core.cap_count;
+      shifts     = u_core.shift_count;
+      chain_mask = {$urandom, $urandom};
+      expect_fields(ex, m, chain_mask);
+      ex[r_w + r_l - 1] ^= 8'h81;
+      send_cshift(1, 1, 0, 1, 1, chain_mask, rand_fields(r_w + r_l, r_ci), ex, m);
+      if (last_fails == '0) fail("reference: drain lock case has no fail to discard");
+      void'(u_core.chk_enable.pop_back());
+      void'(u_core.chk_state.pop_back());
+      u_core.cancel_plan();
+      r_fail_bits   = kept_fail_bits;
+      r_patterns    = kept_patterns;
+      r_fail_count  = kept_fail_count;
+      r_first_v     = kept_first_v;
+      r_first_pat   = kept_first_pat;
+      r_first_slice = kept_first_slice;
+      r_first_chain = kept_first_chain;
+      r_known       = 1'b0;
+      r_abort       = 1'b1;
+      while (u_core.shift_count < shifts + r_l) @(posedge clk);
+      lock <= 1'b1;
+      repeat (20) @(posedge clk);
+      lock <= 1'b0;
+      repeat (600) @(posedge clk);
+      if (u_core.cap_count != caps) fail("capture after a lock while compares drain");
+      sync_read();
+      if (last_answer[RESP_STATUS][RESP_ST_FAIL_BIT] ||
+          !last_answer[RESP_STATUS][RESP_ST_ABORT_BIT]) begin
+        fail("lock while compares drain: fail kept or abort error not set");
+      end
+    end
     cload();
     sync_read();
 
