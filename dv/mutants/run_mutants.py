@@ -41,6 +41,11 @@ OBJCACHE = ROOT / "dv" / "mutants" / "objcache.py"
 PROOF_ROWS = {}
 TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "900"))
 
+# Rows that CI runs beside each unit's first four. The far unit's four rows
+# in the compressed-mode generator and compactor were drawn after its first
+# share and would otherwise never be picked.
+CI_EXTRA_ROWS = ("M065", "M066", "M067", "M068")
+
 
 def load_rows():
     lines = TABLE.read_text().splitlines()
@@ -270,14 +275,14 @@ def main(argv):
     args = argv[1:]
     if args and args[0] == "--ci":
         # CI runs each unit's first two control rows and first two data rows,
-        # 32 in all and half in control logic
+        # 32 in all and half in control logic, and the extra rows above
         per_class = int(os.environ.get("MUTANT_CI_PER_CLASS", "2"))
         seen = {}
         picked = []
         for r in rows:
             key = (r["unit"], r["class"])
             seen[key] = seen.get(key, 0) + 1
-            if seen[key] <= per_class:
+            if seen[key] <= per_class or r["id"] in CI_EXTRA_ROWS:
                 picked.append(r)
         rows = picked
         args = args[1:]
