@@ -210,13 +210,13 @@ the first cycle of the sequence, and ``o_scan_en`` is low in it. The core
 applies its capture at each rising edge that ends a cycle with ``o_cap_en``
 high. The sequence is given in the following table.
 
-==============  ==========================  ==================================
-Mode            ``o_cap_en`` high at        ``o_scan_en`` low for
-==============  ==========================  ==================================
-Stuck-at        ``n = D``                   ``n = 0`` to ``2D``
-Launch-off-     ``n = D`` (launch) and      ``n = 0`` to ``2D + G + 1``
+==============  ============================  ================================
+Mode            ``o_cap_en`` high at          ``o_scan_en`` low for
+==============  ============================  ================================
+Stuck-at        ``n = D``                     ``n = 0`` to ``2D``
+Launch-off-     ``n = D`` (launch) and        ``n = 0`` to ``2D + G + 1``
 capture         ``n = D + G + 1`` (capture)
-==============  ==========================  ==================================
+==============  ============================  ================================
 
 ``o_scan_en`` is high again in the cycle after the last low one, so ``D``
 dead cycles separate scan enable from each side of the pulses. With ``G`` = 0
@@ -783,8 +783,11 @@ leaves nothing behind.
 3.11 Verification
 -----------------
 
-The compressed mode is tested on the endpoint bench ``tb_kd_scan_ep`` of
-section 4, with its reference model extended from this section. The model
+The compressed mode is tested on its own endpoint bench
+``tb_kd_scan_ep_comp``, which shares the core model and the packet tasks of
+the bench of section 4, and on the quadrant bench (test plan, section 2).
+Its reference model is ``kd_comp_ref_pkg``, written from this section. The
+model
 types the tables of 3.4, 3.6 and 3.7 from this document and does not read
 ``kd_ep_pkg``. The core model can capture unknown values. The model marks
 every unload bit known or unknown through stuck-at and launch-off-capture
@@ -823,10 +826,14 @@ comp_abort        Abort flits, framing errors and lock in the chain-mask
                   words, the warm-up and the shifts. Lock after the last
                   shift while the compares drain. Reset in mid-SHIFT and a
                   compressed SHIFT in the first cycle after reset.
+comp_uncomp       The uncompressed mode after a switch back, with random
+                  header flags, against the model of section 2.
+comp_mix          A random mix of compressed and uncompressed packets and
+                  mode changes with no waits between them.
 ================  ============================================================
 
-The uncompressed cases of section 4 keep running unchanged and also send
-random header flags. The compressed mode has four targets, each with its own
+The uncompressed cases of section 4 keep running unchanged. The compressed
+mode has four targets, each with its own
 make target and a seeded subset in CI. They are given in the following
 table.
 
@@ -842,8 +849,8 @@ comp-encode      With ``CI`` = 4, ``W`` = 8, 64 chains of 1,000 and 1% care
 perf-comp        A broadcast of compressed patterns (``CI`` = 4, E and M
                  present, ``CMASK`` set) to 32 endpoints with 64 chains of
                  1,000, fed by AXI at 200-cycle latency with random ready.
-                 The endpoints shift on at least 90% of the cycles from the
-                 first shift to the last.
+                 Every endpoint shifts on at least 90% of the cycles from
+                 its first shift to its last (``W`` = 8).
 comp-detect      With no unknowns one to three erroneous chains in a shift
                  always fail. With unknowns blocked or masked no false fail
                  occurs, and a single erroneous bit on a chain neither
@@ -875,9 +882,7 @@ Encoding, ``CI`` = 4, ``W`` = 8              1,000 of 1,000 (100%)
 
 With ``W`` = 0 the early shifts see only the few cells that slice 0 has
 reached, so care bits near position 0 often cannot be met. Eight warm-up
-cycles remove this at a cost of 0.8% of a 1,000-bit load. Only ``make
-comp-tables`` has been run. The RTL of the compressed mode is not written
-yet, and neither are the cases and targets above.
+cycles remove this at a cost of 0.8% of a 1,000-bit load.
 
 4. Verification
 ===============
