@@ -11,9 +11,7 @@ only faults they could show. A second review of the plan found six further
 cases (R-1 to R-6). A review of the memory BIST and repair RTL found four
 more (R-7 to R-10). A review of the scan compression plan found five more
 (DC-1 to DC-5). Each finding below has its failing case, its severity,
-the fix now in the specification and the test that covers it. The tests
-of DC-1 to DC-5 other than ``make comp-tables`` are specified and not yet
-written.
+the fix now in the specification and the test that covers it.
 
 2. Findings
 ===========
@@ -158,24 +156,24 @@ The findings are listed in the following table.
      - Serious
      - Compressed fails on output 3 and a later uncompressed fail on chain 17 merged into one log, read as chains 3 and 17 in the uncompressed mode.
      - A CONFIG register write that changes the mode clears the logs as CTRL clear logs does. STATUS bit 3 gives the mode.
-     - ``make test-far`` (comp_logs, comp_config), planned
+     - ``make test-far`` (comp_logs, comp_config, comp_mix), ``make test-scan`` (comp_mode)
    * - DC-2
      - Serious
      - Four failing chains whose compactor columns XOR to zero, or two whose difference falls on masked outputs, give no fail, against the per-chain fail invariant.
      - The invariant holds on compacted bits in the compressed mode and per chain in the uncompressed mode. The specification states what compaction guarantees and what aliases.
-     - ``make comp-tables`` (compactor), ``make test-far`` (comp_detect), ``make comp-detect``, planned
+     - ``make comp-tables`` (compactor), ``make comp-detect`` (ALIAS, DETECT-ALL, DETECT-X), ``make test-far`` (comp_detect)
    * - DC-3
      - Serious
      - A randomly drawn unknown value cannot show that no unknown reaches a compared bit. Two leaked unknowns drawn equal cancel.
      - The reference model tracks known and unknown unload bits and asserts that no compared compacted bit has an unknown input. Each pattern runs twice with opposite draws.
-     - ``make test-far`` (comp_unknown), ``make comp-detect``, planned
+     - ``make test-far`` (comp_unknown), ``make comp-detect`` (UNKNOWN, SINGLE), ``make test-scan`` (comp_bcast)
    * - DC-4
      - Serious
      - An encoder reading the package passed while software encoding from the documented tables loaded wrong values.
      - The tables are written in the specification. The reference model types them from it, and the package's generated block is checked against it.
-     - ``make comp-tables`` (package and specification tables), ``make comp-gen``, planned
+     - ``make comp-tables`` (package and specification tables), ``make comp-gen`` (reference typed from the specification), ``make comp-encode``
    * - DC-5
      - Lesser
      - With ``W`` = 63 and ``L`` = 65,535 the payload slice number of a late fail overflowed 16 bits and lay ``W`` away from the chain position.
      - The first fail records the shift index, which is the chain position. The chain mask applies to its own SHIFT's unload.
-     - ``make test-far`` (comp_logs), planned
+     - ``make test-far`` (comp_logs, first fail at shift 65,500 with ``W`` = 63)
