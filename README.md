@@ -44,6 +44,11 @@ d2d lanes <------------------------->| interconnect engine, A2, 528 lanes, remap
   repair-and-retest, and fuse-backed repair with CRC-32 records.
 - A2 interconnect diagnosis over 2 to 512 lanes plus 16 spares, with
   spare-lane remap.
+- Scan compression at every endpoint, selected by CONFIG: a 32-bit ring
+  generator with 1 to 8 injectors and 0 to 63 warm-up cycles feeding 64
+  chains through a phase shifter, and an X-tolerant 64-to-8 XOR compactor
+  with a per-pattern chain mask and per-output compare masks. The
+  uncompressed mode is unchanged and remains the diagnosis mode.
 
 Every unit is in RTL and wired into `kd_top`. No output is held inactive.
 
@@ -61,7 +66,7 @@ make ci
 
 It runs lint (Verilator `-Wall`, slang, Verible), elaboration (Yosys
 `read_slang`, no latch, loop, undriven or multiply driven net), the
-SymbiYosys proofs, every test suite, the coverage report and 32 of the
+SymbiYosys proofs, every test suite, the coverage report and 36 of the
 mutants, and ends with the line `N passed, N failed`. Every suite but the
 quadrant memory bench (`test-mem`, `perf-march`) is built with coverage, and
 those runs count as the test run. The memory bench runs without coverage in
@@ -94,9 +99,11 @@ The main make targets are listed in the following table.
 | `ctl-test`, `test-proc`, `test-hub`, `test-far`, `test-mbist`, `test-ra`, `test-fuse`, `ict-ci` | Unit testbenches |
 | `test-top-ctl`, `test-scan`, `test-mem`, `test-ict-top`, `test-lock` | Whole-quadrant tests |
 | `openocd` | OpenOCD over remote_bitbang to four chained quadrants |
-| `comp-tables` | Checks of the scan compression tables and their encoding rate, also run by `make test` |
+| `comp-tables` | Checks of the scan compression tables against the specification, primitivity and encoding rate, also run by `make test` |
+| `comp-gen`, `comp-encode`, `comp-detect` | Compressed-mode generator, encoding and detection targets on the endpoint bench; `comp-ci` runs a seeded subset of each in `make test` |
+| `perf-comp` | Shift rate of compressed patterns broadcast to 32 endpoints; a shorter case runs in `test-scan` |
 | `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, eight per unit |
-| `mutants-ci` | Two control and two data rows of every unit, 32 in all; run by `make ci` |
+| `mutants-ci` | Two control and two data rows of every unit and the four compressed-mode rows, 36 in all; run by `make ci` |
 | `coverage` | All suites of `test` built with coverage, then the coverage report; `make ci` runs it without the memory bench |
 | `perf-net`, `perf-march` | Network utilization and March C- timing, also run by `make test` |
 | `perf-ict`, `ra-check`, `scan-long` | Long statistical and performance runs, outside CI (seeded subsets of the first two, 200 cases and 1,000 maps, run in `ict-ci` and `test-ra`) |
@@ -133,7 +140,8 @@ coverage data because its script starts the simulator with no data-file
 argument.
 
 The cover points are modules in `dv/cov/` bound into the RTL, so no bench
-carries coverage code. They are listed in the following table.
+carries coverage code. The one exception is bound into the compressed
+endpoint bench, because an unknown value exists only in the core model. They are listed in the following table.
 
 | File | Bound into | Cover points |
 |---|---|---|
@@ -141,7 +149,8 @@ carries coverage code. They are listed in the following table.
 | `kd_cov_top.sv` | `kd_top` | Functional reset, power-on reset, TRST and Test-Logic-Reset, each alone during traffic |
 | `kd_cov_net.sv` | `kd_net_root` | Every packet type, fetched and inline, and every destination mode inline and every one but `DEST_MASK` fetched (fetch stops at a `DEST_MASK` descriptor) |
 | `kd_cov_rsp.sv` | `kd_rsp_sink` | A response packet |
-| `kd_cov_ep.sv` | `kd_scan_ep_parse` | Chain count E of 1, 2, 31, 32, 33, 63 and 64, chain length L of 1, 31, 32, 33, 1,000 and 65,535, at the start of a SHIFT |
+| `kd_cov_ep.sv` | `kd_scan_ep_parse` | Chain count E of 1, 2, 31, 32, 33, 63 and 64, chain length L of 1, 31, 32, 33, 1,000 and 65,535, at the start of a SHIFT; CI of 1 to 8, W of 0 and 63, and the chain mask present and absent at the start of a compressed SHIFT; a change of mode each way |
+| `kd_cov_ep_unknown.sv` | `tb_kd_scan_ep_comp` | Unknown unload bits blocked by the chain mask and masked by M bits, read from the core model's unknown flags |
 | `kd_cov_march.sv` | `kd_mbist_ctrl` | Address order by operation by background of every March operation |
 | `kd_cov_collar.sv` | `kd_mem_collar` | Read latency 1 to 3 and every depth, width and spare class |
 | `kd_cov_collar_repair.sv` | `kd_collar_repair` | A spare row and a spare column retired |
@@ -214,6 +223,10 @@ target that produced it.
 | Longest chain, L = 65,535 | passes | passes, 200,851 cycles | `scan-long` |
 | A2 on the eleven-net example of the boundary-scan controller thesis (section 4.4.2.6), shorts {1,5}, {2,6} and {7,10} | the example's 12 vectors and diagnosis | every drive and response of the 12 vectors as in the example, diagnosis exact | `ict-ci` (`ict-thesis`) |
 | OpenOCD over remote_bitbang to four chained quadrants | enumerates four TAPs with their IDCODEs | passes | `openocd` |
+| Compressed generator, chain inputs against the reference for every CI of 1 to 8 and W of 0, 1 and 63, every E and L pair of the endpoint bench, seeds 1 and 2 | equal bit for bit | 471,056 shifts of 7,056 SHIFTs equal | `comp-gen` |
+| Encoding, CI = 4, W = 8, 64 chains of 1,000, 1% care bits, 1,000 seeded patterns | at least 99% encode, every care bit at its chain position | 1,000 of 1,000 encode; 40 simulated with 25,600 of 25,600 care bits in place (W = 0 gives 646 of 1,000) | `comp-encode` |
+| Compressed broadcast to 32 endpoints, CI = 4, W = 8, E, M and chain mask, 64 chains of 1,000, AXI latency 200 ± 50 with random ready | every endpoint shifts on at least 90% of the cycles from its first shift to its last | 97.8% at the lowest endpoint | `perf-comp` |
+| Detection: every set of one to three erroneous chains in a shift, unknowns blocked or masked with two opposite draws, a single erroneous bit beside them, and the two aliasing cases of the specification | all flagged, no false fail, aliasing cases not flagged as stated | 43,744 of 43,744 sets flagged; no false fail in 309 patterns with unknowns; 291 of 291 single bits flagged; both aliasing cases give no fail | `comp-detect` |
 | Line and branch coverage, every suite but the memory bench | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `ci` (`cov-report`) |
 | Line and branch coverage, every suite with the memory bench | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `coverage` |
 | SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
@@ -457,10 +470,17 @@ suites run side by side, and the mutants run four rows at a time.
 - The M057 proof compares the interconnect table's outputs listed in its
   miter harness, so an output added to the table later is not compared until
   the harness lists it.
-- The scan endpoint's compressed mode is specified (Network Router and Scan
-  Endpoint specification, section 3) and its tables are checked by `make
-  comp-tables`, but its RTL and tests are not written yet. Until then the
-  endpoint answers a write to its CONFIG register with a format error.
+- kd_scan_ep with the compressed mode has not been laid out. Its synthesis
+  at 2,604 ps gives 23,733 cells and +1,200.2 ps (`make synth`), against
+  21,024 cells and +1,299.7 ps without the mode.
+- The compressed mode's abort error bit, set by a lock abort, cannot be read
+  at quadrant level, because only power-on reset unlocks and it clears the
+  logs. The quadrant lock test checks the chain state instead, and the
+  endpoint bench reads the bit.
+- Four branch points of `rtl/ep` stay unhit: the saturation of the 32-bit
+  fail count, which needs 2^32 failing bits, and three early returns in
+  the parser's kind functions, which Verilator 5.052 does not count when a
+  function arm ends in `return`.
 - Rows M023 and M054 of the mutant table survive and are waived with
   reasons in `dv/mutants/waivers.tsv`.
 - The analyser's repair record depends on the order of the failing reads.
