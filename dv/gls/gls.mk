@@ -16,8 +16,10 @@ GLS_TOP_NET   = $(BUILD)/synth/orfs/results/asap7/kd_top/base/1_2_yosys.v
 GLS_VFLAGS   := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
                 -Wno-style -Wno-SPECIFYIGN -Wno-MULTIDRIVEN --x-assign unique --x-initial unique
 
-# Unit runs with a bench: run : bench top : bench files : plusargs per seed ($$s)
-GLS_UNITS ?= kd_net_router kd_scan_ep
+# Unit runs: bench top, bench files, tests, plusargs per test ($$t) and seed ($$s)
+# kd_ict is left out because its bench watches the capture strobe inside u_dut,
+# which the flat netlist does not keep.
+GLS_UNITS ?= kd_net_router kd_scan_ep kd_proc_top kd_mbist_ctrl
 GLS_BENCH_kd_net_router := tb_kd_net_router
 GLS_FILES_kd_net_router := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv dv/unit/far/tb_far_pkg.sv \
                            dv/unit/far/tb_kd_net_router.sv
@@ -26,6 +28,23 @@ GLS_BENCH_kd_scan_ep    := tb_kd_scan_ep
 GLS_FILES_kd_scan_ep    := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv dv/unit/far/tb_far_pkg.sv \
                            dv/unit/far/tb_far_core.sv dv/unit/far/tb_kd_scan_ep.sv
 GLS_ARGS_kd_scan_ep     :=
+GLS_BENCH_kd_proc_top   := kd_proc_tb
+GLS_FILES_kd_proc_top   := -Idv/unit/proc rtl/pkg/kd_pkg.sv rtl/pkg/kd_proc_pkg.sv \
+                           dv/unit/proc/kd_proc_asm_pkg.sv dv/unit/proc/kd_proc_tb_tapdev.sv \
+                           dv/unit/proc/kd_proc_tb_chain.sv dv/unit/proc/kd_proc_tb.sv
+GLS_TESTS_kd_proc_top   := flow pc_overflow chain net ext_div8
+GLS_ARGS_kd_proc_top    := +TEST=$$t +SEED=$$s
+
+# The collars stay RTL around the controller netlist
+GLS_BENCH_kd_mbist_ctrl := kd_mbist_tb
+GLS_FILES_kd_mbist_ctrl := rtl/pkg/kd_pkg.sv rtl/pkg/kd_mbist_pkg.sv rtl/pkg/kd_ra_pkg.sv \
+                           $(sort $(wildcard rtl/common/*.sv)) $(sort $(wildcard rtl/mbist/kd_ra*.sv)) \
+                           rtl/mbist/kd_collar_rb.sv rtl/mbist/kd_collar_repair.sv \
+                           rtl/mbist/kd_mem_collar.sv dv/unit/mbist/kd_mbist_tb_pkg.sv \
+                           dv/unit/mbist/kd_sram_model.sv dv/unit/mbist/kd_collar_slot.sv \
+                           dv/unit/mbist/kd_mbist_tb.sv
+GLS_TESTS_kd_mbist_ctrl := marchc repair regs
+GLS_ARGS_kd_mbist_ctrl  := +TEST=$$t +SEED=$$s
 
 # kd_top under JTAG, APB and processor traffic
 GLS_TOP_SRC  := rtl/pkg/kd_pkg.sv rtl/pkg/kd_proc_pkg.sv dv/tb/kd_asm_pkg.sv dv/tb/kd_apb_bfm.sv \
@@ -79,9 +98,11 @@ gls-units:
 	  elif ! $(VERILATOR) $(GLS_VFLAGS) --top-module $(GLS_BENCH_$(u)) -Mdir $(GLS_DIR)/$(u) \
 	       $(GLS_FILES_$(u)) $$net $(GLS_MACROS) $(GLS_VCELLS) > $(GLS_DIR)/$(u)_build.log 2>&1; then \
 	    tail -20 $(GLS_DIR)/$(u)_build.log; echo "FAIL gls_$(u): build"; \
-	  else for s in $(GLS_SEEDS); do \
-	    $(GLS_DIR)/$(u)/V$(GLS_BENCH_$(u)) +seed=$$s +verilator+seed+$$s $(GLS_ARGS_$(u)) \
-	      > $(GLS_DIR)/$(u)_$$s.log 2>&1; \
-	    grep -E '^(PASS|FAIL)' $(GLS_DIR)/$(u)_$$s.log | tail -1 | sed 's/^\(PASS\|FAIL\) /\1 gls_$(u) /' | grep . \
-	      || echo "FAIL gls_$(u) seed=$$s no-result"; \
-	  done; fi;)
+	  else for t in $(or $(GLS_TESTS_$(u)),''); do for s in $(GLS_SEEDS); do \
+	    run="gls_$(u)$${t:+ $$t} seed=$$s"; log=$(GLS_DIR)/$(u)$${t:+_$$t}_$$s.log; t0=$$(date +%s); \
+	    $(GLS_DIR)/$(u)/V$(GLS_BENCH_$(u)) +seed=$$s +verilator+seed+$$s $(GLS_ARGS_$(u)) > $$log 2>&1; \
+	    rc=$$?; secs=$$(( $$(date +%s) - t0 )); res=$$(grep -E '^(PASS|FAIL)' $$log | tail -1); \
+	    if [ $$rc -eq 0 ] && ! grep -qE '%(Error|Fatal)' $$log && [ "$${res%% *}" = PASS ]; then \
+	      echo "PASS $$run: $${res#* } ($$secs s)"; \
+	    else echo "FAIL $$run: $${res:-no result}, exit $$rc ($$secs s)"; fi; \
+	  done; done; fi;)
