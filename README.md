@@ -373,9 +373,15 @@ wall-clock on the shared machine while a layout was running.
 |---|---|---|---|---|---|
 | `gls-xcheck` (Icarus) | From X, every control output known in each of the 8,000 cycles after reset, and the functional reset released | kd_top from `make synth` with the data-path resets taken off, before the March controller split, 169,412 cells | 1 | PASS | 39 min for both runs on a loaded machine |
 | `gls-top` (Icarus) | `kd_gls_top`, 56 checks in 7,891 cycles | the same netlist | 1 | PASS | |
-| `gls-units` (Verilator) | tb_kd_scan_ep | kd_scan_ep before the data-path reset, 20,924 cells, synthesized by its layout run | 1, 2 | PASS | 2 min with both seeds, 0.4 GB |
-| `gls-units` (Verilator) | tb_kd_net_router, router 1 | kd_net_router of this revision, synthesized by its layout run | 1 | PASS | |
-| `gls-units` for the other laid-out units | | | | Not run, no layout netlist | |
+| `gls-units` (Verilator) | tb_kd_net_router, router 1, random stalls and throughput | kd_net_router of this revision, synthesized by its layout run | 1, 2 | PASS | 0.2 s each after a 33 s build |
+| `gls-units` (Verilator) | kd_proc_tb: flow, pc_overflow, chain, net, ext_div8 | kd_proc_top of this revision, synthesized by its layout run | 1, 2 | PASS, 10 of 10 | under 0.1 s each after a 2.5 min build |
+| `gls-units` (Verilator) | kd_mbist_tb with RTL collars: marchc (41,005 cycles), repair, regs | kd_mbist_ctrl of this revision, synthesized by its layout run | 1, 2 | PASS, 6 of 6 | up to 9 s each after a 2.75 min build |
+| `gls-units` (Verilator) | tb_kd_scan_ep | none of this revision | | FAIL, no netlist | |
+
+kd_ict is not in `gls-units`, because its bench reads a signal inside the
+interconnect sequencer that the flat netlist does not keep. The unit runs
+use the synthesis netlist of each layout run (`1_2_yosys.v`), not the
+routed one, and start their flops at zero rather than from random values.
 
 ### Formal proofs
 
@@ -457,6 +463,9 @@ suites run side by side, and the mutants run four rows at a time.
   `mem_full_depth` (164,945 cycles, 315 s) runs only in `make
   test-mem-full`. The same 16,384×144 geometry runs at full depth in `make
   test` on the March unit bench (`full_depth`).
+- The interconnect unit bench cannot take the kd_ict netlist in `gls-units`,
+  because it reads a signal inside the sequencer that the flat netlist does
+  not keep.
 - kd_top netlist gate-level runs use Icarus and a short top-level test
   (`kd_gls_top`), because Verilator's front end does not finish on the flat
   netlist.
