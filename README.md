@@ -133,11 +133,11 @@ coverage of every `rtl/` subfolder and of the total, against a target of 90%,
 and one line per cover point with its name and hit count. A missing data file,
 unit or cover point, a cover point never hit, an unparsed line of the merged
 data and an exclusion that matches nothing are failures. Every exclusion is a
-line of `dv/cov/exclusions.txt` with its reason. The 16 rules there exclude 16
+line of `dv/cov/exclusions.txt` with its reason. The 17 rules there exclude 17
 points, each the default arm of a case statement over a state or select that
-names every value the register can take. The OpenOCD session carries no
+names every value the select can take where the case is reached. The OpenOCD session carries no
 coverage data because its script starts the simulator with no data-file
-argument.
+argument, and `comp-tables` is a Python check that simulates no RTL.
 
 The cover points are modules in `dv/cov/` bound into the RTL, so no bench
 carries coverage code. The one exception is bound into the compressed
@@ -161,53 +161,59 @@ endpoint bench, because an unknown value exists only in the core model. They are
 
 Two runs give the figures below. The whole `make coverage`, which builds
 every suite of `make test` with coverage, the quadrant memory bench
-included, ran once on the release RTL (revision before the fetch proof
-parameters and the router's simulation-only delivery checks were added,
-which change no synthesized logic). The clean-clone `make ci` run, which
-builds every suite but the memory bench with coverage, ran on the revision
-before the March controller split. `openocd` carries no data. Verilator
-counts one line point per block of statements, so the counts are blocks
-rather than source lines. The figures by unit are given in the following
-table.
+included, ran once on the release RTL, before the compressed mode (and
+before the fetch proof parameters and the router's simulation-only delivery
+checks, which change no synthesized logic). The clean-clone `make ci` run of
+this revision builds every suite but the memory bench with coverage, and
+includes the compressed mode and the router's delivery checks. `openocd`
+and `comp-tables` carry no data. Verilator counts one line point per block
+of statements, so the counts are blocks rather than source lines. The
+figures by unit are given in the following table.
 
 | Unit | Lines, whole `make coverage` | Branches, whole `make coverage` | Lines, `make ci` | Branches, `make ci` |
 |---|---|---|---|---|
 | `rtl/common` | 95.7% (22 of 23) | 97.1% (33 of 34) | 95.7% (22 of 23) | 97.1% (33 of 34) |
-| `rtl/ep` | 100.0% (117 of 117) | 95.5% (149 of 156) | 100.0% (117 of 117) | 95.5% (149 of 156) |
+| `rtl/ep` | 100.0% (117 of 117) | 95.5% (149 of 156) | 100.0% (151 of 151) | 98.0% (192 of 196) |
 | `rtl/fuse` | 96.3% (130 of 135) | 92.6% (187 of 202) | 96.3% (130 of 135) | 92.6% (187 of 202) |
 | `rtl/ict` | 99.2% (117 of 118) | 98.9% (186 of 188) | 99.2% (117 of 118) | 98.9% (186 of 188) |
-| `rtl/mbist` | 98.9% (263 of 266) | 99.0% (289 of 292) | 98.9% (263 of 266) | 99.0% (287 of 290) |
-| `rtl/net` | 100.0% (107 of 107) | 100.0% (148 of 148) | 100.0% (107 of 107) | 100.0% (148 of 148) |
+| `rtl/mbist` | 98.9% (263 of 266) | 99.0% (289 of 292) | 98.9% (263 of 266) | 99.0% (289 of 292) |
+| `rtl/net` | 100.0% (107 of 107) | 100.0% (148 of 148) | 100.0% (122 of 122) | 100.0% (180 of 180) |
 | `rtl/proc` | 99.4% (169 of 170) | 98.0% (241 of 246) | 99.4% (169 of 170) | 98.0% (241 of 246) |
 | `rtl/regbus` | 100.0% (40 of 40) | 100.0% (58 of 58) | 100.0% (40 of 40) | 100.0% (58 of 58) |
 | `rtl/tap` | 100.0% (36 of 36) | 100.0% (40 of 40) | 100.0% (36 of 36) | 100.0% (40 of 40) |
 | `rtl/top` | 100.0% (1 of 1) | no branch points | 100.0% (1 of 1) | no branch points |
-| Total | 98.9% (1,002 of 1,013) | 97.6% (1,331 of 1,364) | 98.9% (1,002 of 1,013) | 97.6% (1,329 of 1,362) |
+| Total | 98.9% (1,002 of 1,013) | 97.6% (1,331 of 1,364) | 99.0% (1,051 of 1,062) | 97.9% (1,406 of 1,436) |
 
-In these runs the memory bench hit no line or branch point that the other
-suites missed: the same points stay unhit in both, because the March unit
-bench runs the same collar and controller RTL. The
+The memory bench hit no line or branch point that the other suites
+missed. Outside `rtl/ep` and `rtl/net`, which the later revision changed,
+the same points stay unhit in both runs, because the March unit bench runs
+the same collar and controller RTL. The
 whole `make coverage` took 35 minutes at `JOBS=4` on the 8-core machine
 (86 CPU-minutes), of which the memory bench took 33 minutes with its build.
 Built with coverage, the memory bench ran March at about 250 cycles a
 second (14,414 cycles in 57 s).
 
-All 173 cover points were hit. Each is printed by name with its hit count in
-the report, and the following table sums them by module or covergroup.
+All 189 cover points were hit in the `make ci` run of this revision. Each
+is printed by name with its hit count in the report, and the following
+table sums them by module or covergroup. The whole `make coverage` run,
+made before the compressed mode, hit all 173 points it then had.
 
 | Module or covergroup | Points | Hit | Fewest hits |
 |---|---|---|---|
 | `kd_cov_collar` | 13 | 13 | 384 |
 | `kd_cov_collar_repair` | 2 | 2 | 1 |
 | `cg_ep_shift` | 13 | 13 | 7 |
+| `cg_ep_comp_shift` | 12 | 12 | 1,429 |
+| `kd_cov_ep` | 2 | 2 | 85 |
+| `kd_cov_ep_unknown` | 2 | 2 | 522 |
 | `cg_ict_start` | 8 | 8 | 14 |
 | `kd_cov_ict` | 11 | 11 | 1 |
 | `cg_march` | 59 | 59 | 2,046 |
-| `cg_net_req` | 25 | 25 | 20 |
+| `cg_net_req` | 25 | 25 | 23 |
 | `kd_cov_ra` | 8 | 8 | 2 |
-| `kd_cov_rsp` | 1 | 1 | 2,494 |
+| `kd_cov_rsp` | 1 | 1 | 3,056 |
 | `cg_tap_ir` | 29 | 29 | 1 |
-| `kd_cov_top` | 4 | 4 | 1 |
+| `kd_cov_top` | 4 | 4 | 2 |
 
 ## Measured results
 
@@ -227,10 +233,10 @@ target that produced it.
 | Encoding, CI = 4, W = 8, 64 chains of 1,000, 1% care bits, 1,000 seeded patterns | at least 99% encode, every care bit at its chain position | 1,000 of 1,000 encode; 40 simulated with 25,600 of 25,600 care bits in place (W = 0 gives 646 of 1,000) | `comp-encode` |
 | Compressed broadcast to 32 endpoints, CI = 4, W = 8, E, M and chain mask, 64 chains of 1,000, AXI latency 200 ± 50 with random ready | every endpoint shifts on at least 90% of the cycles from its first shift to its last | 97.8% at the lowest endpoint | `perf-comp` |
 | Detection: every set of one to three erroneous chains in a shift, unknowns blocked or masked with two opposite draws, a single erroneous bit beside them, and the two aliasing cases of the specification | all flagged, no false fail, aliasing cases not flagged as stated | 43,744 of 43,744 sets flagged; no false fail in 309 patterns with unknowns; 291 of 291 single bits flagged; both aliasing cases give no fail | `comp-detect` |
-| Line and branch coverage, every suite but the memory bench | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `ci` (`cov-report`) |
-| Line and branch coverage, every suite with the memory bench | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `coverage` |
+| Line and branch coverage, every suite but the memory bench | at least 90% each | 99.0% of lines, 97.9% of branches, 189 of 189 cover points hit | `ci` (`cov-report`) |
+| Line and branch coverage, every suite with the memory bench, before the compressed mode | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `coverage` |
 | SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
-| Mutants of the CI subset | killed or proved equivalent, at most two waived | 32 of 32 (29 killed, 3 proved), M023 and M054 waived outside the subset | `mutants-ci` |
+| Mutants of the CI subset | killed or proved equivalent, at most two waived | 36 of 36 (33 killed, 3 proved), M023 and M054 waived outside the subset | `mutants-ci` |
 | Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,453.9 ps | `synth` |
 | Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 10 of 14 runs pass, 4 without figures | `pnr` |
 
@@ -422,28 +428,30 @@ in 45 s (`doc/formal.rst`, section 4.1).
 
 ### Suite times
 
-A clean-clone `.ci/run` with an empty HOME, on the revision in which the
-data-path resets came off, ended with 453 passed, 0 failed. It took 57
-minutes of wall time on the 8-core machine while a layout, a synthesis and
-four helper builds shared it (load average 12 to 22), and 114.5 minutes of
-CPU time (6,613 s user and 254 s system, measured by `/usr/bin/time` over
-the whole run). That is below the 200 CPU-minutes at which a two-core
-machine would need over 100 minutes, so no build was made cheaper. The
-time of each suite, build included, is given in the following table. Four
-suites run side by side, and the mutants run four rows at a time.
+The clean-clone `.ci/run` of this revision, with an empty HOME, ended with
+520 passed, 0 failed. It took 23 minutes of wall time on the 8-core machine
+while one layout shared it, and 124.6 minutes of CPU time (7,231 s user and
+248 s system, measured by `/usr/bin/time` over the whole run). An earlier
+clean-clone run, on the revision in which the data-path resets came off,
+took 114.5 CPU-minutes and 57 minutes of wall time on a more loaded
+machine. Both are below the 200 CPU-minutes at which a two-core machine
+would need over 100 minutes, so no build was made cheaper. The time of each
+suite, build included, is given in the following table. Four suites run
+side by side, and the mutants run four rows at a time.
 
 | Suite | Time (s) | Suite | Time (s) |
 |---|---|---|---|
-| `test-mem` (no coverage) | 3,327 | `test-proc` | 528 |
-| `test-ict-top` | 2,267 | `ctl-test` | 466 |
-| `test-mbist` | 1,622 | `test-scan` | 369 |
-| `test-top-ctl` | 1,598 | `test-lock` | 265 |
-| `mutants-ci` (no coverage) | 1,301 | `test-ra` | 230 |
-| `formal` | 257 | `ict-ci` | 223 |
-| `perf-march` (no coverage) | 103 | `test-hub` | 169 |
-| `test-fuse` | 78 | `openocd` | 69 |
-| `perf-net` | 68 | `test-far` | 67 |
-| `elab`, `lint` | 31, 9 | `cov-report` | 3 |
+| `test-mem` (no coverage) | 1,099 | `test-proc` | 157 |
+| `test-ict-top` | 715 | `test-far` | 120 |
+| `mutants-ci` (no coverage) | 692 | `ict-ci` | 117 |
+| `test-scan` | 538 | `ctl-test` | 104 |
+| `test-mbist` | 524 | `test-lock` | 84 |
+| `test-top-ctl` | 462 | `perf-march` (no coverage) | 81 |
+| `formal` | 278 | `test-ra` | 72 |
+| `test-hub` | 55 | `test-fuse` | 52 |
+| `openocd` | 46 | `comp-tables` | 37 |
+| `perf-net` | 19 | `elab`, `lint` | 17, 5 |
+| `comp-ci` | 15 | `cov-report` | 2 |
 
 ## Known issues
 
