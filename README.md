@@ -513,7 +513,7 @@ side by side, and the mutants run four rows at a time.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL by unit, with the file lists `rtl/<top>.f` of the four shipped tops |
-| `dv/` | Unit testbenches (`dv/unit/`), quadrant testbenches (`dv/tb*`, `dv/tests/`), gate-level simulation (`dv/gls/`), models, reference packages, mutants |
+| `dv/` | Unit testbenches (`dv/unit/`), quadrant testbenches (`dv/tb*`, `dv/tests/`), gate-level simulation (`dv/gls/`), models, reference packages, the compression table generator and GF(2) encoder (`dv/comp/`), mutants |
 | `doc/` | Specification, design review, test plan, model report |
 | `syn/` | Synthesis and layout configuration (`syn/pnr/`), constraints and report readers |
 | `model/` | Murphi models |
