@@ -52,9 +52,10 @@ d2d lanes <------------------------->| interconnect engine, A2, 528 lanes, remap
 
 Every unit is in RTL and wired into `kd_top`. No output is held inactive.
 
-This is not release 1.0. A release also passes `make pnr` on its own RTL,
-and kd_ict, kd_net_hub, kd_scan_ep and both collar sizes have no layout of
-this revision's RTL (see Layout under Measured results and Known issues).
+This is not release 1.0. A release also passes `make pnr` on its own RTL.
+kd_ict fails global routing, and kd_net_hub, kd_scan_ep and both collar
+sizes have no layout of this revision's RTL (see Layout under Measured
+results and Known issues).
 
 ## Build and test
 
@@ -341,7 +342,7 @@ following table with their best figure.
 
 | Run | State | Best figure |
 |---|---|---|
-| kd_ict | Started after the others, not finished | none |
+| kd_ict | Global routing failed with congestion (GRT-0116, total overflow 5,103, largest 12 horizontal and 21 vertical) at 30% utilization, 57,476 instances after placement; its layout is above the 40,000 cells up to which a block is laid out whole | none, synthesis inside kd_top only |
 | kd_net_hub | Not run | none |
 | kd_scan_ep | Not rerun on this revision | the earlier revision above |
 | kd_mem_collar 4,096×72 | Not rerun on this revision | the earlier revision above |
@@ -456,10 +457,14 @@ side by side, and the mutants run four rows at a time.
 ## Known issues
 
 - Layout is incomplete on this revision's RTL, so the block is not signed
-  off at 384 MHz after routing. kd_ict, kd_net_hub and kd_mem_collar
-  16,384×144 have never been laid out, and kd_scan_ep and kd_mem_collar
-  4,096×72 only on the earlier RTL with data-path resets (see Layout). Each
-  layout takes 30 to 110 minutes, and only one runs at a time.
+  off at 384 MHz after routing. kd_ict failed global routing with
+  congestion at 30% utilization, with 57,476 instances, more than the 40,000
+  up to which a block is laid out whole, so it must be split further or laid
+  out at reduced sizes. kd_net_hub and kd_mem_collar 16,384×144 have never
+  been laid out, and kd_scan_ep (without the compressed mode) and
+  kd_mem_collar 4,096×72 only on the earlier RTL with data-path resets (see
+  Layout). Each layout takes 30 to 110 minutes, and only one runs at a
+  time.
 - The fetch proof reaches a pattern buffer full of unread beats only at the
   reduced size of 32 entries. At 256 entries that state needs about 280
   cycles from reset, beyond the cover search.
