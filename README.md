@@ -239,7 +239,7 @@ target that produced it.
 | SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
 | Mutants of the CI subset | killed or proved equivalent, at most two waived | 36 of 36 (33 killed, 3 proved), M023 and M054 waived outside the subset | `mutants-ci` |
 | Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,453.9 ps | `synth` |
-| Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 10 of 14 runs pass, 4 without figures | `pnr` |
+| Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 9 of 14 runs pass on this revision's RTL; kd_ict fails global routing; kd_net_hub, kd_scan_ep and both collars have no figures on this RTL | `pnr` |
 
 Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock
 (`make synth`) gave the following on this revision's RTL. This is timing
