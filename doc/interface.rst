@@ -370,7 +370,8 @@ followed by the words of the following table.
 Word   Name          Content
 =====  ============  =========================================================
 0      TAG           The READ's tag word
-1      STATUS        Bit 0 any fail, bit 1 format error, bit 2 abort error,
+1      STATUS        Bit 0 any fail (a chain or output fail, or the LBIST
+                     fail), bit 1 format error, bit 2 abort error,
                      bit 3 logs taken in the compressed mode, bits 15:8
                      snapshots merged (saturating)
 2      PATTERNS      Patterns compared since the counter was reset
@@ -384,11 +385,17 @@ Word   Name          Content
                      bits 31:8 are zero
 7      CHAIN_HI      Sticky per-chain fails, chains 63:32. Zero in the
                      compressed mode
+8      LB_STATUS     Logic BIST status: bit 0 done, 1 aborted, 2 pass, 3
+                     fail, 4 refused, 5 busy error, 6 continue allowed
+9      LB_PATTERNS   Logic BIST pattern total
+10     LB_MISR       Logic BIST signature register
 =====  ============  =========================================================
 
 The snapshot is taken at the READ's place in the stimulus stream, after every
 earlier packet to this endpoint has been compared. A newer READ replaces a
-snapshot not yet sent and increments the merge count.
+snapshot not yet sent and increments the merge count. ``RESP_WORDS`` is 11. The logic BIST
+words, and the holding of a READ during a segment, are given in the Network
+Router and Scan Endpoint specification, section 4.
 
 5. Register bus
 ===============

@@ -6,8 +6,8 @@ The router ``kd_net_router`` and the scan endpoint ``kd_scan_ep`` are the far
 tops of the scan network. Four routers fan the root's stimulus out to 32
 endpoints. Each endpoint unpacks stimulus onto up to 64 scan chains of its
 core, compares the unload under a mask, keeps logs, and answers READ packets
-on the response ring. Section 2 describes the uncompressed mode and section 3
-the compressed mode. Their ports are given in the interface specification,
+on the response ring. Section 2 describes the uncompressed mode, section 3
+the compressed mode and section 4 logic BIST. Their ports are given in the interface specification,
 sections 3.2 and 3.3. Link protocol, packet formats and the response format
 are in its section 4. Unit constants are in ``kd_ep_pkg``.
 
@@ -152,8 +152,11 @@ Index  Name      Access  Reset    Fields and range
                                   21:16 ``W`` 0 to 63; other bits zero (3.2)
 =====  ========  ======  =======  ============================================
 
+Indices 0x6 to 0xB are the logic BIST registers of 4.2.
+
 Clear logs clears the per-chain fails, the first-fail record, the fail count,
-the format error, the abort error and the merge count. Clear pattern counter
+the format error, the abort error, the merge count, the LBIST fail and bits 0
+to 5 of the LBIST status (4.5). Clear pattern counter
 sets the pattern counter to zero. A CTRL write with both bits set does both.
 A legal CONFIG register write that changes the mode clears the logs in the
 same way (3.2).
@@ -256,6 +259,7 @@ Format error      Sticky. Set by the cases of 2.2, 2.3 and 2.4.
 Abort error       Sticky. Set by an abort flit of an addressed packet, by a
                   SHIFT or CAPTURE taken while locked, and by a lock abort.
 Merge count       8 bits, saturating. Counts replaced snapshots (2.8).
+LBIST fail        Sticky. Set by a failing LBIST compare (4.5).
 ================  ===========================================================
 
 The pattern counter numbers compares from zero. Pattern ``n`` in the first
@@ -275,8 +279,8 @@ outside 1 to 32.
 A READ takes a snapshot of the logs when its tag word is taken. By the rule
 of 2.1 every earlier packet has then taken full effect. The snapshot is
 answered on the ring with the response packet of the interface
-specification, section 4.3. Status bit 0 is set when any chain fail bit is
-set. Status bit 3 gives the mode the logs were taken in (3.9). FIRST_PAT and
+specification, section 4.3. Status bit 0 is set when any chain fail bit or
+the LBIST fail (4.5) is set. Status bit 3 gives the mode the logs were taken in (3.9). FIRST_PAT and
 FIRST_LOC are zero while no first fail is held.
 
 The endpoint holds one snapshot waiting to be sent and one being sent. A
@@ -303,7 +307,7 @@ waiting own packet. When both wait, priority alternates: after an own
 packet the pass-through packet wins, after a pass-through packet the own
 packet wins. After reset the own packet has priority. The own packet is one
 ``resp_hdr_t`` flit (``PKT_RESP``, ``i_ep_id``, reserved zero, length
-``RESP_WORDS``) and eight words with ``last`` on the final one. A waiting own
+``RESP_WORDS``) and eleven words with ``last`` on the final one. A waiting own
 packet therefore waits for at most the packet in progress and one more
 pass-through packet. With the output ready high both run at one flit per
 cycle.
@@ -333,8 +337,8 @@ READ work as usual, and the ring is unaffected.
 ----------
 
 Reset returns the CONFIG registers to their reset values, which select the
-uncompressed mode. It clears the logs, the pattern counter and the
-snapshots, and empties the input FIFO, the bit buffers and the ring
+uncompressed mode. It clears the logs, the pattern counter, the
+snapshots and the LBIST state (4.8), and empties the input FIFO, the bit buffers and the ring
 buffers. A packet being sent on the ring is cut. The
 endpoints of a quadrant share the hub's functional reset, so this happens
 only when the whole network is reset.
@@ -792,7 +796,7 @@ leaves nothing behind.
 
 The compressed mode is tested on its own endpoint bench
 ``tb_kd_scan_ep_comp``, which shares the core model and the packet tasks of
-the bench of section 4, and on the quadrant bench (test plan, section 2).
+the bench of section 5, and on the quadrant bench (test plan, section 2).
 Its reference model is ``kd_comp_ref_pkg``, written from this section. The
 model
 types the tables of 3.4, 3.6 and 3.7 from this document and does not read
@@ -839,7 +843,7 @@ comp_mix          A random mix of compressed and uncompressed packets and
                   mode changes with no waits between them.
 ================  ============================================================
 
-The uncompressed cases of section 4 keep running unchanged. The compressed
+The uncompressed cases of section 5 keep running unchanged. The compressed
 mode has four targets, each with its own
 make target and a seeded subset in CI. They are given in the following
 table.
@@ -891,7 +895,353 @@ With ``W`` = 0 the early shifts see only the few cells that slice 0 has
 reached, so care bits near position 0 often cannot be met. Eight warm-up
 cycles remove this at a cost of 0.8% of a 1,000-bit load.
 
-4. Verification
+4. Logic BIST
+=============
+
+4.1 Structure
+-------------
+
+Logic BIST runs a test of the core from the endpoint alone, without
+stimulus from the network, so that a core can be tested in the field during
+an idle slot while the rest of the quadrant keeps working. The system takes
+the core out of service before a segment and reinitializes it afterwards,
+because a segment overwrites every flop of the core.
+
+The ring generator of 3.4 is the pattern generator (PRPG). LBIST loads its
+32-bit state in parallel and steps it once per shift with the injectors
+off, and the phase shifter of 3.6 drives chains 0 to ``E-1`` (chains ``E``
+to 63 get zeros). The unload of chains 0 to ``E-1`` passes a session chain
+mask and the compactor of 3.7 into a 32-bit multiple-input signature
+register (MISR). The generator, phase shifter and compactor are the
+compressed mode's modules. Because a compressed SHIFT clears the generator,
+LBIST keeps its own saved PRPG state and its own MISR, which nothing else
+writes.
+
+A segment is one run of LBIST. It loads the PRPG, runs one load of ``L``
+shifts whose unload is ignored, because the chains hold the core's
+functional state, then ``P`` times a capture sequence followed by ``L``
+shifts that unload the response into the MISR and load the next pattern. It
+takes no network data. ``E``, ``L``, the capture mode, ``G`` and ``D`` are
+the registers of 2.3, so LBIST captures stuck-at or launch-off-capture
+exactly as a SHIFT does. LBIST runs in both modes of ``CONFIG`` (3.2), and
+the mode affects only STATUS bit 3 of the answers.
+
+4.2 CONFIG registers
+--------------------
+
+LBIST adds the registers of the following table to those of 2.3. They are
+written by CONFIG pairs as in 2.3, and a pair with data outside the range is
+ignored and sets the format error.
+
+=====  ==========  ======  =====  ==============================================
+Index  Name        Access  Reset  Fields and range
+=====  ==========  ======  =====  ==============================================
+0x6    LB_SEED     WO      0      PRPG seed, any 32-bit value. Zero is stored
+                                  and refused at start (4.7)
+0x7    LB_COUNT    WO      0      Bits 15:0 pattern count ``P``; other bits
+                                  zero. Zero is stored and refused at start
+0x8    LB_EXPECT   WO      0      Expected signature, any 32-bit value
+0x9    LB_MASK_LO  WO      0      Session chain mask, chains 31:0. Bit ``c``
+                                  set blocks the unload of chain ``c``
+0xA    LB_MASK_HI  WO      0      Session chain mask, chains 63:32
+0xB    LB_CTRL     WO      \-     Bit 0 start, bit 1 continue, bit 2 compare,
+                                  bit 3 stop (``LB_CTRL_*``); other bits
+                                  zero. Pulses, never stored
+=====  ==========  ======  =====  ==============================================
+
+An ``LB_CTRL`` word is legal when exactly one of start, continue and stop
+is set, compare is set only with start or continue, and bits 31:4 are
+zero. Any other word sets the format error and does nothing.
+
+* Start begins a segment from ``LB_SEED``. It clears the logs as a change
+  of mode does (3.2), the MISR and the pattern total.
+* Continue begins a segment from the saved PRPG state and keeps the logs,
+  the MISR and the pattern total.
+* Compare, with start or continue, compares the MISR with ``LB_EXPECT`` at
+  the end of that segment if it completes (4.5).
+* Stop ends a running segment early (4.8). While no segment runs it does
+  nothing and sets no error.
+
+While a segment runs, every legal CONFIG pair other than a stop is ignored
+and sets the busy error, whatever its register, ``CHAINS``, ``LENGTH``,
+``CTRL`` and ``CONFIG`` included. An illegal pair sets the format error as
+it always does. Each segment uses the values of ``CHAINS``, ``LENGTH``,
+``CAPMODE``, ``DEAD``, ``LB_COUNT``, ``LB_EXPECT`` and the session mask that
+are stored when its start or continue pair is taken, which the busy rule
+keeps for the whole segment.
+
+4.3 Segment sequence
+--------------------
+
+Cycle 0 is the cycle in which the data word of an accepted start or
+continue pair is taken. The segment runs as in the following table, in
+which the load ``q`` runs from 0 to ``P`` and the shift ``j`` from 0 to
+``L-1``. ``C`` is the length of the capture sequence in cycles: ``2D + 1``
+for stuck-at and ``2D + G + 2`` for launch-off-capture (2.5).
+
+=====================================  =========================================
+Cycle                                  Event
+=====================================  =========================================
+0                                      The pair is taken. At the edge that
+                                       ends the cycle the PRPG takes the seed
+                                       (start) or the saved state (continue),
+                                       and start clears the logs, the MISR
+                                       and the pattern total.
+1                                      ``o_scan_en`` high, no shift
+``2 + q(L + C + 1) + j``               Shift ``j`` of load ``q``
+``2 + L + (p - 1)(L + C + 1) + n``     Cycle ``n`` of the capture sequence of
+                                       pattern ``p``, ``p`` = 1 to ``P``,
+                                       ``n`` = 0 to ``C - 1``
+``1 + p(L + C + 1)``                   ``o_scan_en`` high again, no shift
+``P(L + C + 1) + L + 5``               Segment end ``e``
+=====================================  =========================================
+
+In every shift cycle ``o_shift_en`` is high. ``o_scan_en`` is high from
+cycle 1 on, except in the cycles of the capture sequences, where it and
+``o_cap_en`` follow the table of 2.5 exactly as for a CAPTURE. The capture
+of pattern ``p`` begins in the cycle after the last shift of load ``p-1``,
+and load ``p`` begins in the cycle after ``o_scan_en`` is high again.
+``o_scan_en`` stays high after the segment.
+
+Before each shift the PRPG steps once with no injection, ``g_next = A·g``
+in the notation of 3.5. In the shift cycle chain ``c`` below ``E`` is fed
+``a(c)·g`` of the state after that step, as in 3.5, and chains ``E`` to
+63 are fed zeros. With ``g0`` the state loaded in cycle 0, shift ``j`` of
+load ``q`` feeds chain ``c`` with ``a(c)·A^(qL + j + 1)·g0``.
+
+The unload of load 0 is ignored. The unload of shift ``j`` of load ``p``,
+for ``p`` of 1 or more, is the response of the core to pattern ``p`` at
+chain position ``j``, and enters the MISR (4.4). Load ``p`` also loads
+pattern ``p + 1``. A segment thus has ``(P + 1)·L`` shifts and ``P``
+captures, and takes ``P(L + C + 1) + L + 6`` cycles, cycles 0 to ``e``.
+
+The PRPG state at the start of load ``P``, ``A^(PL)·g0``, is saved when load
+``P`` begins. A continued segment loads it, so its load 0 loads again the
+pattern that the last load of the previous segment loaded and no capture
+used. The pattern total adds one at the end of each load ``p`` of 1 or
+more, so a completed segment adds ``P``. A test split into segments of
+``P1``, ``P2``, ... patterns, the first by start and the others by
+continue, with the registers of 4.2 unchanged between them, therefore
+gives the MISR and pattern total of one segment of ``P1 + P2 + ...``
+patterns.
+
+In the segment end cycle ``e`` the MISR holds the signature. With compare
+set, the verdict (4.5) is already in the logs, and a held READ takes its
+snapshot in this cycle (4.9). The segment is over from cycle ``e + 1``.
+
+4.4 MISR
+--------
+
+The MISR state is ``m[31:0]``. Start clears it, and a shift's compacted
+unload ``d[7:0]`` (3.7, through the session mask) enters it as
+
+``m_next[i] = m[i-1] ^ (h[i] & m[31]) ^ x[i]``, with ``m[-1]`` = 0,
+
+where ``h[i]`` is the coefficient of ``x^i`` in the primitive polynomial
+
+``q(x) = x^32 + x^22 + x^2 + x + 1``
+
+(``MISR_POLY``, 0x1_0040_0007), so ``h[i]`` is 1 for ``i`` of 0, 1, 2 and 22
+only, and ``x[i]`` is compacted bit ``j`` when ``i = 4j`` and zero in the
+other cells. The MISR therefore shifts towards cell 31 and feeds cell 31
+back into cells 0, 1, 2 and 22. The input cells are given in the following
+table.
+
+==============  ====  ==  ==  ==  ==  ==  ==  ==
+Compacted bit   0     1   2   3   4   5   6   7
+==============  ====  ==  ==  ==  ==  ==  ==  ==
+MISR cell       0     4   8   12  16  20  24  28
+==============  ====  ==  ==  ==  ==  ==  ==  ==
+
+The compacted unload of a shift in cycle ``s`` enters the MISR at the edge
+that ends cycle ``s + 2``. In every other cycle the MISR holds. An unload
+enters only if the shift reached the core: in a cycle in which ``i_lock``
+gates ``o_shift_en`` low (2.10) nothing enters. A blocked chain contributes
+zero, and so do chains ``E`` to 63.
+
+4.5 Compare and logs
+--------------------
+
+LBIST is a mode of the logs in the way the compressed mode is. Start clears
+the logs of 2.7 as a change of mode does, with the pattern counter kept.
+At the end of a completed segment with compare set, the MISR is compared
+with ``LB_EXPECT``. A mismatch sets the LBIST fail of the logs, a sticky
+bit that CTRL clear logs, a change of mode and the next start clear. STATUS
+bit 0 of an answer is set when any chain or output fail bit or the LBIST
+fail is set, so it keeps its one meaning: some fail since the logs were
+cleared. A compare changes no other log. An aborted segment compares
+nothing.
+
+The LBIST status word of the answer (4.9) holds the bits of the following
+table. Bits 31:7 are zero.
+
+===  =========  ==============================================================
+Bit  Name       Set by, and cleared by
+===  =========  ==============================================================
+0    DONE       The last segment ran to its end. Cleared when a segment
+                begins
+1    ABORTED    The last segment was ended by a stop or the lock. Cleared
+                when a segment begins
+2    PASS       The last segment completed with compare set and the MISR
+                equal to ``LB_EXPECT``. Cleared when a segment begins
+3    FAIL       As PASS, with the MISR different. Cleared when a segment
+                begins; the LBIST fail of the logs stays
+4    REFUSED    Sticky: a start or continue was refused (4.7)
+5    BUSY       Sticky: the busy error of 4.2 and 4.8
+6    CONT       A continue would be accepted now (4.7)
+===  =========  ==============================================================
+
+CTRL clear logs, a change of mode and a start clear bits 0 to 5 with the
+logs. Bit 6 is the state of 4.7 and no clear changes it. The status has no
+running bit, because no answer is taken while a segment runs (4.9).
+
+4.6 Worked example
+------------------
+
+The example uses seed 0x1234_5678, ``E`` = 3, ``L`` = 4, ``P`` = 2,
+stuck-at with ``D`` = 0 (``C`` = 1), no blocked chain, and a core in which
+every flop captures the inverse of its own value. Chains 0, 1 and 2 take
+cell masks 0x00248000, 0x0000400A and 0x80C00000 (3.6), and columns 0x07,
+0x0B and 0x13 (3.7). The following table gives, for each shift, the PRPG
+state after its step, the bits fed to chains 0, 1 and 2, the unload bits of
+chains 0, 1 and 2, the compacted byte and the MISR after it has entered.
+Bit strings list chain 0 first.
+
+====  =====  ==========  ======  =======  =======  ==========
+Load  Shift  PRPG        In      Unload   Compact  MISR
+====  =====  ==========  ======  =======  =======  ==========
+0     0      0x091A2B2C  010     \-       \-       \-
+0     1      0x068D1596  111     \-       \-       \-
+0     2      0x014E8ACB  001     \-       \-       \-
+0     3      0x82A74565  010     \-       \-       \-
+1     0      0xC15BA2A2  110     101      0x14     0x00010100
+1     1      0x62A5D159  101     000      0x00     0x00020200
+1     2      0xB15AE8B4  110     110      0x0C     0x00041500
+1     3      0x5AAD745A  011     101      0x14     0x00092B00
+2     0      0x2F5EBA35  001     001      0x13     0x00135611
+2     1      0x95AF5D1A  010     010      0x0B     0x0026BC33
+2     2      0x48DFAE9D  010     001      0x13     0x004C7877
+2     3      0xA667D746  100     100      0x07     0x0098F1FF
+====  =====  ==========  ======  =======  =======  ==========
+
+The unload of load 1 is the inverse of what load 0 fed in, and that of load
+2 the inverse of load 1. The saved PRPG state is 0x5AAD745A, the state
+before the first step of load 2, and the signature is 0x0098F1FF. A
+continue after this segment loads 0x5AAD745A and feeds load 0 with the bits
+that load 2 fed. The segment takes ``2·(4 + 1 + 1) + 4 + 6`` = 22 cycles.
+``dv/comp/lbist_example.py`` computes this table from this specification
+(``make lbist-example``) and checks that the document holds its figures.
+
+4.7 Refusals
+------------
+
+A start or continue pair that meets any of the following conditions is
+refused. It sets REFUSED, clears CONT, starts nothing and clears nothing
+else.
+
+* The registered lock (2.10) is high when the pair is taken.
+* Start with ``LB_SEED`` of zero, which would run the PRPG at zero.
+* ``LB_COUNT`` of zero.
+* Continue while CONT is clear.
+
+CONT is set when a segment completes and cleared by a refused start or
+continue, an aborted segment and reset. A start or continue taken while a
+segment runs is not refused: it is ignored with the busy error (4.2). A
+continue after a CTRL clear, a change of mode, or any SHIFT, CAPTURE or
+READ between segments is accepted, and the saved PRPG state makes it
+independent of what a compressed SHIFT did to the generator.
+
+4.8 The network during a segment
+--------------------------------
+
+The network never waits for a segment. The parser goes on to the next pair
+or packet in the cycle after a start or continue pair, as after any pair.
+While a segment runs it takes one flit per cycle, and the packets to the endpoint are handled as in the
+following table. Packets not addressed to the endpoint are consumed as
+always (2.2).
+
+==========  ===================================================================
+Packet      While a segment runs
+==========  ===================================================================
+SHIFT,      Consumed whole at full rate without effect, with no length check.
+CAPTURE     Sets the busy error. An abort flit in it sets the abort error as
+            in 2.2
+CONFIG      Checked as in 2.2 and 2.3. A legal stop pair ends the segment as
+            below; every other legal pair sets the busy error and is ignored
+READ        Taken and held (4.9)
+==========  ===================================================================
+
+Stop. With the stop pair's data word taken in cycle ``x``, no shift is made
+after cycle ``x + 1``. A capture sequence whose cycle ``n`` = 0 is at or
+before cycle ``x + 1`` runs to its end with ``o_scan_en`` high again, and
+none begins after cycle ``x + 1``. The segment end ``e`` is at most 4 cycles
+after the later of cycle ``x + 1`` and the last cycle of that capture
+sequence, and ABORTED is set in it. Under the packet-order rule of 2.1 the
+parser takes nothing after the stop pair, of the same packet or the next,
+until cycle ``e + 1``, a wait of at most ``C + 6`` cycles. The MISR and
+the pattern total hold every shift made and every load completed before
+the stop, and no compare is made.
+
+Lock. In the cycle after ``i_lock`` rises (the registered lock, 2.10), a
+segment aborts as a SHIFT does: the outputs are gated from the cycle
+``i_lock`` rises, no further shift or capture is made, a capture sequence
+in progress ends with ``o_scan_en`` low, the abort error is set, and the
+segment end follows within 4 cycles with ABORTED set and no compare. The
+parser does not wait.
+
+The cases in which two of these meet are given in the following table.
+
+====================================  ========================================
+Case                                  Outcome
+====================================  ========================================
+Stop pair taken in the cycle the      The lock aborts the segment and sets
+registered lock rises                 the abort error. The parser waits as
+                                      for a stop.
+A READ held, then a stop              The READ is answered with the snapshot
+                                      of the segment end, ABORTED set.
+A stop, then a READ                   The READ is taken after cycle ``e``
+                                      and answered at once, ABORTED set. Both
+                                      orders give the same words.
+Start pair taken while the            Refused (4.7). A lock that rises in
+registered lock is high               the cycle after aborts the segment just
+                                      begun.
+Reset in a segment                    Reset acts as in 2.11 and clears every
+                                      LBIST register, the MISR, the pattern
+                                      total, the saved state and CONT. A
+                                      continue after it is refused.
+====================================  ========================================
+
+4.9 READ and response
+---------------------
+
+A READ taken while a segment runs is held. Its tag is kept, and at the
+segment end ``e``, completed or aborted, it takes its snapshot as a READ
+taken in that cycle would (2.8). A newer READ taken during the same segment
+replaces the held one, and the merge count is incremented when it is taken.
+The snapshot therefore also shows the busy errors of packets that followed
+the READ. There is no unsolicited answer: the way to wait for a segment end
+is a READ with its own tag, then a wait for the tagged answers.
+
+The answer grows by three words, after CHAIN_HI, as given in the following
+table. ``RESP_WORDS`` is 11, so each answer is 12 flits and a broadcast
+READ brings 32 × 12 = 384 words, inside the 512-word response FIFO of the
+hub. The hub parses answers by their length field and needs no other
+change.
+
+====  ===========  ============================================================
+Word  Name         Content
+====  ===========  ============================================================
+8     LB_STATUS    The LBIST status of 4.5
+9     LB_PATTERNS  Pattern total, 32 bits, wrapping. Start clears it, continue
+                   keeps it
+10    LB_MISR      The MISR
+====  ===========  ============================================================
+
+The three words are zero after reset. Outside LBIST they keep their
+values, so an answer after a segment shows its result until the next
+segment or reset.
+
+5. Verification
 ===============
 
 The unit tests are in ``dv/unit/far`` and run with ``make test-far``. They

@@ -50,3 +50,8 @@ comp-ci:
 	@$(MAKE) --no-print-directory comp-gen COMP_SEEDS=3
 	@$(MAKE) --no-print-directory comp-detect COMP_DET_CASES=100 COMP_SEEDS=3
 	@$(MAKE) --no-print-directory comp-encode COMP_ENC_PATTERNS=200 COMP_ENC_SIM=10 COMP_SEEDS=3
+
+# The logic BIST worked example of the endpoint specification, section 4.6
+.PHONY: lbist-example
+lbist-example:
+	@$(PYTHON) dv/comp/lbist_example.py

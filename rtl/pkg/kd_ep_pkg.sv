@@ -30,7 +30,7 @@ package kd_ep_pkg;
   localparam int unsigned GAP_W            = 8;
   localparam int unsigned DEAD_W           = 8;
   localparam int unsigned EP_CTRL_W        = 2;
-  localparam int unsigned NUM_EP_REGS      = 6;
+  localparam int unsigned NUM_EP_REGS      = 12;
 
   // Legal data bits of each register; any other bit set makes the write illegal
   localparam logic [DATA_W-1:0] CAPMODE_LEGAL = 32'h0000_FF01;
@@ -38,6 +38,8 @@ package kd_ep_pkg;
   localparam logic [DATA_W-1:0] CTRL_LEGAL    = 32'h0000_0003;
   localparam logic [DATA_W-1:0] LENGTH_LEGAL  = 32'h0000_FFFF;
   localparam logic [DATA_W-1:0] CONFIG_LEGAL  = 32'h003F_0F01;
+  localparam logic [DATA_W-1:0] LB_COUNT_LEGAL = 32'h0000_FFFF;
+  localparam logic [DATA_W-1:0] LB_CTRL_LEGAL  = 32'h0000_000F;
 
   // ===========================================================================
   // Logs and response
@@ -85,6 +87,18 @@ package kd_ep_pkg;
 
   // Response STATUS bit: the logs were taken in the compressed mode
   localparam int unsigned RESP_ST_COMP_BIT = 3;
+
+  // ===========================================================================
+  // Logic BIST
+  // ===========================================================================
+  // Pattern count P, 1 to 65,535, and the pattern total of the answer
+  localparam int unsigned LB_COUNT_W      = 16;
+  localparam int unsigned LB_TOTAL_W      = DATA_W;
+
+  // MISR: x^32 + x^22 + x^2 + x + 1; compacted bit j enters cell MISR_IN_STEP*j
+  localparam int unsigned MISR_W          = 32;
+  localparam logic [MISR_W:0] MISR_POLY   = 33'h1_0040_0007;
+  localparam int unsigned MISR_IN_STEP    = 4;
 
   // ===========================================================================
   // Compressed-mode tables

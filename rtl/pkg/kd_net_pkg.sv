@@ -86,7 +86,7 @@ package kd_net_pkg;
   // ===========================================================================
   // Response sink
   // ===========================================================================
-  // A broadcast READ brings NUM_EPS * (RESP_WORDS + 1) = 288 words
+  // A broadcast READ brings NUM_EPS * (RESP_WORDS + 1) = 384 words
   localparam int unsigned RSP_FIFO_DEPTH  = 512;
   localparam int unsigned RSP_FIFO_AW     = $clog2(RSP_FIFO_DEPTH);
   localparam int unsigned RSP_PTR_W       = RSP_FIFO_AW + 1;

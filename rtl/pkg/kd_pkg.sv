@@ -296,16 +296,19 @@ package kd_pkg;
     logic [PKT_LEN_W-1:0]  length;
   } resp_hdr_t;
 
-  localparam int unsigned RESP_WORDS = 8;
-  typedef enum logic [2:0] {
-    RESP_TAG         = 3'd0,
-    RESP_STATUS      = 3'd1,
-    RESP_PATTERNS    = 3'd2,
-    RESP_FIRST_PAT   = 3'd3,
-    RESP_FIRST_LOC   = 3'd4,
-    RESP_FAIL_COUNT  = 3'd5,
-    RESP_CHAIN_LO    = 3'd6,
-    RESP_CHAIN_HI    = 3'd7
+  localparam int unsigned RESP_WORDS = 11;
+  typedef enum logic [3:0] {
+    RESP_TAG         = 4'd0,
+    RESP_STATUS      = 4'd1,
+    RESP_PATTERNS    = 4'd2,
+    RESP_FIRST_PAT   = 4'd3,
+    RESP_FIRST_LOC   = 4'd4,
+    RESP_FAIL_COUNT  = 4'd5,
+    RESP_CHAIN_LO    = 4'd6,
+    RESP_CHAIN_HI    = 4'd7,
+    RESP_LB_STATUS   = 4'd8,
+    RESP_LB_PATTERNS = 4'd9,
+    RESP_LB_MISR     = 4'd10
   } resp_word_e;
 
   // RESP_STATUS fields
@@ -385,11 +388,34 @@ package kd_pkg;
     EP_REG_CAPMODE = 4'h2,
     EP_REG_DEAD    = 4'h3,
     EP_REG_CTRL    = 4'h4,
-    EP_REG_CONFIG  = 4'h5
+    EP_REG_CONFIG  = 4'h5,
+    // Logic BIST
+    EP_REG_LB_SEED    = 4'h6,
+    EP_REG_LB_COUNT   = 4'h7,
+    EP_REG_LB_EXPECT  = 4'h8,
+    EP_REG_LB_MASK_LO = 4'h9,
+    EP_REG_LB_MASK_HI = 4'hA,
+    EP_REG_LB_CTRL    = 4'hB
   } ep_reg_e;
 
   localparam int unsigned EP_CTRL_CLEAR_LOGS_BIT  = 0;
   localparam int unsigned EP_CTRL_CLEAR_COUNT_BIT = 1;
+
+  // LB_CTRL bits, pulses
+  localparam int unsigned LB_CTRL_START_BIT    = 0;
+  localparam int unsigned LB_CTRL_CONTINUE_BIT = 1;
+  localparam int unsigned LB_CTRL_COMPARE_BIT  = 2;
+  localparam int unsigned LB_CTRL_STOP_BIT     = 3;
+
+  // RESP_LB_STATUS bits
+  localparam int unsigned LB_ST_DONE_BIT    = 0;
+  localparam int unsigned LB_ST_ABORTED_BIT = 1;
+  localparam int unsigned LB_ST_PASS_BIT    = 2;
+  localparam int unsigned LB_ST_FAIL_BIT    = 3;
+  localparam int unsigned LB_ST_REFUSED_BIT = 4;
+  localparam int unsigned LB_ST_BUSY_BIT    = 5;
+  localparam int unsigned LB_ST_CONT_BIT    = 6;
+  localparam int unsigned LB_ST_W           = 7;
 
   typedef enum logic {
     CAPMODE_STUCK_AT = 1'b0,
