@@ -9,10 +9,7 @@ FAR_VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(J
 FAR_PKG     := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv
 FAR_COMMON  := rtl/common/kd_sync.sv rtl/common/kd_rst_sync.sv rtl/common/kd_fifo.sv \
                rtl/common/kd_skid.sv rtl/common/kd_link_rx.sv
-FAR_EP_RTL  := rtl/ep/kd_scan_ep_bitbuf.sv rtl/ep/kd_scan_ep_parse.sv rtl/ep/kd_scan_ep_seq.sv \
-               rtl/ep/kd_scan_ep_decomp.sv rtl/ep/kd_scan_ep_compact.sv \
-               rtl/ep/kd_scan_ep_cmp.sv rtl/ep/kd_scan_ep_log.sv rtl/ep/kd_scan_ep_ring.sv \
-               rtl/ep/kd_scan_ep.sv
+FAR_EP_RTL  := $(filter rtl/ep/%,$(shell cat rtl/kd_scan_ep.f))
 FAR_RT_RTL  := rtl/net/kd_net_router.sv
 FAR_TB_PKG  := dv/unit/far/tb_far_pkg.sv
 FAR_EP_TB   := dv/unit/far/tb_far_pkg.sv dv/ref/kd_comp_ref_pkg.sv dv/unit/far/tb_far_core.sv
