@@ -6,6 +6,7 @@ rtl/common/kd_fifo.sv
 rtl/common/kd_skid.sv
 rtl/common/kd_link_rx.sv
 rtl/ep/kd_scan_ep_bitbuf.sv
+rtl/ep/kd_scan_ep_cfg.sv
 rtl/ep/kd_scan_ep_parse.sv
 rtl/ep/kd_scan_ep_seq.sv
 rtl/ep/kd_scan_ep_decomp.sv

@@ -97,6 +97,11 @@ module kd_scan_ep
   logic                           cap_start;
   logic                           pkt_end;
   logic                           pkt_ok;
+  logic                           cfg_index;
+  logic                           cfg_write;
+  logic                           cfg_legal;
+  logic                           resize;
+  logic                           mode_change;
   logic                           clear_logs;
   logic                           clear_count;
   logic                           parse_fmt_err;
@@ -118,15 +123,16 @@ module kd_scan_ep
     .i_valid        (in_valid),
     .i_flit         (in_flit),
     .o_pop          (in_pop),
-    .o_chains       (chains),
-    .o_length       (length),
-    .o_capmode      (capmode),
-    .o_gap          (gap),
-    .o_dead         (dead),
-    .o_mode         (mode),
-    .o_ci           (ci),
-    .o_warm         (warm),
+    .i_chains       (chains),
+    .i_length       (length),
+    .i_mode         (mode),
+    .i_ci           (ci),
+    .i_warm         (warm),
     .o_slices       (slices),
+    .o_cfg_index    (cfg_index),
+    .o_cfg_write    (cfg_write),
+    .i_cfg_legal    (cfg_legal),
+    .i_resize       (resize),
     .o_push         (push),
     .o_word         (word),
     .i_room         (room),
@@ -137,12 +143,31 @@ module kd_scan_ep
     .o_pkt_end      (pkt_end),
     .o_pkt_ok       (pkt_ok),
     .o_block        (block),
-    .o_clear_logs   (clear_logs),
-    .o_clear_count  (clear_count),
     .o_fmt_err      (parse_fmt_err),
     .o_abort_err    (parse_abort_err),
     .o_read_req     (read_req),
     .o_read_tag     (read_tag)
+  );
+
+  kd_scan_ep_cfg u_cfg (
+    .i_clk         (i_clk),
+    .i_rst_n       (rst_n),
+    .i_index_take  (cfg_index),
+    .i_write       (cfg_write),
+    .i_data        (word),
+    .o_legal       (cfg_legal),
+    .o_chains      (chains),
+    .o_length      (length),
+    .o_capmode     (capmode),
+    .o_gap         (gap),
+    .o_dead        (dead),
+    .o_mode        (mode),
+    .o_ci          (ci),
+    .o_warm        (warm),
+    .o_resize      (resize),
+    .o_mode_change (mode_change),
+    .o_clear_logs  (clear_logs),
+    .o_clear_count (clear_count)
   );
 
   // ===========================================================================
@@ -340,6 +365,8 @@ module kd_scan_ep
     i_lock |-> !(o_scan_en || o_shift_en || o_cap_en || (o_scan_in != '0)));
   a_input_stable : assert property (@(posedge i_clk) disable iff (!rst_n)
     (i_valid && !o_ready) |=> (i_valid && $stable(i_flit)));
+  a_mode_change_clears : assert property (@(posedge i_clk) disable iff (!rst_n)
+    mode_change |-> clear_logs);
 `endif
 
 endmodule

@@ -1,5 +1,5 @@
 // =============================================================================
-// kd_scan_ep_parse.sv : endpoint packet parser and CONFIG registers
+// kd_scan_ep_parse.sv : endpoint packet parser
 // =============================================================================
 
 module kd_scan_ep_parse
@@ -18,15 +18,16 @@ module kd_scan_ep_parse
   output logic                    o_pop,
 
   // CONFIG registers
-  output logic [CHAIN_CNT_W-1:0]  o_chains,
-  output logic [SCAN_LEN_W-1:0]   o_length,
-  output capture_mode_e           o_capmode,
-  output logic [GAP_W-1:0]        o_gap,
-  output logic [DEAD_W-1:0]       o_dead,
-  output ep_mode_e                o_mode,
-  output logic [CI_W-1:0]         o_ci,
-  output logic [W_W-1:0]          o_warm,
+  input  logic [CHAIN_CNT_W-1:0]  i_chains,
+  input  logic [SCAN_LEN_W-1:0]   i_length,
+  input  ep_mode_e                i_mode,
+  input  logic [CI_W-1:0]         i_ci,
+  input  logic [W_W-1:0]          i_warm,
   output logic [SLICE_CNT_W-1:0]  o_slices,
+  output logic                    o_cfg_index,
+  output logic                    o_cfg_write,
+  input  logic                    i_cfg_legal,
+  input  logic                    i_resize,
 
   // Bit buffers, kind order S, E, M
   output logic [2:0]              o_push,
@@ -45,8 +46,6 @@ module kd_scan_ep_parse
   output logic [MAX_CHAINS-1:0]   o_block,
 
   // Logs
-  output logic                    o_clear_logs,
-  output logic                    o_clear_count,
   output logic                    o_fmt_err,
   output logic                    o_abort_err,
   output logic                    o_read_req,
@@ -95,14 +94,7 @@ module kd_scan_ep_parse
   logic [2:0]              kinds_r;
   logic                    skip_addr_r;
   logic                    skip_addr_nxt;
-  logic [3:0]              cfg_idx_r;
-  logic                    cfg_idx_ok_r;
 
-  logic [CHAIN_CNT_W-1:0]  chains_r;
-  logic [SCAN_LEN_W-1:0]   length_r;
-  capture_mode_e           capmode_r;
-  logic [GAP_W-1:0]        gap_r;
-  logic [DEAD_W-1:0]       dead_r;
   logic [PROD_W-1:0]       prod_r;
   logic [WPK_W-1:0]        wpk_r;
   logic [PKT_LEN_W-1:0]    len1_r;
@@ -110,9 +102,6 @@ module kd_scan_ep_parse
   logic [PKT_LEN_W-1:0]    len3_r;
   logic [SETTLE_W-1:0]     settle_r;
 
-  ep_mode_e                mode_r;
-  logic [CI_W-1:0]         ci_r;
-  logic [W_W-1:0]          warm_r;
   logic [SLICE_CNT_W-1:0]  slices_r;
   logic [TCI_W-1:0]        slices_ci_r;
   logic [CWIDTHS-1:0][PKT_LEN_W-1:0] clen_r;
@@ -121,12 +110,9 @@ module kd_scan_ep_parse
   logic [1:0]              cmask_cnt_nxt;
   logic [MAX_CHAINS-1:0]   block_r;
   logic [2:0]              push_kinds;
-  logic                    mode_change;
 
   logic                    ends;
   logic                    addressed;
-  logic                    cfg_write;
-  logic                    cfg_legal;
   logic [2:0]              hdr_kinds;
   logic [PKT_LEN_W-1:0]    shift_len;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -139,14 +125,6 @@ module kd_scan_ep_parse
   assign addressed = i_flit.data[i_ep_id];
   assign hdr_kinds = {in_hdr.kind_m, in_hdr.kind_e, in_hdr.kind_s};
 
-  assign o_chains  = chains_r;
-  assign o_length  = length_r;
-  assign o_capmode = capmode_r;
-  assign o_gap     = gap_r;
-  assign o_dead    = dead_r;
-  assign o_mode    = mode_r;
-  assign o_ci      = ci_r;
-  assign o_warm    = warm_r;
   assign o_slices  = slices_r;
   assign o_block   = block_r;
   assign o_kinds   = kinds_r;
@@ -167,7 +145,7 @@ module kd_scan_ep_parse
       len2_r <= '0;
       len3_r <= '0;
     end else begin
-      prod_r <= PROD_W'(chains_r) * PROD_W'(length_r);
+      prod_r <= PROD_W'(i_chains) * PROD_W'(i_length);
       wpk_r  <= WPK_W'((prod_r + PROD_W'(DATA_W - 1)) >> 5);
       len1_r <= PKT_LEN_W'(wpk_r);
       len2_r <= PKT_LEN_W'(wpk_r) << 1;
@@ -196,8 +174,8 @@ module kd_scan_ep_parse
       slices_ci_r <= '0;
       clen_r      <= '0;
     end else begin
-      slices_r         <= SLICE_CNT_W'(length_r) + SLICE_CNT_W'(warm_r);
-      slices_ci_r      <= TCI_W'(slices_r) * TCI_W'(ci_r);
+      slices_r         <= SLICE_CNT_W'(i_length) + SLICE_CNT_W'(i_warm);
+      slices_ci_r      <= TCI_W'(slices_r) * TCI_W'(i_ci);
       clen_r[CW_S]     <= ceil_words(CSUM_W'(slices_ci_r));
       clen_r[CW_F]     <= ceil_words(CSUM_W'(slices_r) << 3);
       clen_r[CW_SF]    <= ceil_words(CSUM_W'(slices_ci_r) + (CSUM_W'(slices_r) << 3));
@@ -225,87 +203,23 @@ module kd_scan_ep_parse
   always_comb begin
     case (in_hdr.ptype)
       PKT_CONFIG:  hdr_ok = !in_hdr.length[0];
-      PKT_SHIFT:   hdr_ok = (in_hdr.length == ((mode_r == EP_MODE_COMP) ? comp_len : shift_len));
+      PKT_SHIFT:   hdr_ok = (in_hdr.length == ((i_mode == EP_MODE_COMP) ? comp_len : shift_len));
       PKT_CAPTURE: hdr_ok = (in_hdr.length == '0);
       PKT_READ:    hdr_ok = (in_hdr.length == PKT_LEN_W'(1));
       default:     hdr_ok = 1'b0;
     endcase
   end
 
-  // ===========================================================================
-  // CONFIG write decode
-  // ===========================================================================
-  always_comb begin
-    cfg_legal = 1'b0;
-    if (cfg_idx_ok_r) begin
-      case (ep_reg_e'(cfg_idx_r))
-        EP_REG_CHAINS:  cfg_legal = (i_flit.data != '0) &&
-                                    (i_flit.data <= DATA_W'(MAX_CHAINS));
-        EP_REG_LENGTH:  cfg_legal = (i_flit.data != '0) &&
-                                    ((i_flit.data & ~LENGTH_LEGAL) == '0);
-        EP_REG_CAPMODE: cfg_legal = ((i_flit.data & ~CAPMODE_LEGAL) == '0);
-        EP_REG_DEAD:    cfg_legal = ((i_flit.data & ~DEAD_LEGAL) == '0);
-        EP_REG_CTRL:    cfg_legal = ((i_flit.data & ~CTRL_LEGAL) == '0);
-        EP_REG_CONFIG:  cfg_legal = ((i_flit.data & ~CONFIG_LEGAL) == '0) &&
-                                    (i_flit.data[CONFIG_CI_LSB +: CI_W] != '0) &&
-                                    (i_flit.data[CONFIG_CI_LSB +: CI_W] <= CI_W'(CI_MAX));
-        default:        cfg_legal = 1'b0;
-      endcase
-    end
-  end
-
+  // The CHAINS, LENGTH and CONFIG writes restart the settle count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      chains_r  <= CHAIN_CNT_W'(1);
-      length_r  <= SCAN_LEN_W'(1);
-      capmode_r <= CAPMODE_STUCK_AT;
-      gap_r     <= '0;
-      dead_r    <= '0;
-      mode_r    <= ep_mode_e'(CONFIG_RESET[CONFIG_MODE_BIT]);
-      ci_r      <= CONFIG_RESET[CONFIG_CI_LSB +: CI_W];
-      warm_r    <= CONFIG_RESET[CONFIG_W_LSB +: W_W];
-      settle_r  <= '1;
-    end else begin
-      if (settle_r != '0) begin
-        settle_r <= settle_r - 1'b1;
-      end
-      if (cfg_write && cfg_legal) begin
-        case (ep_reg_e'(cfg_idx_r))
-          EP_REG_CHAINS: begin
-            chains_r <= CHAIN_CNT_W'(i_flit.data);
-            settle_r <= '1;
-          end
-          EP_REG_LENGTH: begin
-            length_r <= SCAN_LEN_W'(i_flit.data);
-            settle_r <= '1;
-          end
-          EP_REG_CAPMODE: begin
-            capmode_r <= capture_mode_e'(i_flit.data[CAPMODE_MODE_BIT]);
-            gap_r     <= i_flit.data[CAPMODE_GAP_LSB +: GAP_W];
-          end
-          EP_REG_DEAD: begin
-            dead_r <= i_flit.data[DEAD_W-1:0];
-          end
-          EP_REG_CONFIG: begin
-            mode_r   <= ep_mode_e'(i_flit.data[CONFIG_MODE_BIT]);
-            ci_r     <= i_flit.data[CONFIG_CI_LSB +: CI_W];
-            warm_r   <= i_flit.data[CONFIG_W_LSB +: W_W];
-            settle_r <= '1;
-          end
-          default: begin
-          end
-        endcase
-      end
+      settle_r <= '1;
+    end else if (i_resize) begin
+      settle_r <= '1;
+    end else if (settle_r != '0) begin
+      settle_r <= settle_r - 1'b1;
     end
   end
-
-  // A change of mode clears the logs so that no log mixes the two modes
-  assign mode_change   = cfg_write && cfg_legal && (ep_reg_e'(cfg_idx_r) == EP_REG_CONFIG) &&
-                         (i_flit.data[CONFIG_MODE_BIT] != mode_r);
-  assign o_clear_logs  = (cfg_write && cfg_legal && (ep_reg_e'(cfg_idx_r) == EP_REG_CTRL) &&
-                          i_flit.data[EP_CTRL_CLEAR_LOGS_BIT]) || mode_change;
-  assign o_clear_count = cfg_write && cfg_legal && (ep_reg_e'(cfg_idx_r) == EP_REG_CTRL) &&
-                         i_flit.data[EP_CTRL_CLEAR_COUNT_BIT];
 
   // ===========================================================================
   // Next present kind
@@ -336,7 +250,7 @@ module kd_scan_ep_parse
   // Packet state machine
   // ===========================================================================
   // A compressed SHIFT sends every slice word to the first bit buffer
-  assign push_kinds = (mode_r == EP_MODE_COMP) ? 3'b001 : kinds_r;
+  assign push_kinds = (i_mode == EP_MODE_COMP) ? 3'b001 : kinds_r;
 
   always_comb begin
     state_nxt     = state_r;
@@ -353,7 +267,8 @@ module kd_scan_ep_parse
     o_fmt_err     = 1'b0;
     o_abort_err   = 1'b0;
     o_read_req    = 1'b0;
-    cfg_write     = 1'b0;
+    o_cfg_index   = 1'b0;
+    o_cfg_write   = 1'b0;
 
     case (state_r)
       P_HDR: begin
@@ -403,7 +318,7 @@ module kd_scan_ep_parse
                   end else begin
                     kind_nxt  = first_kind(push_kinds[1:0]);
                     state_nxt = P_SHIFT;
-                    if ((mode_r == EP_MODE_COMP) && hdr_cmask_r) begin
+                    if ((i_mode == EP_MODE_COMP) && hdr_cmask_r) begin
                       cmask_cnt_nxt = 2'(CMASK_WORDS);
                     end
                   end
@@ -432,8 +347,9 @@ module kd_scan_ep_parse
 
       P_CFG_IDX: begin
         if (i_valid) begin
-          o_pop      = 1'b1;
-          remain_nxt = remain_r - 1'b1;
+          o_pop       = 1'b1;
+          o_cfg_index = 1'b1;
+          remain_nxt  = remain_r - 1'b1;
           if (i_flit.abort) begin
             o_abort_err = 1'b1;
             state_nxt   = P_HDR;
@@ -454,8 +370,8 @@ module kd_scan_ep_parse
             o_abort_err = 1'b1;
             state_nxt   = P_HDR;
           end else begin
-            cfg_write = 1'b1;
-            o_fmt_err = !cfg_legal;
+            o_cfg_write = 1'b1;
+            o_fmt_err   = !i_cfg_legal;
             if (remain_r == PKT_LEN_W'(1)) begin
               if (i_flit.last) begin
                 state_nxt = P_HDR;
@@ -550,8 +466,6 @@ module kd_scan_ep_parse
       kind_r       <= '0;
       kinds_r      <= '0;
       skip_addr_r  <= 1'b0;
-      cfg_idx_r    <= '0;
-      cfg_idx_ok_r <= 1'b0;
     end else begin
       state_r     <= state_nxt;
       remain_r    <= remain_nxt;
@@ -565,10 +479,6 @@ module kd_scan_ep_parse
         hdr_len_r     <= in_hdr.length;
         hdr_ok_r <= hdr_ok;
         kinds_r  <= hdr_kinds;
-      end
-      if (state_r == P_CFG_IDX && o_pop) begin
-        cfg_idx_r    <= i_flit.data[3:0];
-        cfg_idx_ok_r <= (i_flit.data < DATA_W'(NUM_EP_REGS));
       end
     end
   end
@@ -601,15 +511,13 @@ module kd_scan_ep_parse
     !(o_shift_start && o_cap_start));
   a_settled_len : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == P_HDR && o_pop && !ends && in_hdr.ptype == PKT_SHIFT && settle_r == '0)
-    |-> (len1_r == PKT_LEN_W'((32'(chains_r) * 32'(length_r) + 32'd31) >> 5)));
+    |-> (len1_r == PKT_LEN_W'((32'(i_chains) * 32'(i_length) + 32'd31) >> 5)));
   a_settled_comp_len : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == P_HDR && o_pop && !ends && in_hdr.ptype == PKT_SHIFT && settle_r == '0)
     |-> (clen_r[CW_SFF] ==
-         PKT_LEN_W'(((32'(length_r) + 32'(warm_r)) * (32'(ci_r) + 32'd16) + 32'd31) >> 5)));
+         PKT_LEN_W'(((32'(i_length) + 32'(i_warm)) * (32'(i_ci) + 32'd16) + 32'd31) >> 5)));
   a_cmask_in_shift : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (cmask_cnt_r != '0) |-> (state_r == P_SHIFT));
-  a_config_legal : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (ci_r != '0) && (ci_r <= CI_W'(CI_MAX)));
 `endif
 
 endmodule

@@ -124,7 +124,7 @@ module kd_scan_ep_ring
       default: begin
         out_valid = 1'b1;
         out_flit  = '{last: (idx_r == RESP_IDX_W'(RESP_WORDS - 1)), abort: 1'b0,
-                      data: send_r[idx_r[2:0]]};
+                      data: send_r[idx_r]};
         if (out_ready) begin
           idx_nxt = idx_r + 1'b1;
           if (idx_r == RESP_IDX_W'(RESP_WORDS - 1)) begin
