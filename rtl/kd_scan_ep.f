@@ -12,6 +12,8 @@ rtl/ep/kd_scan_ep_seq.sv
 rtl/ep/kd_scan_ep_decomp.sv
 rtl/ep/kd_scan_ep_compact.sv
 rtl/ep/kd_scan_ep_cmp.sv
+rtl/ep/kd_scan_ep_misr.sv
+rtl/ep/kd_scan_ep_lbist.sv
 rtl/ep/kd_scan_ep_log.sv
 rtl/ep/kd_scan_ep_ring.sv
 rtl/ep/kd_scan_ep.sv

@@ -86,6 +86,10 @@ module kd_scan_ep
   ep_mode_e                       mode;
   logic [CI_W-1:0]                ci;
   logic [W_W-1:0]                 warm;
+  logic [GEN_W-1:0]               lb_seed;
+  logic [LB_COUNT_W-1:0]          lb_count;
+  logic [MISR_W-1:0]              lb_expect;
+  logic [MAX_CHAINS-1:0]          lb_mask;
   logic [SLICE_CNT_W-1:0]         slices;
   logic [MAX_CHAINS-1:0]          block;
   logic [2:0]                     push;
@@ -102,15 +106,24 @@ module kd_scan_ep
   logic                           cfg_legal;
   logic                           resize;
   logic                           mode_change;
+  logic                           cfg_clear_logs;
   logic                           clear_logs;
   logic                           clear_count;
+  logic                           lb_start;
+  logic                           lb_continue;
+  logic                           lb_compare;
+  logic                           lb_stop;
+  logic                           cfg_busy_err;
+  logic                           parse_busy_err;
   logic                           parse_fmt_err;
   logic                           parse_abort_err;
   logic                           read_req;
+  logic                           hold_req;
   logic [DATA_W-1:0]              read_tag;
   logic                           backend_idle;
   logic                           seq_idle;
   logic                           cmp_busy;
+  logic                           lb_running;
 
   assign backend_idle = seq_idle && !cmp_busy;
 
@@ -120,6 +133,7 @@ module kd_scan_ep
     .i_ep_id        (i_ep_id),
     .i_locked       (locked_r),
     .i_backend_idle (backend_idle),
+    .i_running      (lb_running),
     .i_valid        (in_valid),
     .i_flit         (in_flit),
     .o_pop          (in_pop),
@@ -133,6 +147,7 @@ module kd_scan_ep
     .o_cfg_write    (cfg_write),
     .i_cfg_legal    (cfg_legal),
     .i_resize       (resize),
+    .i_lb_stop      (lb_stop),
     .o_push         (push),
     .o_word         (word),
     .i_room         (room),
@@ -145,13 +160,16 @@ module kd_scan_ep
     .o_block        (block),
     .o_fmt_err      (parse_fmt_err),
     .o_abort_err    (parse_abort_err),
+    .o_busy_err     (parse_busy_err),
     .o_read_req     (read_req),
+    .o_hold_req     (hold_req),
     .o_read_tag     (read_tag)
   );
 
   kd_scan_ep_cfg u_cfg (
     .i_clk         (i_clk),
     .i_rst_n       (rst_n),
+    .i_running     (lb_running),
     .i_index_take  (cfg_index),
     .i_write       (cfg_write),
     .i_data        (word),
@@ -164,10 +182,19 @@ module kd_scan_ep
     .o_mode        (mode),
     .o_ci          (ci),
     .o_warm        (warm),
+    .o_lb_seed     (lb_seed),
+    .o_lb_count    (lb_count),
+    .o_lb_expect   (lb_expect),
+    .o_lb_mask     (lb_mask),
     .o_resize      (resize),
     .o_mode_change (mode_change),
-    .o_clear_logs  (clear_logs),
-    .o_clear_count (clear_count)
+    .o_clear_logs  (cfg_clear_logs),
+    .o_clear_count (clear_count),
+    .o_lb_start    (lb_start),
+    .o_lb_continue (lb_continue),
+    .o_lb_compare  (lb_compare),
+    .o_lb_stop     (lb_stop),
+    .o_busy_err    (cfg_busy_err)
   );
 
   // ===========================================================================
@@ -206,16 +233,22 @@ module kd_scan_ep
   logic                        gen_step;
   logic [CI_MAX-1:0]           gen_inject;
   logic [MAX_CHAINS-1:0]       gen_chain;
+  logic                        gen_load;
+  logic [GEN_W-1:0]            gen_load_value;
+  logic [GEN_W-1:0]            gen_state;
 
   kd_scan_ep_decomp u_decomp (
-    .i_clk    (i_clk),
-    .i_rst_n  (rst_n),
-    .i_clear  (shift_start && (mode == EP_MODE_COMP)),
-    .i_step   (gen_step),
-    .i_ci     (ci),
-    .i_inject (gen_inject),
-    .i_chains (chains),
-    .o_chain  (gen_chain)
+    .i_clk        (i_clk),
+    .i_rst_n      (rst_n),
+    .i_clear      (shift_start && (mode == EP_MODE_COMP)),
+    .i_step       (gen_step),
+    .i_ci         (ci),
+    .i_inject     (gen_inject),
+    .i_load       (gen_load),
+    .i_load_value (gen_load_value),
+    .o_state      (gen_state),
+    .i_chains     (chains),
+    .o_chain      (gen_chain)
   );
 
   // ===========================================================================
@@ -232,6 +265,11 @@ module kd_scan_ep
   logic                         commit;
   logic                         commit_pattern;
   logic                         seq_abort_err;
+  logic                         lb_begin;
+  logic                         lb_last;
+  logic                         lb_stopping;
+  logic                         lb_load_end;
+  logic                         lb_seq_end;
 
   kd_scan_ep_seq u_seq (
     .i_clk            (i_clk),
@@ -252,6 +290,11 @@ module kd_scan_ep
     .i_cap_start      (cap_start),
     .i_pkt_end        (pkt_end),
     .i_pkt_ok         (pkt_ok),
+    .i_lb_begin       (lb_begin),
+    .i_lb_last        (lb_last),
+    .i_lb_stop        (lb_stopping),
+    .o_lb_load_end    (lb_load_end),
+    .o_lb_end         (lb_seq_end),
     .i_avail          (avail),
     .i_slice          (slice),
     .o_take           (take),
@@ -284,16 +327,14 @@ module kd_scan_ep
   assign o_scan_in  = scan_in_q & {MAX_CHAINS{!i_lock && rst_n}};
 
   // ===========================================================================
-  // Compare and logs
+  // Compare
   // ===========================================================================
   logic [MAX_CHAINS-1:0]   pend_chain_fail;
   logic [DATA_W-1:0]       pend_fail_count;
   logic                    pend_first_valid;
   logic [SCAN_LEN_W-1:0]   pend_first_slice;
   logic [CHAIN_IDX_W-1:0]  pend_first_chain;
-  logic                    snap_valid;
-  resp_words_t             snap;
-  logic                    snap_take;
+  logic [CO-1:0]           compact;
 
   kd_scan_ep_cmp u_cmp (
     .i_clk         (i_clk),
@@ -302,6 +343,9 @@ module kd_scan_ep
     .i_mode        (mode),
     .i_chains      (chains),
     .i_block       (block),
+    .i_lb_active   (lb_running),
+    .i_lb_block    (lb_mask),
+    .o_compact     (compact),
     .i_valid       (cmp_valid),
     .i_exp         (cmp_exp),
     .i_mask        (cmp_mask),
@@ -314,6 +358,73 @@ module kd_scan_ep
     .o_first_chain (pend_first_chain),
     .o_busy        (cmp_busy)
   );
+
+  // ===========================================================================
+  // Logic BIST
+  // ===========================================================================
+  logic                    misr_clear;
+  logic                    misr_enable;
+  logic [MISR_W-1:0]       misr;
+  logic                    lb_clear_logs;
+  logic                    lb_fail;
+  logic                    lb_abort_err;
+  logic                    seg_end;
+  logic [LB_ST_W-1:0]      lb_status;
+  logic [LB_TOTAL_W-1:0]   lb_total;
+
+  kd_scan_ep_lbist u_lbist (
+    .i_clk         (i_clk),
+    .i_rst_n       (rst_n),
+    .i_lock        (i_lock),
+    .i_locked      (locked_r),
+    .i_seed        (lb_seed),
+    .i_count       (lb_count),
+    .i_expect      (lb_expect),
+    .i_start       (lb_start),
+    .i_continue    (lb_continue),
+    .i_compare     (lb_compare),
+    .i_stop        (lb_stop),
+    .i_clear_logs  (cfg_clear_logs),
+    .i_busy_err    (parse_busy_err || cfg_busy_err),
+    .o_begin       (lb_begin),
+    .o_last        (lb_last),
+    .o_stop        (lb_stopping),
+    .i_load_end    (lb_load_end),
+    .i_seq_end     (lb_seq_end),
+    .i_shift       (shift_en_q),
+    .o_gen_load    (gen_load),
+    .o_gen_value   (gen_load_value),
+    .i_gen_state   (gen_state),
+    .o_misr_clear  (misr_clear),
+    .o_misr_enable (misr_enable),
+    .i_misr        (misr),
+    .o_running     (lb_running),
+    .o_clear_logs  (lb_clear_logs),
+    .o_fail        (lb_fail),
+    .o_abort_err   (lb_abort_err),
+    .o_seg_end     (seg_end),
+    .o_status      (lb_status),
+    .o_total       (lb_total)
+  );
+
+  kd_scan_ep_misr u_misr (
+    .i_clk     (i_clk),
+    .i_rst_n   (rst_n),
+    .i_clear   (misr_clear),
+    .i_enable  (misr_enable),
+    .i_compact (compact),
+    .o_misr    (misr)
+  );
+
+  // ===========================================================================
+  // Logs
+  // ===========================================================================
+  logic                    snap_valid;
+  resp_words_t             snap;
+  logic                    snap_take;
+
+  // A start clears the logs as a change of mode does
+  assign clear_logs = cfg_clear_logs || lb_clear_logs;
 
   kd_scan_ep_log #(
     .FAIL_COUNT_W (FAIL_COUNT_W)
@@ -330,9 +441,15 @@ module kd_scan_ep
     .i_clear_logs     (clear_logs),
     .i_clear_count    (clear_count),
     .i_fmt_err        (parse_fmt_err),
-    .i_abort_err      (parse_abort_err || seq_abort_err),
+    .i_abort_err      (parse_abort_err || seq_abort_err || lb_abort_err),
     .i_mode           (mode),
+    .i_lb_fail        (lb_fail),
+    .i_lb_status      (lb_status),
+    .i_lb_total       (lb_total),
+    .i_lb_misr        (misr),
+    .i_seg_end        (seg_end),
     .i_read_req       (read_req),
+    .i_hold_req       (hold_req),
     .i_read_tag       (read_tag),
     .o_snap_valid     (snap_valid),
     .o_snap           (snap),
@@ -367,6 +484,29 @@ module kd_scan_ep
     (i_valid && !o_ready) |=> (i_valid && $stable(i_flit)));
   a_mode_change_clears : assert property (@(posedge i_clk) disable iff (!rst_n)
     mode_change |-> clear_logs);
+
+  // Shifts and capture sequences at the pins during a segment. A capture
+  // sequence starts where scan enable falls.
+  int unsigned lb_shifts;
+  int unsigned lb_captures;
+  logic        scan_en_past;
+
+  always_ff @(posedge i_clk) begin
+    scan_en_past <= o_scan_en;
+    if (lb_begin) begin
+      lb_shifts   <= 0;
+      lb_captures <= 0;
+    end else if (lb_running) begin
+      lb_shifts   <= lb_shifts + 32'(o_shift_en);
+      lb_captures <= lb_captures + 32'(scan_en_past && !o_scan_en);
+    end
+  end
+
+  a_lb_segment_counts : assert property (@(posedge i_clk) disable iff (!rst_n)
+    (seg_end && lb_status[LB_ST_DONE_BIT]) |->
+    ((lb_shifts == (32'(lb_count) + 1) * 32'(length)) && (lb_captures == 32'(lb_count))));
+  a_lb_no_shift_locked : assert property (@(posedge i_clk) disable iff (!rst_n)
+    (lb_running && i_lock) |-> !o_shift_en);
 `endif
 
 endmodule

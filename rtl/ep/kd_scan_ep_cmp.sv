@@ -15,6 +15,11 @@ module kd_scan_ep_cmp
   input  logic [CHAIN_CNT_W-1:0]  i_chains,
   input  logic [MAX_CHAINS-1:0]   i_block,
 
+  // Logic BIST takes the compactor with its session mask
+  input  logic                    i_lb_active,
+  input  logic [MAX_CHAINS-1:0]   i_lb_block,
+  output logic [CO-1:0]           o_compact,
+
   // Shift stage, sampled at the shift edge
   input  logic                    i_valid,
   input  logic [MAX_CHAINS-1:0]   i_exp,
@@ -88,14 +93,15 @@ module kd_scan_ep_cmp
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
     .i_chains  (i_chains),
-    .i_block   (i_block),
+    .i_block   (i_lb_active ? i_lb_block : i_block),
     .i_valid   (unl_valid_r && comp),
     .i_unload  (unl_r),
     .o_valid   (cpt_valid),
     .o_compact (cpt_bits)
   );
 
-  assign cpt_diff = (cpt_bits ^ cpt_exp_r) & cpt_mask_r;
+  assign cpt_diff  = (cpt_bits ^ cpt_exp_r) & cpt_mask_r;
+  assign o_compact = cpt_bits;
 
   always_ff @(posedge i_clk) begin
     cpt_exp_r   <= unl_exp_r[CO-1:0];
@@ -218,6 +224,8 @@ module kd_scan_ep_cmp
     (comp && diff_valid_r) |-> (diff_r[MAX_CHAINS-1:CO] == '0));
   a_comp_no_bypass : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(cpt_valid && !comp));
+  a_lb_no_compare : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_lb_active |-> !(i_valid || unl_valid_r || cpt_valid));
 `endif
 
 endmodule

@@ -15,6 +15,11 @@ module kd_scan_ep_decomp
   input  logic [CI_W-1:0]         i_ci,
   input  logic [CI_MAX-1:0]       i_inject,
 
+  // Parallel load and state, logic BIST only
+  input  logic                    i_load,
+  input  logic [GEN_W-1:0]        i_load_value,
+  output logic [GEN_W-1:0]        o_state,
+
   // Chain outputs, chains at or above i_chains held at zero
   input  logic [CHAIN_CNT_W-1:0]  i_chains,
   output logic [MAX_CHAINS-1:0]   o_chain
@@ -47,12 +52,15 @@ module kd_scan_ep_decomp
   end
 
   assign gen_nxt = i_step ? advance : gen_r;
+  assign o_state = gen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gen_r <= '0;
     end else if (i_clear) begin
       gen_r <= '0;
+    end else if (i_load) begin
+      gen_r <= i_load_value;
     end else begin
       gen_r <= gen_nxt;
     end
@@ -75,11 +83,17 @@ module kd_scan_ep_decomp
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_hold_unstepped : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (!i_step && !i_clear) |=> (gen_r == $past(gen_r)));
+    (!i_step && !i_clear && !i_load) |=> (gen_r == $past(gen_r)));
   a_clear_zero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_clear |=> (gen_r == '0));
   a_clear_not_step : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_clear && i_step));
+  a_load_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_load |-> !(i_clear || i_step));
+  a_load_nonzero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_load |-> (i_load_value != '0));
+  a_load_taken : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_load |=> (gen_r == $past(i_load_value)));
   a_high_chains_zero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_chain & ~chain_en) == '0);
   a_ci_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)

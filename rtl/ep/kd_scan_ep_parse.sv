@@ -11,6 +11,7 @@ module kd_scan_ep_parse
   input  logic [EP_ID_W-1:0]      i_ep_id,
   input  logic                    i_locked,
   input  logic                    i_backend_idle,
+  input  logic                    i_running,
 
   // Input FIFO head
   input  logic                    i_valid,
@@ -28,6 +29,7 @@ module kd_scan_ep_parse
   output logic                    o_cfg_write,
   input  logic                    i_cfg_legal,
   input  logic                    i_resize,
+  input  logic                    i_lb_stop,
 
   // Bit buffers, kind order S, E, M
   output logic [2:0]              o_push,
@@ -48,7 +50,9 @@ module kd_scan_ep_parse
   // Logs
   output logic                    o_fmt_err,
   output logic                    o_abort_err,
+  output logic                    o_busy_err,
   output logic                    o_read_req,
+  output logic                    o_hold_req,
   output logic [DATA_W-1:0]       o_read_tag
 );
 
@@ -94,6 +98,9 @@ module kd_scan_ep_parse
   logic [2:0]              kinds_r;
   logic                    skip_addr_r;
   logic                    skip_addr_nxt;
+  logic                    stop_wait_r;
+  logic                    hold;
+  logic                    valid;
 
   logic [PROD_W-1:0]       prod_r;
   logic [WPK_W-1:0]        wpk_r;
@@ -110,6 +117,7 @@ module kd_scan_ep_parse
   logic [1:0]              cmask_cnt_nxt;
   logic [MAX_CHAINS-1:0]   block_r;
   logic [2:0]              push_kinds;
+  logic                    busy_type;
 
   logic                    ends;
   logic                    addressed;
@@ -252,6 +260,11 @@ module kd_scan_ep_parse
   // A compressed SHIFT sends every slice word to the first bit buffer
   assign push_kinds = (i_mode == EP_MODE_COMP) ? 3'b001 : kinds_r;
 
+  // After a stop pair the parser takes nothing until the segment has ended
+  assign hold      = stop_wait_r && i_running;
+  assign valid     = i_valid && !hold;
+  assign busy_type = (hdr_type_r == PKT_SHIFT) || (hdr_type_r == PKT_CAPTURE);
+
   always_comb begin
     state_nxt     = state_r;
     remain_nxt    = remain_r;
@@ -266,13 +279,17 @@ module kd_scan_ep_parse
     o_pkt_ok      = 1'b0;
     o_fmt_err     = 1'b0;
     o_abort_err   = 1'b0;
+    o_busy_err    = 1'b0;
     o_read_req    = 1'b0;
+    o_hold_req    = 1'b0;
     o_cfg_index   = 1'b0;
     o_cfg_write   = 1'b0;
 
     case (state_r)
+      // A running segment keeps the sequencer busy, and the packets it meets
+      // are consumed without effect, so their headers are taken at once.
       P_HDR: begin
-        if (i_valid && i_backend_idle && (settle_r == '0)) begin
+        if (valid && (i_running || (i_backend_idle && (settle_r == '0)))) begin
           o_pop = 1'b1;
           if (!ends) begin
             state_nxt = P_MASK;
@@ -281,13 +298,16 @@ module kd_scan_ep_parse
       end
 
       P_MASK: begin
-        if (i_valid) begin
+        if (valid) begin
           o_pop         = 1'b1;
           remain_nxt    = hdr_len_r;
           skip_addr_nxt = addressed;
           state_nxt     = ends ? P_HDR : P_SKIP;
           if (!addressed) begin
             // Consumed silently
+          end else if (i_running && busy_type) begin
+            o_busy_err  = 1'b1;
+            o_abort_err = i_flit.abort;
           end else if (i_flit.abort) begin
             o_abort_err = 1'b1;
           end else if (!hdr_ok_r) begin
@@ -346,7 +366,7 @@ module kd_scan_ep_parse
       end
 
       P_CFG_IDX: begin
-        if (i_valid) begin
+        if (valid) begin
           o_pop       = 1'b1;
           o_cfg_index = 1'b1;
           remain_nxt  = remain_r - 1'b1;
@@ -363,7 +383,7 @@ module kd_scan_ep_parse
       end
 
       P_CFG_DATA: begin
-        if (i_valid) begin
+        if (valid) begin
           o_pop      = 1'b1;
           remain_nxt = remain_r - 1'b1;
           if (i_flit.abort) begin
@@ -422,13 +442,14 @@ module kd_scan_ep_parse
       end
 
       P_READ: begin
-        if (i_valid) begin
+        if (valid) begin
           o_pop     = 1'b1;
           state_nxt = ends ? P_HDR : P_SKIP;
           if (i_flit.abort) begin
             o_abort_err = 1'b1;
           end else if (i_flit.last) begin
-            o_read_req = 1'b1;
+            o_read_req = !i_running;
+            o_hold_req = i_running;
           end else begin
             o_fmt_err = 1'b1;
           end
@@ -436,7 +457,7 @@ module kd_scan_ep_parse
       end
 
       default: begin
-        if (i_valid) begin
+        if (valid) begin
           o_pop       = 1'b1;
           o_abort_err = i_flit.abort && skip_addr_r;
           if (ends) begin
@@ -466,12 +487,18 @@ module kd_scan_ep_parse
       kind_r       <= '0;
       kinds_r      <= '0;
       skip_addr_r  <= 1'b0;
+      stop_wait_r  <= 1'b0;
     end else begin
       state_r     <= state_nxt;
       remain_r    <= remain_nxt;
       cmask_cnt_r <= cmask_cnt_nxt;
       kind_r      <= kind_nxt;
       skip_addr_r <= skip_addr_nxt;
+      if (i_lb_stop) begin
+        stop_wait_r <= 1'b1;
+      end else if (!i_running) begin
+        stop_wait_r <= 1'b0;
+      end
       if (state_r == P_HDR && o_pop) begin
         hdr_type_r    <= in_hdr.ptype;
         hdr_capture_r <= in_hdr.capture;
@@ -518,6 +545,12 @@ module kd_scan_ep_parse
          PKT_LEN_W'(((32'(i_length) + 32'(i_warm)) * (32'(i_ci) + 32'd16) + 32'd31) >> 5)));
   a_cmask_in_shift : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (cmask_cnt_r != '0) |-> (state_r == P_SHIFT));
+  a_busy_full_rate : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_running && !hold && i_valid) |-> o_pop);
+  a_no_start_in_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_running |-> !(o_shift_start || o_cap_start || o_read_req));
+  a_hold_only_in_segment : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hold_req |-> i_running);
 `endif
 
 endmodule

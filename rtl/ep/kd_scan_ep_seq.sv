@@ -29,6 +29,13 @@ module kd_scan_ep_seq
   input  logic                    i_pkt_end,
   input  logic                    i_pkt_ok,
 
+  // Logic BIST segment
+  input  logic                    i_lb_begin,
+  input  logic                    i_lb_last,
+  input  logic                    i_lb_stop,
+  output logic                    o_lb_load_end,
+  output logic                    o_lb_end,
+
   // Bit buffers, kind order S, E, M
   input  logic [2:0]              i_avail,
   input  logic [2:0][MAX_CHAINS-1:0] i_slice,
@@ -36,7 +43,7 @@ module kd_scan_ep_seq
   output logic                    o_flush,
   output logic [SLICE_W_W-1:0]    o_slice_width,
 
-  // Generator, compressed mode
+  // Generator, compressed mode and logic BIST
   output logic                    o_gen_step,
   output logic [CI_MAX-1:0]       o_gen_inject,
   input  logic [MAX_CHAINS-1:0]   i_gen_chain,
@@ -61,11 +68,12 @@ module kd_scan_ep_seq
   output logic                    o_idle
 );
 
-  typedef enum logic [1:0] {
-    S_IDLE  = 2'd0,
-    S_SHIFT = 2'd1,
-    S_DRAIN = 2'd2,
-    S_CAP   = 2'd3
+  typedef enum logic [2:0] {
+    S_IDLE  = 3'd0,
+    S_SHIFT = 3'd1,
+    S_DRAIN = 3'd2,
+    S_CAP   = 3'd3,
+    S_LB    = 3'd4
   } sstate_e;
 
   localparam int unsigned CAP_CNT_W = 10;
@@ -108,6 +116,11 @@ module kd_scan_ep_seq
   logic [SLICE_MAX_W-1:0]  comp_slice;
   logic [CO-1:0]           exp_field;
   logic [CO-1:0]           mask_field;
+
+  logic                    lb_r;
+  logic                    lb_nxt;
+  logic                    lb_fire;
+  logic                    lb_load_end;
 
   logic                    take;
   logic                    fire;
@@ -156,7 +169,7 @@ module kd_scan_ep_seq
   assign comp_slice   = i_slice[KIND_S][SLICE_MAX_W-1:0];
   assign exp_field    = CO'(comp_slice >> exp_off_r);
   assign mask_field   = kinds_r[KIND_M] ? CO'(comp_slice >> mask_off_r) : '1;
-  assign o_gen_inject = kinds_r[KIND_S] ? comp_slice[CI_MAX-1:0] : '0;
+  assign o_gen_inject = (kinds_r[KIND_S] && !lb_r) ? comp_slice[CI_MAX-1:0] : '0;
 
   // ===========================================================================
   // Shift decision
@@ -171,14 +184,25 @@ module kd_scan_ep_seq
                          !(i_pkt_end && !i_pkt_ok) && !(seen_r && !ok_r);
   assign fire          = take && !warm;
   assign o_take        = take ? need_r : '0;
-  assign o_gen_step    = take && comp_r;
+  assign o_gen_step    = (take && comp_r) || lb_fire;
   assign o_slice_width = width_r;
+
+  // ===========================================================================
+  // Logic BIST load
+  // ===========================================================================
+  // One shift a cycle from the generator, no bit buffer. The cycle with
+  // slice_r at L is the load's last shift, which goes straight to capture.
+  assign lb_load_end   = (state_r == S_LB) && (slice_r == {1'b0, i_length});
+  assign lb_fire       = (state_r == S_LB) && !lb_load_end && !i_locked && !i_lb_stop;
+  assign o_lb_load_end = lb_load_end;
+  assign o_lb_end      = lb_r && !lb_nxt;
 
   always_comb begin
     state_nxt        = state_r;
     seen_nxt         = seen_r;
     ok_nxt           = ok_r;
     slice_nxt        = slice_r;
+    lb_nxt           = lb_r;
     cap_cnt_nxt      = cap_cnt_r;
     scan_en_nxt      = scan_en_r;
     cap_en_nxt       = 1'b0;
@@ -202,6 +226,30 @@ module kd_scan_ep_seq
           cap_cnt_nxt = '0;
           scan_en_nxt = 1'b0;
           cap_en_nxt  = (cap_first == '0);
+        end else if (i_lb_begin) begin
+          state_nxt   = S_LB;
+          slice_nxt   = '0;
+          lb_nxt      = 1'b1;
+          scan_en_nxt = 1'b1;
+        end
+      end
+
+      S_LB: begin
+        if (lb_fire) begin
+          slice_nxt = slice_r + 1'b1;
+        end
+        if (i_locked) begin
+          scan_en_nxt = 1'b0;
+          lb_nxt      = 1'b0;
+          state_nxt   = S_IDLE;
+        end else if (lb_load_end && !i_lb_last && !i_lb_stop) begin
+          state_nxt   = S_CAP;
+          cap_cnt_nxt = '0;
+          scan_en_nxt = 1'b0;
+          cap_en_nxt  = (cap_first == '0);
+        end else if (lb_load_end || i_lb_stop) begin
+          lb_nxt    = 1'b0;
+          state_nxt = S_IDLE;
         end
       end
 
@@ -256,10 +304,17 @@ module kd_scan_ep_seq
         if (i_locked) begin
           o_abort_err = 1'b1;
           scan_en_nxt = 1'b0;
+          lb_nxt      = 1'b0;
           state_nxt   = S_IDLE;
         end else if (cap_cnt_r == cap_last) begin
           scan_en_nxt = 1'b1;
           state_nxt   = S_IDLE;
+          if (lb_r && !i_lb_stop) begin
+            slice_nxt = '0;
+            state_nxt = S_LB;
+          end else begin
+            lb_nxt = 1'b0;
+          end
         end else begin
           cap_cnt_nxt = cap_cnt_r + 1'b1;
           cap_en_nxt  = cap_pulse(cap_cnt_nxt, cap_first, cap_second,
@@ -279,6 +334,7 @@ module kd_scan_ep_seq
       exp_off_r  <= '0;
       mask_off_r <= '0;
       capture_r  <= 1'b0;
+      lb_r       <= 1'b0;
       seen_r     <= 1'b0;
       ok_r       <= 1'b0;
       slice_r    <= '0;
@@ -293,12 +349,15 @@ module kd_scan_ep_seq
       seen_r      <= seen_nxt;
       ok_r        <= ok_nxt;
       slice_r     <= slice_nxt;
+      lb_r        <= lb_nxt;
       cap_cnt_r   <= cap_cnt_nxt;
       scan_en_r   <= scan_en_nxt;
       cap_en_r    <= cap_en_nxt;
-      shift_en_r  <= fire;
+      shift_en_r  <= fire || lb_fire;
       cmp_valid_r <= fire && kinds_r[KIND_E];
-      if (!fire) begin
+      if (lb_fire) begin
+        scan_in_r <= i_gen_chain;
+      end else if (!fire) begin
         scan_in_r <= '0;
       end else if (comp_r) begin
         scan_in_r <= i_gen_chain;
@@ -366,6 +425,16 @@ module kd_scan_ep_seq
     comp_r |-> (width_r <= SLICE_W_W'(SLICE_MAX_W)));
   a_comp_one_buffer : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     comp_r |-> (o_take[2:1] == '0));
+  a_no_shift_locked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_locked |-> !(take || lb_fire));
+  a_lb_state : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_LB) |-> lb_r);
+  a_lb_no_buffer : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lb_r |-> ((o_take == '0) && !cmp_valid_r));
+  a_lb_begin_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_lb_begin |-> ((state_r == S_IDLE) && !lb_r && !i_locked));
+  a_lb_load_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == S_LB) |-> (slice_r <= {1'b0, i_length}));
 `endif
 
 endmodule
