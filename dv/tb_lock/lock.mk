@@ -18,7 +18,7 @@ LOCK_DV     := dv/ref/kd_ref_pkg.sv dv/ref/kd_fuse_ref_pkg.sv dv/tb/kd_asm_pkg.s
                dv/models/kd_efuse_model.sv dv/tb/kd_apb_bfm.sv dv/tb/kd_jtag_bfm.sv \
                dv/tb/kd_bsr_model.sv dv/tb/kd_quad_harness.sv dv/tb_lock/kd_lock_sram.sv \
                dv/tb_lock/kd_lock_core.sv dv/tb_lock/kd_lock_checker.sv dv/tb_lock/kd_tb_lock.sv \
-               $(call kd_cov_src,$(COV_TOP_BINDS) $(COV_COLLAR_BINDS) kd_cov_ep.sv)
+               $(call kd_cov_src,$(COV_TOP_BINDS) $(COV_COLLAR_BINDS) kd_cov_ep.sv kd_cov_ep_lbist.sv)
 # Library directories find a module a file list does not name yet
 LOCK_YDIRS  := $(addprefix -y ,$(sort $(dir $(wildcard rtl/*/*.sv))))
 LOCK_FLAGS  := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \

@@ -27,7 +27,7 @@ SCAN_DV    := dv/ref/kd_ref_pkg.sv dv/ref/kd_comp_ref_pkg.sv dv/tb/kd_asm_pkg.sv
               dv/tb/kd_jtag_bfm.sv dv/tb/kd_quad_harness.sv dv/models/kd_efuse_model.sv \
               dv/tb_scan/kd_scan_ref_pkg.sv dv/tb_scan/kd_axi_mem_bfm.sv \
               dv/tb_scan/kd_scan_core_model.sv dv/tb_scan/kd_link_throttle.sv \
-              dv/tb_scan/kd_scan_tb.sv $(call kd_cov_src,$(COV_TOP_BINDS) kd_cov_ep.sv)
+              dv/tb_scan/kd_scan_tb.sv $(call kd_cov_src,$(COV_TOP_BINDS) kd_cov_ep.sv kd_cov_ep_lbist.sv)
 SCAN_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
               -Wno-style -Wno-MULTIDRIVEN -O2 --x-assign unique --x-initial unique \
               -MAKEFLAGS "OPT_SLOW=-O0 OPT_GLOBAL=-O0 OPT_FAST=-O0" --output-groups 8 \

@@ -71,19 +71,19 @@ $(FAR_ROUTER_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_RT_RTL) $(FAR_TB_PKG) dv/unit/
 	  > $(FAR_BUILD)/build_router.log 2>&1 || { tail -30 $(FAR_BUILD)/build_router.log; exit 1; }
 
 $(FAR_EP_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_EP_RTL) $(FAR_EP_TB) dv/unit/far/tb_kd_scan_ep.sv \
-               $(call kd_cov_src,kd_cov_ep.sv) $(FAR_EP_INC)
+               $(call kd_cov_src,kd_cov_ep.sv kd_cov_ep_lbist.sv) $(FAR_EP_INC)
 	@mkdir -p $(FAR_BUILD)
 	$(call far_ep_build,ep,tb_kd_scan_ep)
 
 # The saturation case runs a few thousand cycles, so its own build of the
 # bench is compiled without optimization
 $(FAR_SAT_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_EP_RTL) $(FAR_EP_TB) dv/unit/far/tb_kd_scan_ep.sv \
-                $(call kd_cov_src,kd_cov_ep.sv) $(FAR_EP_INC)
+                $(call kd_cov_src,kd_cov_ep.sv kd_cov_ep_lbist.sv) $(FAR_EP_INC)
 	@mkdir -p $(FAR_BUILD)
 	$(call far_ep_build,ep_sat,tb_kd_scan_ep,+define+KD_FAIL_COUNT_W=$(FAR_SAT_W) \
 	  -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
 
 $(FAR_COMP_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_EP_RTL) $(FAR_EP_TB) dv/unit/far/tb_kd_scan_ep_comp.sv \
-                 $(call kd_cov_src,kd_cov_ep.sv kd_cov_ep_unknown.sv) $(FAR_EP_INC)
+                 $(call kd_cov_src,kd_cov_ep.sv kd_cov_ep_lbist.sv kd_cov_ep_unknown.sv) $(FAR_EP_INC)
 	@mkdir -p $(FAR_BUILD)
 	$(call far_ep_build,ep_comp,tb_kd_scan_ep_comp)
