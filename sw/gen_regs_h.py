@@ -2,9 +2,11 @@
 # =============================================================================
 # gen_regs_h.py : writes sw/kd_regs.h from the register offsets in rtl/pkg
 # =============================================================================
-"""Reads the block bases (reg_block_e), the interrupt causes (irq_cause_e)
-and every `localparam logic [REG_OFFSET_W-1:0] NAME = 8'hXX;` of the RTL
-packages and writes the C register header. Run from the repository root."""
+"""Reads the block bases (reg_block_e), the interrupt causes (irq_cause_e),
+every `localparam logic [REG_OFFSET_W-1:0] NAME = 8'hXX;`, the endpoint
+CONFIG indices (ep_reg_e), the response words (resp_word_e) and the
+endpoint control and status bit numbers of the RTL packages, and writes the
+C register header. Run from the repository root."""
 import re
 import sys
 from pathlib import Path
@@ -12,6 +14,21 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 PREFIX_BLOCK = {"GLB": "GLOBAL", "PROC": "PROC", "FETCH": "FETCH", "NET": "NET",
                 "MB": "MBIST0", "FUSE": "FUSE", "ICT": "ICT"}
+
+
+# Bit numbers and field widths of the endpoint CONFIG words and of the answer
+BIT_PREFIXES = ("EP_CTRL_", "LB_CTRL_", "LB_ST_", "RESP_ST_")
+
+
+def enum_members(text, name):
+    """Members of `typedef enum ... { ... } name;` as (name, value) pairs."""
+    body = re.search(r"typedef enum[^{]*\{([^}]*)\}\s*" + name + r"\s*;", text)
+    if body is None:
+        sys.exit(f"no enum {name} in rtl/pkg")
+    members = []
+    for member, base, value in re.findall(r"(\w+)\s*=\s*\d*'([hdb])([0-9A-Fa-f_]+)", body.group(1)):
+        members.append((member, int(value.replace("_", ""), {"h": 16, "d": 10, "b": 2}[base])))
+    return members
 
 
 def main():
@@ -39,6 +56,24 @@ def main():
     out += ["", "/* Interrupt causes, bit numbers in IRQ_STATUS and IRQ_ENABLE */"]
     for name, value in irqs:
         out.append(f"#define KD_IRQ_{name} {value}u")
+    out += ["", "/* Endpoint CONFIG register indices, the first word of each CONFIG pair */"]
+    for name, value in enum_members(text, "ep_reg_e"):
+        out.append(f"#define KD_{name} 0x{value:X}u")
+    out += ["", "/* Endpoint CTRL and LB_CTRL bits, answer STATUS and LB_STATUS bits and widths */"]
+    params = re.findall(r"localparam int unsigned\s+(\w+)\s*=\s*(\d+)\s*;", text)
+    for prefix in BIT_PREFIXES:
+        bits = [(name, value) for name, value in params if name.startswith(prefix)]
+        if not bits:
+            sys.exit(f"no {prefix} bit numbers in rtl/pkg")
+        for name, value in bits:
+            out.append(f"#define KD_{name} {value}u")
+    out += ["", "/* Response words after the header flit */"]
+    words = re.search(r"localparam int unsigned\s+RESP_WORDS\s*=\s*(\d+)\s*;", text)
+    if words is None:
+        sys.exit("no RESP_WORDS in rtl/pkg")
+    out.append(f"#define KD_RESP_WORDS {words.group(1)}u")
+    for name, value in enum_members(text, "resp_word_e"):
+        out.append(f"#define KD_{name} {value}u")
     out += ["", "#endif", ""]
     (ROOT / "sw" / "kd_regs.h").write_text("\n".join(out))
 

@@ -116,4 +116,55 @@
 #define KD_IRQ_FUSE_PROGRAM 13u
 #define KD_IRQ_ICT_DONE 14u
 
+/* Endpoint CONFIG register indices, the first word of each CONFIG pair */
+#define KD_EP_REG_CHAINS 0x0u
+#define KD_EP_REG_LENGTH 0x1u
+#define KD_EP_REG_CAPMODE 0x2u
+#define KD_EP_REG_DEAD 0x3u
+#define KD_EP_REG_CTRL 0x4u
+#define KD_EP_REG_CONFIG 0x5u
+#define KD_EP_REG_LB_SEED 0x6u
+#define KD_EP_REG_LB_COUNT 0x7u
+#define KD_EP_REG_LB_EXPECT 0x8u
+#define KD_EP_REG_LB_MASK_LO 0x9u
+#define KD_EP_REG_LB_MASK_HI 0xAu
+#define KD_EP_REG_LB_CTRL 0xBu
+
+/* Endpoint CTRL and LB_CTRL bits, answer STATUS and LB_STATUS bits and widths */
+#define KD_EP_CTRL_W 2u
+#define KD_EP_CTRL_CLEAR_LOGS_BIT 0u
+#define KD_EP_CTRL_CLEAR_COUNT_BIT 1u
+#define KD_LB_CTRL_START_BIT 0u
+#define KD_LB_CTRL_CONTINUE_BIT 1u
+#define KD_LB_CTRL_COMPARE_BIT 2u
+#define KD_LB_CTRL_STOP_BIT 3u
+#define KD_LB_ST_DONE_BIT 0u
+#define KD_LB_ST_ABORTED_BIT 1u
+#define KD_LB_ST_PASS_BIT 2u
+#define KD_LB_ST_FAIL_BIT 3u
+#define KD_LB_ST_REFUSED_BIT 4u
+#define KD_LB_ST_BUSY_BIT 5u
+#define KD_LB_ST_CONT_BIT 6u
+#define KD_LB_ST_W 7u
+#define KD_RESP_ST_COMP_BIT 3u
+#define KD_RESP_ST_FAIL_BIT 0u
+#define KD_RESP_ST_FORMAT_BIT 1u
+#define KD_RESP_ST_ABORT_BIT 2u
+#define KD_RESP_ST_MERGE_LSB 8u
+#define KD_RESP_ST_MERGE_W 8u
+
+/* Response words after the header flit */
+#define KD_RESP_WORDS 11u
+#define KD_RESP_TAG 0u
+#define KD_RESP_STATUS 1u
+#define KD_RESP_PATTERNS 2u
+#define KD_RESP_FIRST_PAT 3u
+#define KD_RESP_FIRST_LOC 4u
+#define KD_RESP_FAIL_COUNT 5u
+#define KD_RESP_CHAIN_LO 6u
+#define KD_RESP_CHAIN_HI 7u
+#define KD_RESP_LB_STATUS 8u
+#define KD_RESP_LB_PATTERNS 9u
+#define KD_RESP_LB_MISR 10u
+
 #endif

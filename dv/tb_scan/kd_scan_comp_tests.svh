@@ -276,7 +276,7 @@
 
   function automatic logic [NUM_EPS-1:0] failing_eps();
     logic [NUM_EPS-1:0] f = '0;
-    for (int e = 0; e < NUM_EPS; e++) f[e] = refs[e].chain_fail != 0;
+    for (int e = 0; e < NUM_EPS; e++) f[e] = refs[e].any_fail();
     return f;
   endfunction
 

@@ -216,6 +216,15 @@ package kd_scan_ref_pkg;
     bit          fmt_err;
     bit          abort_err;
     int unsigned merges;
+    // Logic BIST registers, status, pattern total, MISR and the LBIST fail
+    word_t       lb_seed;
+    int unsigned lb_count;
+    word_t       lb_expect;
+    slice_t      lb_mask;
+    logic [LB_ST_W-1:0] lb_status;
+    word_t       lb_total;
+    word_t       lb_misr;
+    bit          lb_fail;
     // Compressed mode and the unknown flags of the core mirror
     bit          comp;
     int unsigned ci;
@@ -245,6 +254,7 @@ package kd_scan_ref_pkg;
       warm        = 0;
       clear_logs();
       patterns    = 0;
+      lb_reset();
       cap_states.delete();
       cap_xms.delete();
       cap_lens.delete();
@@ -266,6 +276,34 @@ package kd_scan_ref_pkg;
       fmt_err     = 1'b0;
       abort_err   = 1'b0;
       merges      = 0;
+      lb_fail     = 1'b0;
+      lb_status[LB_ST_BUSY_BIT:0] = '0;
+    endfunction
+
+    function void lb_reset();
+      lb_seed   = '0;
+      lb_count  = 0;
+      lb_expect = '0;
+      lb_mask   = '0;
+      lb_status = '0;
+      lb_total  = '0;
+      lb_misr   = '0;
+      lb_fail   = 1'b0;
+    endfunction
+
+    // Exactly one of start, continue and stop; compare only with a start or
+    // continue
+    function bit lb_ctrl_legal(input word_t data);
+      if ((data & ~32'h0000_000F) != 0) return 1'b0;
+      if ($countones(data[LB_CTRL_STOP_BIT:LB_CTRL_START_BIT] & 4'b1011) != 1) return 1'b0;
+      if (data[LB_CTRL_COMPARE_BIT] && data[LB_CTRL_STOP_BIT]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Segments are run by the LBIST tests through their own model
+    virtual function void lb_control(input word_t data);
+      if (data[LB_CTRL_START_BIT] || data[LB_CTRL_CONTINUE_BIT])
+        ref_error("LBIST segment started outside the LBIST model");
     endfunction
 
     // Core chains of the given length, all flops zero
@@ -277,6 +315,11 @@ package kd_scan_ref_pkg;
       foreach (xm[p]) xm[p] = '0;
       known       = 1'b1;
       shifts_done = 0;
+    endfunction
+
+    // STATUS bit 0 of an answer
+    function bit any_fail();
+      return (chain_fail != 0) || lb_fail;
     endfunction
 
     function bit addressed(input logic [NUM_EPS-1:0] mask);
@@ -316,6 +359,18 @@ package kd_scan_ref_pkg;
             if (data[EP_CTRL_CLEAR_LOGS_BIT]) clear_logs();
             if (data[EP_CTRL_CLEAR_COUNT_BIT]) patterns = 0;
           end
+        end
+        32'(EP_REG_LB_SEED):    lb_seed   = data;
+        32'(EP_REG_LB_COUNT): begin
+          if ((data & ~32'h0000_FFFF) == 0) lb_count = data;
+          else fmt_err = 1'b1;
+        end
+        32'(EP_REG_LB_EXPECT):  lb_expect = data;
+        32'(EP_REG_LB_MASK_LO): lb_mask[31:0]  = data;
+        32'(EP_REG_LB_MASK_HI): lb_mask[63:32] = data;
+        32'(EP_REG_LB_CTRL): begin
+          if (lb_ctrl_legal(data)) lb_control(data);
+          else fmt_err = 1'b1;
         end
         default: fmt_err = 1'b1;
       endcase
@@ -567,13 +622,16 @@ package kd_scan_ref_pkg;
       resp_t r;
       if (!addressed(mask)) return;
       r[RESP_TAG]        = tag;
-      r[RESP_STATUS]     = {16'h0, 8'(merges), 4'h0, comp, abort_err, fmt_err, (chain_fail != 0)};
+      r[RESP_STATUS]     = {16'h0, 8'(merges), 4'h0, comp, abort_err, fmt_err, any_fail()};
       r[RESP_PATTERNS]   = patterns;
       r[RESP_FIRST_PAT]  = first_valid ? first_pat : 0;
       r[RESP_FIRST_LOC]  = first_valid ? {1'b1, 9'h0, 6'(first_chain), 16'(first_slice)} : 0;
       r[RESP_FAIL_COUNT] = fail_count;
       r[RESP_CHAIN_LO]   = chain_fail[31:0];
       r[RESP_CHAIN_HI]   = chain_fail[63:32];
+      r[RESP_LB_STATUS]  = 32'(lb_status);
+      r[RESP_LB_PATTERNS] = lb_total;
+      r[RESP_LB_MISR]    = lb_misr;
       answers.push_back(r);
     endfunction
   endclass
@@ -633,6 +691,9 @@ package kd_scan_ref_pkg;
       5: return "FAIL_COUNT";
       6: return "CHAIN_LO";
       7: return "CHAIN_HI";
+      8: return "LB_STATUS";
+      9: return "LB_PATTERNS";
+      10: return "LB_MISR";
       default: return "?";
     endcase
   endfunction

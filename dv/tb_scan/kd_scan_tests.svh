@@ -469,7 +469,7 @@
     fails = '0;
     for (int e = 0; e < NUM_EPS; e++) begin
       refs[e].do_read(mask, v + 1);
-      if (mask[e] && refs[e].chain_fail != 0) fails[e] = 1'b1;
+      if (mask[e] && refs[e].any_fail()) fails[e] = 1'b1;
     end
     apb_wr(ra(BLOCK_PROC, PROC_GPR0 + 8'd24), mask);
     apb_wr(ra(BLOCK_PROC, PROC_GPR0 + 8'd28), SYNC_WAIT);
@@ -911,7 +911,7 @@
     fails = '0;
     for (int e = 0; e < NUM_EPS; e++) begin
       refs[e].do_read('1, v + 1);
-      if (refs[e].chain_fail != 0) fails[e] = 1'b1;
+      if (refs[e].any_fail()) fails[e] = 1'b1;
     end
     check(fails != 0 && fails != '1, $sformatf("some endpoints fail, not all: 0x%08h", fails));
     apb_wr(ra(BLOCK_PROC, PROC_GPR0 + 8'd24), 32'hFFFF_FFFF);
@@ -971,7 +971,7 @@
     check_links(ops.size(), -1);
     apply_ops(ops.size(), -1);
     fails = '0;
-    for (int e = 0; e < 16; e++) if (refs[e].chain_fail != 0) fails[e] = 1'b1;
+    for (int e = 0; e < 16; e++) if (refs[e].any_fail()) fails[e] = 1'b1;
     check(fails != 0, "defects make the last pattern fail");
     apb_rd(ra(BLOCK_PROC, PROC_FLAGS), v);
     check_eq(v[0], fails != 0, "NSYNC flag after the last descriptor");

@@ -1167,7 +1167,7 @@ module tb_kd_net_hub;
       $display("sink race: %0d good packets, %0d read, %0d dropped", good, got_pkts, d);
     end
 
-    // Phase C: a broadcast READ fits whole; a second one finds room for 24
+    // Phase C: a broadcast READ fits whole; a second one finds room for 10
     begin
       int          expect_level;
       logic [31:0] first_words[$];
@@ -1232,9 +1232,11 @@ module tb_kd_net_hub;
   endtask
 
   // Kind 0 is well formed; kinds 1 to 13 break one rule of the ring format
+  // A nonzero body_len fixes the length of a well-formed packet
   function automatic void build_ring_pkt(input int kind, input int ep, input logic [31:0] tag,
                                          input bit fail_bit, output logic [31:0] words[$],
-                                         output bit lasts[$], output bit aborts[$]);
+                                         output bit lasts[$], output bit aborts[$],
+                                         input int body_len = 0);
     int         len;
     int         flits;
     int         cut;
@@ -1242,7 +1244,7 @@ module tb_kd_net_hub;
     words.delete();
     lasts.delete();
     aborts.delete();
-    len   = 2 + $urandom_range(6);
+    len   = (kind == 0 && body_len != 0) ? body_len : 2 + $urandom_range(6);
     ptype = 4'(PKT_RESP);
     flits = len + 1;
     cut   = -1;
@@ -1439,8 +1441,8 @@ module tb_kd_net_hub;
                stored.size());
     end
 
-    // Full FIFO: good packets of 9 words fill it up to the first drop, then
-    // malformed packets are counted as bad and never as dropped
+    // Full FIFO: whole answers fill it up to the first drop, then malformed
+    // packets are counted as bad and never as dropped
     begin
       int fill;
       stored.delete();
@@ -1450,10 +1452,8 @@ module tb_kd_net_hub;
       reg_wr(1'b1, NET_DROP_COUNT, 32'h0);
       reg_wr(1'b1, NET_BAD_COUNT, 32'h0);
       for (fill = 0; fill < 200; fill++) begin
-        build_ring_pkt(0, $urandom_range(31), $urandom, 1'($urandom), w, lasts, aborts);
-        while (w.size() < RESP_WORDS + 1) begin
-          build_ring_pkt(0, $urandom_range(31), $urandom, 1'($urandom), w, lasts, aborts);
-        end
+        build_ring_pkt(0, $urandom_range(31), $urandom, 1'($urandom), w, lasts, aborts,
+                       RESP_WORDS);
         ring_send_flits(w, lasts, aborts);
         repeat (2) @(negedge clk);
         reg_rd(1'b1, NET_DROP_COUNT, d);
@@ -1462,14 +1462,16 @@ module tb_kd_net_hub;
       end
       drops = 1;
       if (fill == 200) fail("the FIFO never filled");
+      if (stored.size() != (RSP_FIFO_DEPTH / (RESP_WORDS + 1)) * (RESP_WORDS + 1)) begin
+        fail($sformatf("the first drop came after %0d stored words", stored.size()));
+      end
       for (int i = 0; i < 3 * BAD_KINDS; i++) begin
         kind = (i < BAD_KINDS - 1) ? i + 1 : $urandom_range(BAD_KINDS - 1);
         build_ring_pkt(kind, $urandom_range(31), $urandom, 1'($urandom), w, lasts, aborts);
         // A good packet here is a full answer, so it cannot fit either
         if (kind == 0) begin
-          while (w.size() < RESP_WORDS + 1) begin
-            build_ring_pkt(0, $urandom_range(31), $urandom, 1'($urandom), w, lasts, aborts);
-          end
+          build_ring_pkt(0, $urandom_range(31), $urandom, 1'($urandom), w, lasts, aborts,
+                         RESP_WORDS);
         end
         ring_send_flits(w, lasts, aborts);
         kinds_seen[kind]++;
