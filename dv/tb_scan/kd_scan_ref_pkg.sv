@@ -184,6 +184,97 @@ package kd_scan_ref_pkg;
   endfunction
 
   // ===========================================================================
+  // Logic BIST helpers
+  // ===========================================================================
+  // MISR feedback cells of x^32 + x^22 + x^2 + x + 1 and the cell spacing of
+  // the compacted inputs
+  localparam word_t       LB_MISR_TAPS = 32'h0040_0007;
+  localparam int unsigned LB_MISR_STEP = 4;
+
+  function automatic word_t misr_step(input word_t m, input logic [7:0] d);
+    word_t n;
+    n = {m[30:0], 1'b0};
+    if (m[31]) n ^= LB_MISR_TAPS;
+    for (int j = 0; j < 8; j++) n[LB_MISR_STEP * j] ^= d[j];
+    return n;
+  endfunction
+
+  // Exactly one of start, continue and stop; compare only with a start or
+  // continue
+  function automatic bit lb_ctrl_legal(input word_t data);
+    if ((data & ~32'h0000_000F) != 0) return 1'b0;
+    if ($countones(data[3:0] & 4'b1011) != 1) return 1'b0;
+    if (data[LB_CTRL_COMPARE_BIT] && data[LB_CTRL_STOP_BIT]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit ep_pair_legal(input word_t index, input word_t data);
+    case (index)
+      32'(EP_REG_CHAINS):   return data >= 1 && data <= MAX_CHAINS;
+      32'(EP_REG_LENGTH):   return data >= 1 && data <= 65535;
+      32'(EP_REG_CAPMODE):  return (data & ~32'h0000_FF01) == 0;
+      32'(EP_REG_DEAD):     return (data & ~32'h0000_00FF) == 0;
+      32'(EP_REG_CTRL):     return (data & ~32'h0000_0003) == 0;
+      32'(EP_REG_CONFIG):   return comp_config_legal(data);
+      32'(EP_REG_LB_SEED), 32'(EP_REG_LB_EXPECT), 32'(EP_REG_LB_MASK_LO),
+      32'(EP_REG_LB_MASK_HI): return 1'b1;
+      32'(EP_REG_LB_COUNT): return (data & ~32'h0000_FFFF) == 0;
+      32'(EP_REG_LB_CTRL):  return lb_ctrl_legal(data);
+      default:              return 1'b0;
+    endcase
+  endfunction
+
+  // What a legal start, continue or stop pair did at an endpoint
+  typedef enum int unsigned {
+    LB_ACCEPTED,
+    LB_REFUSED,
+    LB_BUSY,
+    LB_STOPPED,
+    LB_IDLE_STOP
+  } lb_outcome_e;
+
+  // One such pair, with the registers an accepted segment used and what it
+  // made: shifts and capture sequences, to its end or to its abort
+  typedef struct {
+    bit              stop;
+    bit              start;
+    lb_outcome_e     outcome;
+    int unsigned     chains;
+    int unsigned     len;
+    bit              loc;
+    int unsigned     dead;
+    int unsigned     gap;
+    int unsigned     count;
+    bit              compare;
+    bit              aborted;
+    longint unsigned shifts;
+    int unsigned     caps;
+    bit              held;
+    word_t           held_tag;
+  } lb_event_t;
+
+  function automatic lb_event_t lb_event(input bit stop, input bit start,
+                                         input lb_outcome_e outcome);
+    lb_event_t ev;
+    ev.stop    = stop;
+    ev.start   = start;
+    ev.outcome = outcome;
+    ev.chains  = 0;
+    ev.len     = 0;
+    ev.loc     = 1'b0;
+    ev.dead    = 0;
+    ev.gap     = 0;
+    ev.count   = 0;
+    ev.compare = 1'b0;
+    ev.aborted = 1'b0;
+    ev.shifts   = 0;
+    ev.caps     = 0;
+    ev.held     = 1'b0;
+    ev.held_tag = '0;
+    return ev;
+  endfunction
+
+  // ===========================================================================
   // Endpoint and core reference
   // ===========================================================================
   typedef word_t resp_t [RESP_WORDS];
@@ -200,6 +291,8 @@ package kd_scan_ref_pkg;
     int unsigned chains_planned = 1;
     int unsigned len    = 1;
     bit          loc    = 1'b0;
+    int unsigned dead   = 0;
+    int unsigned gap    = 0;
     // Core model mirror: physical length and state, with its defects
     int unsigned core_len;
     slice_t      st[];
@@ -225,6 +318,18 @@ package kd_scan_ref_pkg;
     word_t       lb_total;
     word_t       lb_misr;
     bit          lb_fail;
+    // Running segment, PRPG load and saved states, held READ
+    bit          lb_running;
+    bit          lb_cmp;
+    comp_gen_t   lb_g0;
+    comp_gen_t   lb_saved;
+    bit          lb_held;
+    word_t       lb_held_tag;
+    int          lb_seg;
+    lb_event_t   lb_events[$];
+    // Shifts and capture sequences of each aborted segment, seen at the core
+    longint unsigned lb_obs_shifts[$];
+    int unsigned     lb_obs_caps[$];
     // Compressed mode and the unknown flags of the core mirror
     bit          comp;
     int unsigned ci;
@@ -249,6 +354,8 @@ package kd_scan_ref_pkg;
       chains      = 1;
       len         = 1;
       loc         = 1'b0;
+      dead        = 0;
+      gap         = 0;
       comp        = 1'b0;
       ci          = 1;
       warm        = 0;
@@ -281,29 +388,227 @@ package kd_scan_ref_pkg;
     endfunction
 
     function void lb_reset();
-      lb_seed   = '0;
-      lb_count  = 0;
-      lb_expect = '0;
-      lb_mask   = '0;
-      lb_status = '0;
-      lb_total  = '0;
-      lb_misr   = '0;
-      lb_fail   = 1'b0;
+      lb_seed     = '0;
+      lb_count    = 0;
+      lb_expect   = '0;
+      lb_mask     = '0;
+      lb_status   = '0;
+      lb_total    = '0;
+      lb_misr     = '0;
+      lb_fail     = 1'b0;
+      lb_running  = 1'b0;
+      lb_cmp      = 1'b0;
+      lb_g0       = '0;
+      lb_saved    = '0;
+      lb_held     = 1'b0;
+      lb_held_tag = '0;
+      lb_seg      = -1;
+      lb_events.delete();
+      lb_obs_shifts.delete();
+      lb_obs_caps.delete();
     endfunction
 
-    // Exactly one of start, continue and stop; compare only with a start or
-    // continue
-    function bit lb_ctrl_legal(input word_t data);
-      if ((data & ~32'h0000_000F) != 0) return 1'b0;
-      if ($countones(data[LB_CTRL_STOP_BIT:LB_CTRL_START_BIT] & 4'b1011) != 1) return 1'b0;
-      if (data[LB_CTRL_COMPARE_BIT] && data[LB_CTRL_STOP_BIT]) return 1'b0;
-      return 1'b1;
+    // -------------------------------------------------------------------------
+    // Logic BIST
+    // -------------------------------------------------------------------------
+    // A legal start or continue pair while no segment runs
+    function void lb_begin(input word_t data);
+      lb_event_t ev;
+      ev         = lb_event(1'b0, data[LB_CTRL_START_BIT], LB_ACCEPTED);
+      ev.compare = data[LB_CTRL_COMPARE_BIT];
+      if ((ev.start && lb_seed == 0) || lb_count == 0 || (!ev.start && !lb_status[LB_ST_CONT_BIT]))
+      begin
+        lb_status[LB_ST_REFUSED_BIT] = 1'b1;
+        lb_status[LB_ST_CONT_BIT]    = 1'b0;
+        ev.outcome = LB_REFUSED;
+        lb_events.push_back(ev);
+        return;
+      end
+      ev.outcome = LB_ACCEPTED;
+      ev.chains  = chains;
+      ev.len     = len;
+      ev.loc     = loc;
+      ev.dead    = dead;
+      ev.gap     = gap;
+      ev.count   = lb_count;
+      lb_events.push_back(ev);
+      lb_seg = lb_events.size() - 1;
+      if (ev.start) begin
+        clear_logs();
+        lb_misr  = '0;
+        lb_total = '0;
+        lb_g0    = comp_gen_t'(lb_seed);
+      end else begin
+        lb_g0 = lb_saved;
+      end
+      lb_status[LB_ST_FAIL_BIT:LB_ST_DONE_BIT] = '0;
+      lb_running = 1'b1;
+      lb_cmp     = ev.compare;
     endfunction
 
-    // Segments are run by the LBIST tests through their own model
-    virtual function void lb_control(input word_t data);
-      if (data[LB_CTRL_START_BIT] || data[LB_CTRL_CONTINUE_BIT])
-        ref_error("LBIST segment started outside the LBIST model");
+    // Runs the segment from its load state for at most max_shifts shifts and
+    // max_caps capture sequences, in the order of the segment sequence.
+    // Returns 1 when the whole segment ran.
+    function bit lb_run(input longint unsigned max_shifts, input int unsigned max_caps);
+      comp_gen_t       g;
+      comp_chains_t    in;
+      comp_out_t       d;
+      comp_out_t       d_x;
+      slice_t          ring [];
+      slice_t          xring [];
+      int unsigned     h;
+      int unsigned     nl;
+      int unsigned     np;
+      int unsigned     e;
+      longint unsigned shifts;
+      int unsigned     caps;
+      bit              whole;
+      nl = lb_events[lb_seg].len;
+      np = lb_events[lb_seg].count;
+      e  = lb_events[lb_seg].chains;
+      if (nl != core_len) begin
+        ref_error($sformatf("LBIST with L %0d on a core of length %0d", nl, core_len));
+        return 1'b0;
+      end
+      g      = lb_g0;
+      ring   = st;
+      xring  = xm;
+      h      = 0;
+      shifts = 0;
+      caps   = 0;
+      whole  = 1'b1;
+      for (int unsigned q = 0; q <= np && whole; q++) begin
+        if (q == np) lb_saved = g;
+        for (int unsigned j = 0; j < nl; j++) begin
+          if (shifts == max_shifts) begin
+            whole = 1'b0;
+            break;
+          end
+          g  = comp_gen_step(g, 0, '0);
+          in = comp_phase_shift(g, e);
+          if (q >= 1) begin
+            comp_compact_x(comp_chains_t'(ring[h]), comp_chains_t'(xring[h]),
+                           comp_chains_t'(lb_mask), e, d, d_x);
+            if (d_x != 0) ref_error($sformatf("load %0d shift %0d: unknown bits enter the MISR",
+                                              q, j));
+            lb_misr = misr_step(lb_misr, d);
+          end
+          ring[h]  = slice_t'(in);
+          xring[h] = '0;
+          h        = (h + 1) % nl;
+          shifts++;
+          if (j == nl - 1) begin
+            known = 1'b1;
+            if (q >= 1) lb_total++;
+          end
+        end
+        if (!whole || q == np) break;
+        if (caps == max_caps) begin
+          whole = 1'b0;
+          break;
+        end
+        for (int unsigned p = 0; p < nl; p++) begin
+          st[p] = ring[(h + p) % nl];
+          xm[p] = xring[(h + p) % nl];
+        end
+        do_capture_seq();
+        ring = st;
+        xring = xm;
+        h    = 0;
+        caps++;
+      end
+      for (int unsigned p = 0; p < nl; p++) begin
+        st[p] = ring[(h + p) % nl];
+        xm[p] = xring[(h + p) % nl];
+      end
+      shifts_done += shifts;
+      lb_events[lb_seg].shifts = shifts;
+      lb_events[lb_seg].caps   = caps;
+      if (!whole && (shifts != max_shifts || caps != max_caps)) begin
+        ref_error($sformatf({"%0d shifts and %0d capture sequences seen at the core do not ",
+                             "follow the segment sequence (%0d and %0d made)"}, max_shifts,
+                            max_caps, shifts, caps));
+      end
+      return whole;
+    endfunction
+
+    // Segment end after a whole segment: verdict, then the held READ
+    function void lb_end();
+      if (!lb_running) return;
+      if (!lb_run(64'hFFFF_FFFF_FFFF_FFFF, 32'hFFFF_FFFF)) ref_error("segment cut short");
+      lb_status[LB_ST_DONE_BIT] = 1'b1;
+      lb_status[LB_ST_CONT_BIT] = 1'b1;
+      if (lb_cmp) begin
+        if (lb_misr == lb_expect) begin
+          lb_status[LB_ST_PASS_BIT] = 1'b1;
+        end else begin
+          lb_status[LB_ST_FAIL_BIT] = 1'b1;
+          lb_fail = 1'b1;
+        end
+      end
+      lb_running = 1'b0;
+      lb_answer_held();
+    endfunction
+
+    // Segment ended by a stop or the lock after the shifts and capture
+    // sequences seen at the core. Without that count (the program-time
+    // model) the chains and the MISR are left unknown.
+    function void lb_abort();
+      if (!lb_running) return;
+      if (lb_obs_shifts.size() == 0) begin
+        known = 1'b0;
+      end else if (lb_run(lb_obs_shifts.pop_front(), lb_obs_caps.pop_front())) begin
+        ref_error("aborted segment ran to its end");
+      end
+      lb_events[lb_seg].aborted = 1'b1;
+      lb_status[LB_ST_ABORTED_BIT] = 1'b1;
+      lb_status[LB_ST_CONT_BIT]    = 1'b0;
+      lb_running = 1'b0;
+      lb_answer_held();
+    endfunction
+
+    function void lb_lock_abort();
+      if (!lb_running) return;
+      abort_err = 1'b1;
+      lb_abort();
+    endfunction
+
+    function void lb_answer_held();
+      if (!lb_held) return;
+      lb_held = 1'b0;
+      lb_events[lb_seg].held     = 1'b1;
+      lb_events[lb_seg].held_tag = lb_held_tag;
+      answer(lb_held_tag);
+    endfunction
+
+    // A legal LB_CTRL pair
+    function void lb_control(input word_t data);
+      if (data[LB_CTRL_STOP_BIT]) begin
+        lb_events.push_back(lb_event(1'b1, 1'b0, lb_running ? LB_STOPPED : LB_IDLE_STOP));
+        lb_abort();
+      end else begin
+        lb_begin(data);
+      end
+    endfunction
+
+    function ep_ref clone();
+      ep_ref src;
+      ep_ref c;
+      src = this;
+      c   = new src;
+      return c;
+    endfunction
+
+    // MISR after one more segment of count patterns from the stored
+    // registers, run on a copy
+    function word_t lb_predict(input bit start, input int unsigned count);
+      ep_ref c;
+      c = clone();
+      c.lb_count = count;
+      c.lb_held  = 1'b0;
+      c.lb_begin(start ? 32'h1 : 32'h2);
+      c.lb_end();
+      return c.lb_misr;
     endfunction
 
     // Core chains of the given length, all flops zero
@@ -327,52 +632,42 @@ package kd_scan_ref_pkg;
     endfunction
 
     function void config_pair(input word_t index, input word_t data);
+      if (!ep_pair_legal(index, data)) begin
+        fmt_err = 1'b1;
+        return;
+      end
+      // While a segment runs only a stop takes effect
+      if (lb_running && !(index == 32'(EP_REG_LB_CTRL) && data[LB_CTRL_STOP_BIT])) begin
+        lb_status[LB_ST_BUSY_BIT] = 1'b1;
+        if (index == 32'(EP_REG_LB_CTRL)) begin
+          lb_events.push_back(lb_event(1'b0, data[LB_CTRL_START_BIT], LB_BUSY));
+        end
+        return;
+      end
       case (index)
-        32'(EP_REG_CHAINS): begin
-          if (data >= 1 && data <= MAX_CHAINS) chains = data;
-          else fmt_err = 1'b1;
-        end
-        32'(EP_REG_LENGTH): begin
-          if (data >= 1 && data <= 65535) len = data;
-          else fmt_err = 1'b1;
-        end
+        32'(EP_REG_CHAINS):  chains = data;
+        32'(EP_REG_LENGTH):  len = data;
         32'(EP_REG_CAPMODE): begin
-          if ((data & ~32'h0000_FF01) == 0) loc = data[0];
-          else fmt_err = 1'b1;
+          loc = data[0];
+          gap = data[15:8];
         end
-        32'(EP_REG_DEAD): begin
-          if ((data & ~32'h0000_00FF) != 0) fmt_err = 1'b1;
-        end
+        32'(EP_REG_DEAD):    dead = data[7:0];
         32'(EP_REG_CONFIG): begin
-          if (comp_config_legal(data)) begin
-            if (data[0] != comp) clear_logs();
-            comp = data[0];
-            ci   = data[11:8];
-            warm = data[21:16];
-          end else begin
-            fmt_err = 1'b1;
-          end
+          if (data[0] != comp) clear_logs();
+          comp = data[0];
+          ci   = data[11:8];
+          warm = data[21:16];
         end
         32'(EP_REG_CTRL): begin
-          if ((data & ~32'h0000_0003) != 0) fmt_err = 1'b1;
-          else begin
-            if (data[EP_CTRL_CLEAR_LOGS_BIT]) clear_logs();
-            if (data[EP_CTRL_CLEAR_COUNT_BIT]) patterns = 0;
-          end
+          if (data[EP_CTRL_CLEAR_LOGS_BIT]) clear_logs();
+          if (data[EP_CTRL_CLEAR_COUNT_BIT]) patterns = 0;
         end
         32'(EP_REG_LB_SEED):    lb_seed   = data;
-        32'(EP_REG_LB_COUNT): begin
-          if ((data & ~32'h0000_FFFF) == 0) lb_count = data;
-          else fmt_err = 1'b1;
-        end
+        32'(EP_REG_LB_COUNT):   lb_count  = data;
         32'(EP_REG_LB_EXPECT):  lb_expect = data;
         32'(EP_REG_LB_MASK_LO): lb_mask[31:0]  = data;
         32'(EP_REG_LB_MASK_HI): lb_mask[63:32] = data;
-        32'(EP_REG_LB_CTRL): begin
-          if (lb_ctrl_legal(data)) lb_control(data);
-          else fmt_err = 1'b1;
-        end
-        default: fmt_err = 1'b1;
+        default:                lb_control(data);
       endcase
     endfunction
 
@@ -425,6 +720,10 @@ package kd_scan_ref_pkg;
       int unsigned idx;
       longint unsigned total;
       if (!addressed(mask)) return;
+      if (lb_running) begin
+        lb_status[LB_ST_BUSY_BIT] = 1'b1;
+        return;
+      end
       if (comp) begin
         do_shift_comp(s, e, m, cap, flags, length, payload);
         return;
@@ -615,12 +914,31 @@ package kd_scan_ref_pkg;
 
     function void do_capture(input logic [NUM_EPS-1:0] mask);
       if (!addressed(mask)) return;
+      if (lb_running) begin
+        lb_status[LB_ST_BUSY_BIT] = 1'b1;
+        return;
+      end
       do_capture_seq();
     endfunction
 
-    function void do_read(input logic [NUM_EPS-1:0] mask, input word_t tag);
-      resp_t r;
+    // A READ during a segment is held, and a newer one replaces it. With
+    // waits set, the program waits for this READ's answers, so the segment
+    // is over before anything that follows.
+    function void do_read(input logic [NUM_EPS-1:0] mask, input word_t tag,
+                          input bit waits = 1'b0);
       if (!addressed(mask)) return;
+      if (lb_running) begin
+        if (lb_held && merges < 255) merges++;
+        lb_held     = 1'b1;
+        lb_held_tag = tag;
+        if (waits) lb_end();
+        return;
+      end
+      answer(tag);
+    endfunction
+
+    function void answer(input word_t tag);
+      resp_t r;
       r[RESP_TAG]        = tag;
       r[RESP_STATUS]     = {16'h0, 8'(merges), 4'h0, comp, abort_err, fmt_err, any_fail()};
       r[RESP_PATTERNS]   = patterns;
@@ -659,6 +977,8 @@ package kd_scan_ref_pkg;
     bit [2:0]    flags;
     logic [AXI_ADDR_W-1:0] addr;
     word_t       tag;
+    // The program waits for this READ's answers before its next packet
+    bit          waits;
 
     function word_t header();
       pkt_hdr_t h;

@@ -133,6 +133,8 @@ module kd_scan_tb;
   logic                        fuse_prog;
   logic [DATA_W-1:0]           fuse_rdata;
   logic                        lock;
+  logic [NUM_SYNC-1:0]         sync_in = '0;
+  logic [NUM_SYNC-1:0]         sync_out;
 
   // Routers and endpoints take the hub's functional reset combined with
   // power-on reset, not o_func_rst_n
@@ -221,7 +223,9 @@ module kd_scan_tb;
     .o_fuse_read  (fuse_read),
     .o_fuse_prog  (fuse_prog),
     .i_fuse_rdata (fuse_rdata),
-    .o_lock       (lock)
+    .o_lock       (lock),
+    .o_sync       (sync_out),
+    .i_sync       (sync_in)
   );
 
   // ===========================================================================
@@ -491,6 +495,165 @@ module kd_scan_tb;
     end
   end
 
+  // ===========================================================================
+  // Logic BIST monitors: endpoint ports, core pins, answers at the hub
+  // ===========================================================================
+  // Sampled at the falling edge, so every value and the cycle number belong
+  // to the same cycle. A flit counts in the cycle its valid and ready are
+  // both high, as a shift counts in the cycle its shift enable is high.
+  typedef struct {
+    longint unsigned cycle;
+    word_t           data;
+  } lb_seen_t;
+
+  // A run of consecutive cycles; marked counts the shifts with scan_in[63]
+  // high
+  typedef struct {
+    longint unsigned first;
+    longint unsigned len;
+    longint unsigned marked;
+  } lb_run_t;
+
+  typedef struct {
+    word_t           hdr;
+    word_t           mask;
+    word_t           word0;
+    longint unsigned first;
+    longint unsigned last;
+    int unsigned     flits;
+    int unsigned     ready_low;
+  } lb_pkt_t;
+
+  typedef struct {
+    int unsigned     ep;
+    word_t           tag;
+    longint unsigned cycle;
+  } lb_ans_t;
+
+  bit              lb_mon_on = 1'b0;
+  lb_seen_t        lb_ctrl_seen [NUM_EPS][$];
+  lb_run_t         lb_shift_runs [NUM_EPS][$];
+  lb_run_t         lb_low_runs [NUM_EPS][$];
+  longint unsigned lb_cap_cycles [NUM_EPS][$];
+  lb_pkt_t         lb_pkts [NUM_EPS][$];
+  lb_ans_t         lb_answers [$];
+  longint unsigned lb_lock_cycle = 0;
+  bit              lb_lock_seen = 1'b0;
+  int unsigned     lb_locked_active [NUM_EPS];
+
+  for (genvar e = 0; e < NUM_EPS; e++) begin : g_lbmon
+    bit              open;
+    int unsigned     idx;
+    word_t           index;
+    longint unsigned last_shift;
+    longint unsigned last_low;
+    always @(negedge clk) begin
+      pkt_hdr_t h;
+      if (!lb_mon_on || !net_rst_n) begin
+        open       = 1'b0;
+        idx        = 0;
+        last_shift = 0;
+        last_low   = 0;
+      end else begin
+        // Packets into the endpoint, and the LB_CTRL pairs of those
+        // addressed to it
+        if (open && !ep_ready[e]) lb_pkts[e][$].ready_low++;
+        if (ep_valid[e] && ep_ready[e]) begin
+          if (!open) begin
+            lb_pkt_t p;
+            p.hdr       = ep_flit[e].data;
+            p.mask      = '0;
+            p.word0     = '0;
+            p.first     = cycle;
+            p.last      = cycle;
+            p.flits     = 0;
+            p.ready_low = 0;
+            lb_pkts[e].push_back(p);
+            open = 1'b1;
+            idx  = 0;
+          end
+          lb_pkts[e][$].flits++;
+          lb_pkts[e][$].last = cycle;
+          h = pkt_hdr_t'(lb_pkts[e][$].hdr);
+          if (idx == 1) lb_pkts[e][$].mask = ep_flit[e].data;
+          if (idx == 2) lb_pkts[e][$].word0 = ep_flit[e].data;
+          if (idx >= 2 && h.ptype == PKT_CONFIG && lb_pkts[e][$].mask[e] && !ep_flit[e].abort
+              && h.length[0] == 1'b0) begin
+            if (idx % 2 == 0) begin
+              index = ep_flit[e].data;
+            end else if (index == 32'(EP_REG_LB_CTRL) && lb_ctrl_legal(ep_flit[e].data)) begin
+              lb_ctrl_seen[e].push_back('{cycle, ep_flit[e].data});
+            end
+          end
+          idx++;
+          if (ep_flit[e].last || ep_flit[e].abort) open = 1'b0;
+        end
+
+        // Core pins
+        if (g_ep[e].shift_en) begin
+          if (lb_shift_runs[e].size() != 0 && last_shift == cycle - 1) begin
+            lb_shift_runs[e][$].len++;
+          end else begin
+            lb_shift_runs[e].push_back('{cycle, 1, 0});
+          end
+          if (g_ep[e].scan_in[MAX_CHAINS-1]) lb_shift_runs[e][$].marked++;
+          last_shift = cycle;
+        end
+        if (!g_ep[e].scan_en) begin
+          if (lb_low_runs[e].size() != 0 && last_low == cycle - 1) lb_low_runs[e][$].len++;
+          else lb_low_runs[e].push_back('{cycle, 1, 0});
+          last_low = cycle;
+        end
+        if (g_ep[e].cap_en) lb_cap_cycles[e].push_back(cycle);
+        if (lock && (g_ep[e].shift_en || g_ep[e].cap_en || g_ep[e].scan_en
+                     || g_ep[e].scan_in != '0)) begin
+          lb_locked_active[e]++;
+        end
+      end
+    end
+  end
+
+  // Whole answers at the hub's ring input, at the cycle of their last flit
+  int unsigned lb_ans_idx = 0;
+  lb_ans_t     lb_ans_cur;
+  always @(negedge clk) begin
+    resp_hdr_t rh;
+    if (!lb_mon_on) begin
+      lb_ans_idx = 0;
+    end else begin
+      if (lock && !lb_lock_seen) begin
+        lb_lock_seen  = 1'b1;
+        lb_lock_cycle = cycle;
+      end
+      if (hub_ring_valid && hub_ring_ready) begin
+        if (lb_ans_idx == 0) begin
+          rh            = resp_hdr_t'(hub_ring_flit.data);
+          lb_ans_cur.ep = rh.ep_id;
+        end
+        if (lb_ans_idx == 1) lb_ans_cur.tag = hub_ring_flit.data;
+        lb_ans_idx++;
+        if (hub_ring_flit.last || hub_ring_flit.abort) begin
+          lb_ans_cur.cycle = cycle;
+          lb_answers.push_back(lb_ans_cur);
+          lb_ans_idx = 0;
+        end
+      end
+    end
+  end
+
+  function automatic void lb_mon_clear();
+    for (int e = 0; e < NUM_EPS; e++) begin
+      lb_ctrl_seen[e].delete();
+      lb_shift_runs[e].delete();
+      lb_low_runs[e].delete();
+      lb_cap_cycles[e].delete();
+      lb_pkts[e].delete();
+      lb_locked_active[e] = 0;
+    end
+    lb_answers.delete();
+    lb_lock_seen = 1'b0;
+  endfunction
+
   // Ring: endpoint 0 input tied off, endpoint 31 into the hub
   assign ep_rin_valid[0] = 1'b0;
   assign ep_rin_flit[0]  = '0;
@@ -632,5 +795,6 @@ module kd_scan_tb;
 
   `include "kd_scan_tests.svh"
   `include "kd_scan_comp_tests.svh"
+  `include "kd_scan_lbist_tests.svh"
 
 endmodule

@@ -145,7 +145,7 @@
         SOP_SHIFT:   good[e].do_shift(op.mask, op.s, op.e, op.m, op.cap, op.length, op.payload,
                                       op.flags);
         SOP_CAPTURE: good[e].do_capture(op.mask);
-        default: ;
+        default:     if (op.waits) good[e].do_read(op.mask, op.tag, 1'b1);
       endcase
     end
   endfunction
@@ -216,11 +216,13 @@
   endfunction
 
   // A SHIFT whose expected values are the defect-free response of the lowest
-  // addressed endpoint; length_delta makes a deliberate format error
+  // addressed endpoint, or of endpoint rep_ep; length_delta makes a
+  // deliberate format error, and s_force sets stimulus bits in every slice
   function automatic void p_shift(input dest_mode_e dm, input int unsigned id, input bit s,
                                   input bit e, input bit m, input bit cap,
                                   input int unsigned mask_pct, input int length_delta = 0,
-                                  input bit fetched = 1);
+                                  input bit fetched = 1, input int rep_ep = -1,
+                                  input slice_t s_force = '0);
     scan_op      op = new();
     pkt_spec_t   sp = mkspec(dm, id, PSEL_SHIFT, s, e, m, cap);
     int unsigned rep;
@@ -243,6 +245,7 @@
     op.cap  = cap;
     rep     = 0;
     for (int i = NUM_EPS - 1; i >= 0; i--) if (op.mask[i]) rep = i;
+    if (rep_ep >= 0) rep = rep_ep;
     chains = good[rep].chains;
     len    = good[rep].len;
     cm     = chain_mask(chains);
@@ -250,7 +253,7 @@
     sl_e   = new[len];
     sl_m   = new[len];
     for (int unsigned k = 0; k < len; k++) begin
-      sl_s[k] = {$urandom, $urandom} & cm;
+      sl_s[k] = ({$urandom, $urandom} | s_force) & cm;
       sl_e[k] = good[rep].st[k] & cm;
       sl_m[k] = '0;
       for (int c = 0; c < MAX_CHAINS; c++) sl_m[k][c] = ($urandom % 100) < mask_pct;
@@ -292,12 +295,14 @@
     op.mask   = mask;
     op.length = 1;
     op.tag    = tag_next;
+    op.waits  = 1'b1;
     op.payload.push_back({16'h0, tag_next[15:0]});
     tag_next++;
     void'(a_li32(4, mask));
     void'(a_li32(5, SYNC_WAIT));
     void'(a_nsync(4, 5));
     ops.push_back(op);
+    apply_good(op);
   endfunction
 
   // ===========================================================================
@@ -366,7 +371,7 @@
             SOP_SHIFT:   refs[e].do_shift(ops[i].mask, ops[i].s, ops[i].e, ops[i].m, ops[i].cap,
                                           ops[i].length, ops[i].payload, ops[i].flags);
             SOP_CAPTURE: refs[e].do_capture(ops[i].mask);
-            default:     refs[e].do_read(ops[i].mask, ops[i].tag);
+            default:     refs[e].do_read(ops[i].mask, ops[i].tag, ops[i].waits);
           endcase
         end else if (i == abort_idx) begin
           refs[e].do_abort(ops[i].mask);
@@ -1086,6 +1091,7 @@
       "long":  watchdog_limit = 3_000_000;
       "comp_sizes": watchdog_limit = 1_500_000;
       "perf":  watchdog_limit = 400_000;
+      "perf_lbist": watchdog_limit = 1_500_000;
       default: watchdog_limit = 600_000;
     endcase
     $display("INFO test %s seed %0d watchdog %0d cycles", test_name, seed, watchdog_limit);
@@ -1115,6 +1121,15 @@
       "comp_encode": t_comp_encode();
       "perf_comp":   t_perf_comp(12);
       "perf_comp_short": t_perf_comp(3);
+      "lbist_bcast": t_lbist_bcast();
+      "lbist_subset": t_lbist_subset();
+      "lbist_stop":  t_lbist_stop();
+      "lbist_lock":  t_lbist_lock();
+      "lbist_reset": t_lbist_reset();
+      "lbist_continue": t_lbist_continue();
+      "lbist_field": t_lbist_field();
+      "perf_lbist":  t_perf_lbist(1000, 100);
+      "perf_lbist_short": t_perf_lbist(100, 10);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

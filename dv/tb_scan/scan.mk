@@ -6,6 +6,7 @@
 #   make -f dv/tb_scan/scan.mk scan-long
 #   make -f dv/tb_scan/scan.mk perf-net
 #   make -f dv/tb_scan/scan.mk perf-comp
+#   make -f dv/tb_scan/scan.mk scan-lbist | perf-lbist | lbist-field [LBIST_FIELD_SEEDS="1 2 3"]
 
 BUILD      ?= build
 VERILATOR  ?= verilator
@@ -16,6 +17,9 @@ SCAN_TESTS := matrix deliver axi_err fetch_dest_mask rsp_drop bcast_read inline_
               format
 SCAN_COMP_TESTS := comp_bcast comp_mode comp_mixed comp_sizes comp_axi_err comp_frame comp_lock \
               comp_reset_func comp_reset_por comp_reset_tap comp_encode perf_comp_short
+SCAN_LBIST_TESTS := lbist_bcast lbist_subset lbist_stop lbist_lock lbist_reset lbist_continue \
+              lbist_field perf_lbist_short
+LBIST_FIELD_SEEDS ?= 1 2 3
 
 SCAN_BIN   := $(SCAN_DIR)/obj/Vkd_scan_tb
 SCAN_ENC   := $(SCAN_DIR)/comp_encode.txt
@@ -34,7 +38,8 @@ SCAN_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wn
               -Irtl/top -Idv/tb_scan --top-module kd_scan_tb $(KD_VFLAGS) \
               $(addprefix -y ,$(sort $(dir $(wildcard rtl/*/*.sv))))
 
-$(SCAN_BIN): $(SCAN_RTL) $(SCAN_DV) dv/tb_scan/kd_scan_tests.svh dv/tb_scan/kd_scan_comp_tests.svh
+$(SCAN_BIN): $(SCAN_RTL) $(SCAN_DV) dv/tb_scan/kd_scan_tests.svh dv/tb_scan/kd_scan_comp_tests.svh \
+            dv/tb_scan/kd_scan_lbist_tests.svh
 	@mkdir -p $(SCAN_DIR)
 	$(VERILATOR) $(SCAN_FLAGS) -Mdir $(SCAN_DIR)/obj $(SCAN_RTL) $(SCAN_DV) \
 	  > $(SCAN_DIR)/build.log 2>&1 || (tail -40 $(SCAN_DIR)/build.log; exit 1)
@@ -55,13 +60,27 @@ define scan_run
 	  || echo "FAIL $(1) seed=$(2) no-result"
 endef
 
-.PHONY: test-scan scan-long perf-net perf-comp scan-build
+.PHONY: test-scan scan-long perf-net perf-comp scan-build scan-lbist perf-lbist lbist-field
 scan-build: $(SCAN_BIN)
 
 test-scan: $(SCAN_BIN) $(SCAN_ENC)
-	@for t in $(SCAN_TESTS) $(SCAN_COMP_TESTS); do for s in $(SCAN_SEEDS); do \
+	@for t in $(SCAN_TESTS) $(SCAN_COMP_TESTS) $(SCAN_LBIST_TESTS); do for s in $(SCAN_SEEDS); do \
 	  $(call scan_run,$$t,$$s); \
 	done; done
+
+# Every LBIST quadrant test, the full throughput case included
+scan-lbist: $(SCAN_BIN)
+	@for t in $(SCAN_LBIST_TESTS) perf_lbist; do for s in $(SCAN_SEEDS); do \
+	  $(call scan_run,$$t,$$s); \
+	done; done
+
+perf-lbist: $(SCAN_BIN)
+	@echo "command: $(SCAN_BIN) +test=perf_lbist +seed=1 +verilator+seed+1"
+	@$(call scan_run,perf_lbist,1)
+	@grep '^PERF_LBIST' $(SCAN_DIR)/perf_lbist.1.log
+
+lbist-field: $(SCAN_BIN)
+	@for s in $(LBIST_FIELD_SEEDS); do $(call scan_run,lbist_field,$$s); done
 
 scan-long: $(SCAN_BIN)
 	@$(call scan_run,long,1)

@@ -1,0 +1,1024 @@
+// =============================================================================
+// kd_scan_lbist_tests.svh : logic BIST quadrant tests
+// =============================================================================
+
+  localparam slice_t      LB_MARK      = slice_t'(1) << (MAX_CHAINS - 1);
+  localparam logic [15:0] LB_SYNC_HALT = 16'h00B7;
+  localparam int unsigned LB_SYNC_PIN  = 0;
+  // A stop pair has at most the FIFO ahead of it, taken at one flit per cycle
+  localparam int unsigned LB_STOP_SLACK = EP_FIFO_DEPTH + 2;
+  // A READ meant to be held must enter this long before the segment end
+  localparam int unsigned LB_HOLD_MARGIN = EP_FIFO_DEPTH + 8;
+
+  // ===========================================================================
+  // Segment packets
+  // ===========================================================================
+  function automatic word_q_t lb_regs(input word_t seed, input int unsigned count,
+                                      input slice_t mask);
+    word_q_t q;
+    q.push_back(32'(EP_REG_LB_SEED));
+    q.push_back(seed);
+    q.push_back(32'(EP_REG_LB_COUNT));
+    q.push_back(32'(count));
+    q.push_back(32'(EP_REG_LB_MASK_LO));
+    q.push_back(mask[31:0]);
+    q.push_back(32'(EP_REG_LB_MASK_HI));
+    q.push_back(mask[63:32]);
+    return q;
+  endfunction
+
+  function automatic word_t lb_ctrl(input bit start, input bit compare);
+    word_t w = '0;
+    w[LB_CTRL_START_BIT]    = start;
+    w[LB_CTRL_CONTINUE_BIT] = !start;
+    w[LB_CTRL_COMPARE_BIT]  = compare;
+    return w;
+  endfunction
+
+  // Defect-free signature of the next segment at endpoint rep once the pairs
+  // have been written
+  function automatic word_t lb_signature(input int unsigned rep, input word_t pairs [$],
+                                         input bit start);
+    ep_ref c;
+    c = good[rep].clone();
+    for (int i = 0; i + 1 < pairs.size(); i += 2) c.config_pair(pairs[i], pairs[i + 1]);
+    return c.lb_predict(start, c.lb_count);
+  endfunction
+
+  // A CONFIG of the given pairs, then LB_EXPECT (the defect-free signature of
+  // endpoint rep, or the given value) and the LB_CTRL word
+  function automatic word_t p_lbist(input dest_mode_e dm, input int unsigned id,
+                                    input int unsigned rep, input word_t pairs [$],
+                                    input word_t ctrl, input bit use_given = 0,
+                                    input word_t given = '0);
+    word_t sig;
+    sig = use_given ? given : lb_signature(rep, pairs, ctrl[LB_CTRL_START_BIT]);
+    pairs.push_back(32'(EP_REG_LB_EXPECT));
+    pairs.push_back(sig);
+    pairs.push_back(32'(EP_REG_LB_CTRL));
+    pairs.push_back(ctrl);
+    p_config(dm, id, pairs);
+    return sig;
+  endfunction
+
+  function automatic slice_t lb_random_mask(input int unsigned pct);
+    slice_t m = '0;
+    for (int c = 0; c < MAX_CHAINS; c++) m[c] = ($urandom % 100) < pct;
+    return m;
+  endfunction
+
+  function automatic word_t lb_seed();
+    word_t s;
+    do s = $urandom; while (s == 0);
+    return s;
+  endfunction
+
+  function automatic logic [NUM_EPS-1:0] lb_random_set(input int unsigned min_eps,
+                                                       input int unsigned max_eps);
+    logic [NUM_EPS-1:0] m;
+    int unsigned        n;
+    n = min_eps + $urandom % (max_eps - min_eps + 1);
+    m = '0;
+    while ($countones(m) < n) m[$urandom % NUM_EPS] = 1'b1;
+    return m;
+  endfunction
+
+  function automatic int unsigned lowest(input logic [NUM_EPS-1:0] m);
+    for (int e = 0; e < NUM_EPS; e++) if (m[e]) return e;
+    return 0;
+  endfunction
+
+  task automatic set_group(input int unsigned g, input logic [NUM_EPS-1:0] m);
+    group_regs[g] = m;
+    apb_wr(ra(BLOCK_NET, NET_GROUP0 + 8'(4 * g)), m);
+  endtask
+
+  // ===========================================================================
+  // Pin timeline of a segment
+  // ===========================================================================
+  function automatic int unsigned lb_cap_len(input lb_event_t ev);
+    return ev.loc ? 2 * ev.dead + ev.gap + 2 : 2 * ev.dead + 1;
+  endfunction
+
+  // Cycle 0 of the segment whose pair entered endpoint e in cycle t_enter:
+  // two cycles before its first shift
+  function automatic longint unsigned lb_cycle0(input int e, input longint unsigned t_enter,
+                                                output bit found);
+    found = 1'b0;
+    foreach (lb_shift_runs[e][i]) begin
+      if (lb_shift_runs[e][i].first > t_enter) begin
+        found = 1'b1;
+        return lb_shift_runs[e][i].first - 2;
+      end
+    end
+    return 0;
+  endfunction
+
+  // How far a segment ran: whole, stopped (the last load may be short, a
+  // capture sequence runs to its end) or cut by the lock or a reset (both
+  // may be short)
+  typedef enum int unsigned {
+    LB_WHOLE,
+    LB_STOP,
+    LB_CUT
+  } lb_span_e;
+
+  // Checks the core pins of a segment against the segment sequence, to its
+  // end or up to cycle t_cut (exclusive). Counts the shifts and capture
+  // pulses from cycle 0 and returns the segment end of a whole segment, or
+  // the cycle of the last shift.
+  function automatic longint unsigned lb_check_pins(input int e, input longint unsigned t_enter,
+                                                    input lb_event_t ev, input lb_span_e span,
+                                                    input longint unsigned t_cut,
+                                                    output longint unsigned shifts,
+                                                    output int unsigned pulses,
+                                                    output longint unsigned x0);
+    longint unsigned period;
+    longint unsigned seg_end;
+    longint unsigned cs;
+    longint unsigned last;
+    lb_run_t         runs [$];
+    int unsigned     c_len;
+    int unsigned     per_cap;
+    bit              found;
+    string           what;
+    what   = $sformatf("endpoint %0d segment entered at cycle %0d", e, t_enter);
+    shifts = 0;
+    pulses = 0;
+    last   = 0;
+    x0     = lb_cycle0(e, t_enter, found);
+    if (!found) begin
+      check(1'b0, $sformatf("%s: no shift after the pair", what));
+      return 0;
+    end
+    check(x0 >= t_enter, $sformatf("%s: first shift in cycle %0d, before the pair could be taken",
+                                   what, x0 + 2));
+    c_len   = lb_cap_len(ev);
+    period  = longint'(ev.len) + c_len + 1;
+    per_cap = ev.loc ? 2 : 1;
+    seg_end = (span == LB_WHOLE) ? x0 + longint'(ev.count) * period + ev.len + 5 : t_cut;
+
+    // Shifts: load q in cycles 2 + q(L + C + 1) to 1 + q(L + C + 1) + L
+    runs.delete();
+    foreach (lb_shift_runs[e][i]) begin
+      if (lb_shift_runs[e][i].first < x0 || lb_shift_runs[e][i].first >= seg_end) continue;
+      runs.push_back(lb_shift_runs[e][i]);
+    end
+    foreach (runs[q]) begin
+      bit ok;
+      ok = runs[q].first == x0 + 2 + longint'(q) * period && q <= ev.count
+           && (runs[q].len == ev.len || (span != LB_WHOLE && q == runs.size() - 1
+                                         && runs[q].len < ev.len));
+      if (!ok) begin
+        check(1'b0, $sformatf("%s: shift run at cycle %0d for %0d cycles, expected load %0d at %0d for %0d",
+                              what, runs[q].first, runs[q].len, q,
+                              x0 + 2 + longint'(q) * period, ev.len));
+        return 0;
+      end
+      shifts += runs[q].len;
+      last    = runs[q].first + runs[q].len - 1;
+    end
+    if (span == LB_WHOLE) begin
+      check(runs.size() == ev.count + 1, $sformatf("%s: %0d loads, expected %0d", what,
+                                                   runs.size(), ev.count + 1));
+    end
+
+    // Scan enable high from cycle 1 on, low only in the capture sequences
+    runs.delete();
+    foreach (lb_low_runs[e][i]) begin
+      if (lb_low_runs[e][i].first + lb_low_runs[e][i].len <= x0 + 1) continue;
+      if (lb_low_runs[e][i].first >= seg_end) continue;
+      runs.push_back(lb_low_runs[e][i]);
+    end
+    foreach (runs[p]) begin
+      bit ok;
+      cs = x0 + 2 + ev.len + longint'(p) * period;
+      ok = runs[p].first == cs && p < ev.count
+           && (runs[p].len == c_len || (span == LB_CUT && p == runs.size() - 1));
+      if (!ok) begin
+        check(1'b0, $sformatf("%s: scan enable low at cycle %0d for %0d cycles, expected capture %0d at %0d for %0d",
+                              what, runs[p].first, runs[p].len, p + 1, cs, c_len));
+        return 0;
+      end
+    end
+    if (span == LB_WHOLE) begin
+      check(runs.size() == ev.count, $sformatf("%s: %0d capture sequences, expected %0d", what,
+                                               runs.size(), ev.count));
+    end
+
+    // Capture pulses at n = D, and at n = D + G + 1 for launch-off-capture
+    foreach (lb_cap_cycles[e][i]) begin
+      longint unsigned t;
+      longint unsigned n;
+      t = lb_cap_cycles[e][i];
+      if (t <= x0 || t >= seg_end) continue;
+      cs = x0 + 2 + ev.len + longint'(pulses / per_cap) * period;
+      n  = (pulses % per_cap == 0) ? ev.dead : ev.dead + ev.gap + 1;
+      if (t != cs + n) begin
+        check(1'b0, $sformatf("%s: capture pulse at cycle %0d, expected %0d", what, t, cs + n));
+        return 0;
+      end
+      pulses++;
+    end
+    if (span == LB_WHOLE) begin
+      check(pulses == per_cap * ev.count, $sformatf("%s: %0d capture pulses, expected %0d", what,
+                                                    pulses, per_cap * ev.count));
+    end else if (span == LB_STOP) begin
+      check(pulses % per_cap == 0, $sformatf("%s: a capture sequence stopped between its pulses",
+                                             what));
+    end
+    checks++;
+    return (span == LB_WHOLE) ? seg_end : last;
+  endfunction
+
+  // Every whole segment of the endpoints in mask against its pins, and the
+  // READ that waited for it inside the segment. Returns the last segment end
+  // of each endpoint.
+  task automatic lb_check_whole(input logic [NUM_EPS-1:0] mask,
+                                output longint unsigned ends [NUM_EPS],
+                                output longint unsigned starts [NUM_EPS]);
+    longint unsigned shifts;
+    longint unsigned x0;
+    int unsigned     pulses;
+    int unsigned     segs;
+    segs = 0;
+    for (int e = 0; e < NUM_EPS; e++) begin
+      ends[e]   = 0;
+      starts[e] = 0;
+      if (!mask[e]) continue;
+      check_eq(lb_ctrl_seen[e].size(), refs[e].lb_events.size(),
+               $sformatf("endpoint %0d LB_CTRL pairs at the port", e));
+      if (lb_ctrl_seen[e].size() != refs[e].lb_events.size()) continue;
+      foreach (refs[e].lb_events[i]) begin
+        lb_event_t ev;
+        ev = refs[e].lb_events[i];
+        if (ev.outcome != LB_ACCEPTED || ev.aborted) continue;
+        starts[e] = lb_ctrl_seen[e][i].cycle;
+        ends[e]   = lb_check_pins(e, starts[e], ev, LB_WHOLE, 0, shifts, pulses, x0);
+        check_eq(shifts, ev.shifts, $sformatf("endpoint %0d segment %0d shifts", e, i));
+        segs++;
+        if (ev.held) begin
+          foreach (lb_pkts[e][k]) begin
+            pkt_hdr_t h;
+            h = pkt_hdr_t'(lb_pkts[e][k].hdr);
+            if (h.ptype == PKT_READ && lb_pkts[e][k].mask[e] && lb_pkts[e][k].word0 == ev.held_tag)
+            begin
+              check(lb_pkts[e][k].last + LB_HOLD_MARGIN < ends[e],
+                    $sformatf({"endpoint %0d: the READ with tag 0x%08h entered at cycle %0d, ",
+                               "too close to the segment end at %0d to be held"}, e,
+                              ev.held_tag, lb_pkts[e][k].last, ends[e]));
+            end
+          end
+        end
+      end
+    end
+    $display("INFO %s: %0d whole segments checked at the core pins", test_name, segs);
+  endtask
+
+  // Shifts and capture sequences of the aborted segment whose pair entered
+  // endpoint e at t_enter, up to cycle t_cut, for the reference. Returns the
+  // cycle of the last shift.
+  function automatic longint unsigned lb_observe(input int e, input longint unsigned t_enter,
+                                                 input lb_event_t ev, input lb_span_e span,
+                                                 input longint unsigned t_cut);
+    longint unsigned shifts;
+    longint unsigned x0;
+    longint unsigned last;
+    int unsigned     pulses;
+    last = lb_check_pins(e, t_enter, ev, span, t_cut, shifts, pulses, x0);
+    refs[e].lb_obs_shifts.push_back(shifts);
+    refs[e].lb_obs_caps.push_back(pulses / (ev.loc ? 2 : 1));
+    if (e == 0) begin
+      $display("INFO %s: endpoint 0 segment cut after %0d shifts and %0d capture sequences",
+               test_name, shifts, pulses / (ev.loc ? 2 : 1));
+    end
+    return last;
+  endfunction
+
+  // First cycle of a marked shift at endpoint e after cycle t
+  function automatic longint unsigned lb_first_marked(input int e, input longint unsigned t);
+    foreach (lb_shift_runs[e][i]) begin
+      if (lb_shift_runs[e][i].first > t && lb_shift_runs[e][i].marked != 0) begin
+        check_eq(lb_shift_runs[e][i].marked, lb_shift_runs[e][i].len,
+                 $sformatf("endpoint %0d: marked SHIFT run at cycle %0d joins other shifts", e,
+                           lb_shift_runs[e][i].first));
+        return lb_shift_runs[e][i].first;
+      end
+    end
+    return 64'hFFFF_FFFF_FFFF_FFFF;
+  endfunction
+
+  // The event of a start, continue or stop as the reference will take it,
+  // from the registers written before it
+  function automatic lb_event_t lb_planned(input int unsigned e, input int unsigned count);
+    lb_event_t ev;
+    ev        = lb_event(1'b0, 1'b1, LB_ACCEPTED);
+    ev.chains = good[e].chains;
+    ev.len    = good[e].len;
+    ev.loc    = good[e].loc;
+    ev.dead   = good[e].dead;
+    ev.gap    = good[e].gap;
+    ev.count  = count;
+    return ev;
+  endfunction
+
+  // A run of the main program with the LBIST monitors on
+  task automatic lb_run_main(output logic [31:0] status);
+    lb_mon_clear();
+    lb_mon_on = 1'b1;
+    run_main(status);
+  endtask
+
+  // The LBIST words of the answers of the endpoints in mask, in the order
+  // the reference gave them
+  function automatic void lb_expect_status(input logic [NUM_EPS-1:0] mask,
+                                           input logic [LB_ST_W-1:0] bits,
+                                           input logic [LB_ST_W-1:0] care, input string what);
+    for (int e = 0; e < NUM_EPS; e++) begin
+      if (!mask[e]) continue;
+      check_eq((refs[e].lb_status & care), bits & care,
+               $sformatf("endpoint %0d reference LB_STATUS %s", e, what));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  // One broadcast CONFIG starts a segment on all 32 endpoints; an inline READ
+  // and then the tagged broadcast READ are held, the second replacing the
+  // first, and the 32 answers carry the signatures of the reference
+  task automatic t_lbist_bcast();
+    logic [31:0]     status;
+    longint unsigned ends [NUM_EPS];
+    longint unsigned starts [NUM_EPS];
+    int unsigned     chains;
+    int unsigned     len;
+    int unsigned     count;
+    bit              loc;
+    slice_t          mask;
+    word_t           sig;
+    string           mode;
+    logic [NUM_EPS-1:0] fails;
+    stall_pct = $urandom % 10;
+    axi_knobs(80, 40, 70, 70);
+    chains = ES[$urandom % 7];
+    len    = 64 + $urandom % 200;
+    count  = 2 + $urandom % 4;
+    loc    = $urandom % 2;
+    mask   = lb_random_mask(10) & chain_mask(chains);
+    if (mask == chain_mask(chains)) mask[0] = 1'b0;
+    bcast_setup(chains, len, 8);
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, chains, len, loc, $urandom % 4, $urandom % 4, 1);
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
+    sig = p_lbist(DEST_BROADCAST, 0, 0, lb_regs(lb_seed(), count, mask), lb_ctrl(1, 1));
+    p_read(DEST_BROADCAST, 0);
+    p_nsync('1);
+    p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 80);
+    p_shift(DEST_BROADCAST, 0, 0, 1, 1, 0, 80);
+    p_end();
+    mode = loc ? "launch-off-capture" : "stuck-at";
+    $display("INFO %s: E %0d, L %0d, P %0d, %s, chain mask 0x%016h, signature 0x%08h",
+             test_name, chains, len, count, mode, mask, sig);
+    lb_run_main(status);
+    finish_run(status);
+    lb_check_whole('1, ends, starts);
+    fails = '0;
+    for (int e = 0; e < NUM_EPS; e++) fails[e] = refs[e].lb_fail;
+    $display("INFO %s: endpoints failing the compare 0x%08h", test_name, fails);
+    check(fails != '1, "the defect-free cores pass the compare");
+  endtask
+
+  // A segment on a group of endpoints while SHIFT packets serve the others;
+  // packets to the running endpoints are consumed at full rate with the busy
+  // error, and a broadcast SHIFT takes effect at the others only
+  task automatic t_lbist_subset();
+    logic [31:0]        status;
+    logic [NUM_EPS-1:0] set;
+    logic [NUM_EPS-1:0] rest;
+    longint unsigned    ends [NUM_EPS];
+    longint unsigned    starts [NUM_EPS];
+    int unsigned        lens [NUM_EPS];
+    int unsigned        in_set;
+    int unsigned        out_set;
+    int unsigned        busy_at;
+    int unsigned        bshift;
+    int unsigned        count;
+    stall_pct = 0;
+    axi_knobs(60, 30, 80, 80);
+    set     = lb_random_set(6, 20);
+    rest    = ~set;
+    in_set  = lowest(set);
+    out_set = lowest(rest);
+    busy_at = in_set;
+    for (int e = 0; e < NUM_EPS; e++) if (set[e] && $urandom % 2) busy_at = e;
+    for (int e = 0; e < NUM_EPS; e++) lens[e] = 200;
+    setup_cores(lens);
+    for (int e = 0; e < NUM_EPS; e++) begin
+      refs[e].chains_planned = set[e] ? 64 : 8;
+      if (($urandom % NUM_EPS) < 6) add_defects(e, 1 + $urandom % 2);
+    end
+    setup_cores_defects();
+    set_group(3, set);
+    set_group(4, rest);
+    count = 12 + $urandom % 4;
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 64, 200, $urandom % 2, $urandom % 3, $urandom % 3, 1);
+    p_config(DEST_GROUP, 4, pair(32'(EP_REG_CHAINS), 32'd8));
+    p_shift(DEST_GROUP, 3, 1, 0, 0, 1, 100);
+    p_shift(DEST_GROUP, 4, 1, 0, 0, 1, 100);
+    void'(p_lbist(DEST_GROUP, 3, in_set, lb_regs(lb_seed(), count, lb_random_mask(5)),
+                  lb_ctrl(1, 1)));
+
+    // During the segment
+    p_shift(DEST_GROUP, 4, 1, 1, 1, 1, 80);
+    p_shift(DEST_GROUP, 4, 1, 1, 0, 1, 80);
+    p_config(DEST_UNICAST, busy_at, pair(32'(EP_REG_LENGTH), 32'd100));
+    p_capture(DEST_GROUP, 3);
+    bshift = ops.size();
+    p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 80, 0, 1, out_set);
+    p_nsync('1);
+
+    // After it: the running endpoints kept their registers and the chains
+    // hold the last load
+    p_shift(DEST_GROUP, 3, 1, 1, 1, 1, 80);
+    p_shift(DEST_GROUP, 4, 1, 1, 1, 1, 80);
+    p_shift(DEST_GROUP, 3, 0, 1, 1, 0, 80);
+    p_end();
+    $display("INFO %s: LBIST set 0x%08h, P %0d, busy CONFIG at endpoint %0d", test_name, set,
+             count, busy_at);
+    lb_run_main(status);
+    finish_run(status);
+    lb_check_whole(set, ends, starts);
+    lb_expect_status(set, 7'(1) << LB_ST_BUSY_BIT, 7'(1) << LB_ST_BUSY_BIT,
+                     "busy after packets met the segment");
+    lb_expect_status(rest, '0, '1, "outside the LBIST set");
+
+    // The broadcast SHIFT passed every running endpoint without a stall
+    for (int e = 0; e < NUM_EPS; e++) begin
+      bit seen;
+      if (!set[e]) continue;
+      seen = 1'b0;
+      foreach (lb_pkts[e][k]) begin
+        if (lb_pkts[e][k].hdr == ops[bshift].header() && lb_pkts[e][k].mask == '1) begin
+          seen = 1'b1;
+          check_eq(lb_pkts[e][k].flits, ops[bshift].length + 2,
+                   $sformatf("endpoint %0d broadcast SHIFT flits", e));
+          check_eq(lb_pkts[e][k].ready_low, 0,
+                   $sformatf("endpoint %0d ready low during the broadcast SHIFT", e));
+          check(lb_pkts[e][k].last < ends[e],
+                $sformatf("endpoint %0d: broadcast SHIFT ends at cycle %0d, after the segment end %0d",
+                          e, lb_pkts[e][k].last, ends[e]));
+        end
+      end
+      check(seen, $sformatf("endpoint %0d: broadcast SHIFT not seen at the port", e));
+    end
+  endtask
+
+  // A stop in the middle of a segment. The stop packet also writes CHAINS,
+  // which the parser must take after the segment end, and the SHIFTs right
+  // behind it must take full effect. A READ held before the stop and a READ
+  // after it give the same words.
+  task automatic t_lbist_stop();
+    logic [31:0]     status;
+    longint unsigned t_mark;
+    longint unsigned last;
+    longint unsigned worst;
+    longint unsigned t_stop;
+    int unsigned     count;
+    int unsigned     packets;
+    word_q_t         pairs;
+    lb_event_t       ev;
+    resp_t           a;
+    resp_t           b;
+    stall_pct = 0;
+    axi_knobs(60, 30, 80, 80);
+    count = 6 + $urandom % 3;
+    bcast_setup(63, 300, 6);
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 63, 300, $urandom % 2, $urandom % 3, $urandom % 3, 1);
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
+    void'(p_lbist(DEST_BROADCAST, 0, 0, lb_regs(lb_seed(), count, lb_random_mask(5)),
+                  lb_ctrl(1, 1)));
+    p_read(DEST_BROADCAST, 0);
+    void'(a_waiti(300 + $urandom % (300 * count - 300)));
+    pairs.delete();
+    pairs.push_back(32'(EP_REG_LB_CTRL));
+    pairs.push_back(32'h1 << LB_CTRL_STOP_BIT);
+    pairs.push_back(32'(EP_REG_CHAINS));
+    pairs.push_back(32'd64);
+    p_config(DEST_BROADCAST, 0, pairs);
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100, 0, 1, -1, LB_MARK);
+    p_read(DEST_BROADCAST, 0);
+    p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 80, 0, 1, -1, LB_MARK);
+    p_nsync('1);
+    p_end();
+    lb_run_main(status);
+    expect_halt(status, MAIN_HALT);
+    wait_quiet();
+
+    // Shifts of each segment up to the first SHIFT behind the stop
+    worst = 0;
+    for (int e = 0; e < NUM_EPS; e++) begin
+      check_eq(lb_ctrl_seen[e].size(), 2, $sformatf("endpoint %0d LB_CTRL pairs at the port", e));
+      if (lb_ctrl_seen[e].size() != 2) continue;
+      t_stop = lb_ctrl_seen[e][1].cycle;
+      ev     = lb_planned(e, count);
+      ev.chains = 63;
+      t_mark = lb_first_marked(e, t_stop);
+      check(t_mark != 64'hFFFF_FFFF_FFFF_FFFF,
+            $sformatf("endpoint %0d: no SHIFT after the stop", e));
+      last = lb_observe(e, lb_ctrl_seen[e][0].cycle, ev, LB_STOP, t_mark);
+      check(last <= t_stop + LB_STOP_SLACK,
+            $sformatf("endpoint %0d: shift at cycle %0d, %0d cycles after the stop entered",
+                      e, last, last - t_stop));
+      if (last > t_stop && last - t_stop > worst) worst = last - t_stop;
+    end
+    $display("INFO %s: last segment shift at most %0d cycles after the stop pair entered",
+             test_name, worst);
+    check_links(ops.size(), -1);
+    apply_ops(ops.size(), -1);
+    for (int e = 0; e < NUM_EPS; e++) begin
+      check(refs[e].lb_events.size() == 2 && refs[e].lb_events[1].outcome == LB_STOPPED,
+            $sformatf("endpoint %0d: the stop met the running segment", e));
+      check_eq(refs[e].answers.size(), 3, $sformatf("endpoint %0d reference answers", e));
+      if (refs[e].answers.size() == 3) begin
+        a = refs[e].answers[0];
+        b = refs[e].answers[1];
+        for (int w = 1; w < RESP_WORDS; w++) begin
+          check_eq(a[w], b[w], $sformatf("endpoint %0d reference %s of the READs around the stop",
+                                         e, resp_name(w)));
+        end
+      end
+    end
+    lb_expect_status('1, 7'(1) << LB_ST_ABORTED_BIT, '1, "after the stop");
+    drain_responses(packets);
+    check_eq(packets, 3 * NUM_EPS, "answers after the stop");
+    expect_no_answers_left();
+    sync_all();
+    core_compare();
+  endtask
+
+  // The software lock in the middle of a segment gates the core pins in the
+  // cycle it rises and aborts the segment; power-on reset unlocks, a
+  // continue is refused and a new segment passes
+  task automatic t_lbist_lock();
+    logic [31:0]     status;
+    logic [31:0]     v;
+    logic            err;
+    longint unsigned t_lock;
+    int              n1;
+    int unsigned     count;
+    lb_event_t       ev;
+    longint unsigned ends [NUM_EPS];
+    longint unsigned starts [NUM_EPS];
+    stall_pct = 0;
+    axi_knobs(60, 30, 80, 80);
+    count = 8;
+    bcast_setup(64, 300, 6);
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 64, 300, 0, $urandom % 3, $urandom % 3, 1);
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
+    void'(p_lbist(DEST_BROADCAST, 0, 0, lb_regs(lb_seed(), count, lb_random_mask(5)),
+                  lb_ctrl(1, 1)));
+    n1 = ops.size();
+    p_nsync('1);
+    p_end();
+    load_program();
+    mon_clear();
+    lb_mon_clear();
+    lb_mon_on = 1'b1;
+    start_at(MAIN_PC);
+    wait_mid_lbist(300, 300 + 300 + $urandom % (300 * (count - 2)));
+    apb_wr(ra(BLOCK_GLOBAL, GLB_LOCK), 32'h2);
+    while (lock !== 1'b1) @(negedge clk);
+    wait_cycles(3000);
+    t_lock = lb_lock_cycle;
+    $display("INFO %s: lock high at cycle %0d, endpoint 0 at shift %0d", test_name, t_lock,
+             core_shifts[0]);
+    for (int e = 0; e < NUM_EPS; e++) begin
+      check_eq(lb_locked_active[e], 0, $sformatf("endpoint %0d core pins active while locked", e));
+    end
+    apb_rd(ra(BLOCK_GLOBAL, GLB_LOCK), v);
+    check_eq(v, 32'h3, "LOCK after the software lock");
+
+    // Each segment as far as the pins went before the lock
+    for (int e = 0; e < NUM_EPS; e++) begin
+      check_eq(lb_ctrl_seen[e].size(), 1, $sformatf("endpoint %0d LB_CTRL pairs at the port", e));
+      if (lb_ctrl_seen[e].size() != 1) continue;
+      ev = lb_planned(e, count);
+      void'(lb_observe(e, lb_ctrl_seen[e][0].cycle, ev, LB_CUT, t_lock));
+    end
+    lb_mon_on = 1'b0;
+    apply_ops(n1, -1);
+    for (int e = 0; e < NUM_EPS; e++) begin
+      refs[e].lb_lock_abort();
+      refs[e].answers.delete();
+    end
+    core_compare();
+
+    // Power-on reset, then a refused continue and a new segment
+    pulse_reset(RST_POR, n1, n1, MAIN_PC, err);
+    check_eq(err, 1'b1, "START in the first cycle after power-on reset refused");
+    wait_unlocked();
+    for (int e = 0; e < NUM_EPS; e++) begin
+      good[e].reset();
+      good[e].st = refs[e].st;
+      good[e].xm = refs[e].xm;
+    end
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 64, 300, 1, 1, 1, 0);
+    void'(p_lbist(DEST_BROADCAST, 0, 0, lb_regs(lb_seed(), 2, '0), lb_ctrl(0, 0)));
+    p_nsync('1);
+    void'(p_lbist(DEST_BROADCAST, 0, 0, lb_regs(lb_seed(), 2, '0), lb_ctrl(1, 1)));
+    p_nsync('1);
+    p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 80);
+    p_end();
+    lb_run_main(status);
+    finish_run(status);
+    lb_check_whole('1, ends, starts);
+    for (int e = 0; e < NUM_EPS; e++) begin
+      check(refs[e].lb_events.size() == 2 && refs[e].lb_events[0].outcome == LB_REFUSED,
+            $sformatf("endpoint %0d: the continue after power-on reset is refused", e));
+    end
+  endtask
+
+  // Waits until endpoint 0 is inside a load of a segment of loads of len
+  // shifts, at least min_shifts into the run
+  task automatic wait_mid_lbist(input int unsigned len, input longint unsigned min_shifts);
+    longint unsigned start = cycle;
+    while (core_shifts[0] < min_shifts || (core_shifts[0] % len) < len / 5
+           || (core_shifts[0] % len) > 4 * len / 5) begin
+      @(negedge clk);
+      if (cycle - start > 400_000) begin
+        fail("endpoint 0 never reaches the middle of a load");
+        finish_test();
+      end
+    end
+  endtask
+
+  // Functional reset alone in a segment. The chains keep the shifts made;
+  // the START set up in the release cycle runs a program whose continue is
+  // refused, whose READ finds the LBIST words cleared, and whose new segment
+  // passes.
+  task automatic t_lbist_reset();
+    logic [31:0]     status;
+    logic            err;
+    int              n1;
+    int unsigned     pc2;
+    int unsigned     count;
+    int unsigned     packets;
+    longint unsigned ends [NUM_EPS];
+    longint unsigned starts [NUM_EPS];
+    stall_pct = $urandom % 10;
+    axi_knobs(60, 30, 80, 80);
+    count = 8;
+    bcast_setup(64, 300, 6);
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 64, 300, 0, $urandom % 3, $urandom % 3, 1);
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
+    void'(p_lbist(DEST_BROADCAST, 0, 0, lb_regs(lb_seed(), count, lb_random_mask(5)),
+                  lb_ctrl(1, 1)));
+    n1 = ops.size();
+    p_nsync('1);
+    p_end();
+
+    // Second program: reset values, so the registers are written again
+    pc2 = here();
+    void'(a_fsel(0));
+    for (int e = 0; e < NUM_EPS; e++) begin
+      good[e].reset();
+      good[e].known = 1'b0;
+    end
+    p_config(DEST_BROADCAST, 0, pair(32'(EP_REG_LB_CTRL), lb_ctrl(0, 0)));
+    p_nsync('1);
+    p_config_ep(DEST_BROADCAST, 0, 64, 300, $urandom % 2, 1, 1, 0);
+    void'(p_lbist(DEST_BROADCAST, 0, 0, lb_regs(lb_seed(), 3, '0), lb_ctrl(1, 1)));
+    p_nsync('1);
+    p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 80);
+    p_end();
+
+    load_program();
+    mon_clear();
+    lb_mon_clear();
+    lb_mon_on = 1'b1;
+    start_at(MAIN_PC);
+    wait_mid_lbist(300, 300 + 300 + $urandom % (300 * (count - 2)));
+    lb_pulse_reset(n1, count, pc2, err);
+    check_eq(err, 1'b0, "START in the first cycle after functional reset");
+    wait_stop(status);
+    expect_halt(status, MAIN_HALT);
+    wait_quiet();
+    check_links(ops.size(), -1, n1 + 1);
+    apply_ops(ops.size(), -1, n1 + 1);
+    for (int e = 0; e < NUM_EPS; e++) begin
+      check(refs[e].lb_events.size() == 2 && refs[e].lb_events[0].outcome == LB_REFUSED,
+            $sformatf("endpoint %0d: the continue after the reset is refused", e));
+      check_eq(refs[e].answers[0][RESP_LB_STATUS], 32'h1 << LB_ST_REFUSED_BIT,
+               $sformatf("endpoint %0d reference LB_STATUS after the reset", e));
+    end
+    drain_responses(packets);
+    expect_no_answers_left();
+    sync_all();
+    core_compare();
+    lb_check_whole('1, ends, starts);
+  endtask
+
+  // Functional reset at a negative edge in a segment; the reference takes the
+  // first n1 ops and the shifts the pins made, and is compared with the
+  // chains. An APB START at pc is set up in the release cycle.
+  task automatic lb_pulse_reset(input int n1, input int unsigned count, input int unsigned pc,
+                                output logic err);
+    lb_event_t ev;
+    @(negedge clk);
+    rst_n = 1'b0;
+    $display("INFO %s: functional reset at cycle %0d, endpoint 0 at shift %0d", test_name,
+             cycle, core_shifts[0]);
+    wait_cycles(3);
+    apply_ops(n1, -1);
+    for (int e = 0; e < NUM_EPS; e++) begin
+      check_eq(lb_ctrl_seen[e].size(), 1, $sformatf("endpoint %0d LB_CTRL pairs at the port", e));
+      if (lb_ctrl_seen[e].size() != 1) continue;
+      ev = refs[e].lb_events[0];
+      void'(lb_observe(e, lb_ctrl_seen[e][0].cycle, ev, LB_CUT, cycle));
+      refs[e].lb_abort();
+      refs[e].answers.delete();
+    end
+    core_compare();
+    for (int e = 0; e < NUM_EPS; e++) refs[e].reset();
+    wait_cycles($urandom % 30);
+    @(negedge clk);
+    mon_clear();
+    lb_mon_clear();
+    fork
+      rst_n = 1'b1;
+      u_apb.write(ra(BLOCK_PROC, PROC_CTRL), (32'(pc) << CTRL_PC_LSB) | 32'h1, err);
+    join
+    $display("INFO %s: reset released, START answered at cycle %0d", test_name, cycle);
+  endtask
+
+  // A continue after a compressed SHIFT between two segments gives the
+  // signature of one segment of the same total P, and runs in the
+  // compressed mode
+  task automatic t_lbist_continue();
+    logic [31:0]     status;
+    longint unsigned ends [NUM_EPS];
+    longint unsigned starts [NUM_EPS];
+    int unsigned     p1;
+    int unsigned     p2;
+    word_t           seed;
+    slice_t          mask;
+    word_t           sig1;
+    word_t           sig2;
+    word_t           one;
+    ep_ref           c;
+    word_q_t         pairs;
+    stall_pct = $urandom % 10;
+    axi_knobs(60, 30, 80, 80);
+    p1   = 1 + $urandom % 4;
+    p2   = 1 + $urandom % 4;
+    seed = lb_seed();
+    mask = lb_random_mask(8);
+    bcast_setup(64, 150, 8);
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 64, 150, $urandom % 2, $urandom % 3, $urandom % 3, 1);
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
+    sig1 = p_lbist(DEST_BROADCAST, 0, 0, lb_regs(seed, p1, mask), lb_ctrl(1, 1));
+    p_nsync('1);
+
+    // Compressed SHIFTs against the last load, then the continue
+    p_mode(DEST_BROADCAST, 0, 1, 1 + $urandom % 8, $urandom % 8);
+    p_shift_comp(DEST_BROADCAST, 0, 1, 1, 1, 1, 1, 0, 90);
+    p_shift_comp(DEST_BROADCAST, 0, 1, 1, 0, 1, 0, 0, 100);
+    p_config(DEST_BROADCAST, 0, pair(32'(EP_REG_LB_COUNT), 32'(p2)));
+    c = good[0].clone();
+    c.config_pair(32'(EP_REG_LB_COUNT), 32'(p1 + p2));
+    one = c.lb_predict(1'b1, p1 + p2);
+    pairs.delete();
+    sig2 = p_lbist(DEST_BROADCAST, 0, 0, pairs, lb_ctrl(0, 1));
+    check_eq(sig2, one, "reference: two segments give the signature of one of the same P");
+    p_nsync('1);
+    p_mode(DEST_BROADCAST, 0, 0, 1, 0);
+    p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 80);
+    p_end();
+    $display("INFO %s: P %0d then %0d, signatures 0x%08h and 0x%08h", test_name, p1, p2, sig1,
+             sig2);
+    lb_run_main(status);
+    finish_run(status);
+    lb_check_whole('1, ends, starts);
+    for (int e = 0; e < NUM_EPS; e++) begin
+      c = refs[e].clone();
+      c.lb_reset();
+      c.lb_seed = seed;
+      c.lb_mask = mask;
+      check_eq(refs[e].lb_misr, c.lb_predict(1'b1, p1 + p2),
+               $sformatf("endpoint %0d reference MISR against one segment of P %0d", e, p1 + p2));
+      check_eq(refs[e].lb_total, p1 + p2, $sformatf("endpoint %0d reference pattern total", e));
+    end
+  endtask
+
+  // 32 endpoints, 64 chains of len, count patterns from one broadcast CONFIG:
+  // every segment end against its start pair, and the 32 answers in the
+  // empty response FIFO against the last segment end
+  task automatic t_perf_lbist(input int unsigned len, input int unsigned count);
+    logic [31:0]     status;
+    logic [31:0]     v;
+    longint unsigned ends [NUM_EPS];
+    longint unsigned starts [NUM_EPS];
+    longint unsigned limit_seg;
+    longint unsigned limit_ans;
+    longint unsigned worst_seg;
+    longint unsigned last_end;
+    longint unsigned last_ans;
+    int              worst_ep;
+    int unsigned     c_len;
+    int unsigned     dead;
+    int unsigned     seen;
+    word_q_t         pairs;
+    stall_pct = 0;
+    axi_knobs(200, 50, 50, 60);
+    dead = 2;
+    bcast_setup(64, len, 4);
+    apb_rd(ra(BLOCK_NET, NET_RSP_LEVEL), v);
+    check_eq(v[9:0], 0, "RSP_LEVEL before the segments");
+    p_begin();
+    pairs.delete();
+    pairs.push_back(32'(EP_REG_CHAINS));
+    pairs.push_back(32'd64);
+    pairs.push_back(32'(EP_REG_LENGTH));
+    pairs.push_back(32'(len));
+    pairs.push_back(32'(EP_REG_CAPMODE));
+    pairs.push_back(32'h0);
+    pairs.push_back(32'(EP_REG_DEAD));
+    pairs.push_back(32'(dead));
+    pairs.push_back(32'(EP_REG_CTRL));
+    pairs.push_back(32'h3);
+    pairs = {pairs, lb_regs(lb_seed(), count, '0)};
+    void'(p_lbist(DEST_BROADCAST, 0, 0, pairs, lb_ctrl(1, 1)));
+    p_nsync('1);
+    p_end();
+    lb_run_main(status);
+    expect_halt(status, MAIN_HALT);
+    wait_quiet();
+    check_links(ops.size(), -1);
+    apply_ops(ops.size(), -1);
+    lb_check_whole('1, ends, starts);
+
+    // Segment time against its own start pair
+    c_len     = 2 * dead + 1;
+    limit_seg = longint'(count + 1) * len + longint'(count) * (c_len + 4) + 64;
+    worst_seg = 0;
+    worst_ep  = 0;
+    last_end  = 0;
+    for (int e = 0; e < NUM_EPS; e++) begin
+      if (ends[e] - starts[e] > worst_seg) begin
+        worst_seg = ends[e] - starts[e];
+        worst_ep  = e;
+      end
+      if (ends[e] > last_end) last_end = ends[e];
+    end
+    $display("PERF_LBIST segment: worst endpoint %0d ends %0d cycles after its start pair entered (cycle %0d), limit (P+1)L + P(C+4) + 64 = %0d",
+             worst_ep, worst_seg, starts[worst_ep], limit_seg);
+    check(worst_seg <= limit_seg, $sformatf("segment time %0d above the limit %0d", worst_seg,
+                                            limit_seg));
+
+    // Answers, each counted in the cycle its last flit enters the hub
+    seen     = 0;
+    last_ans = 0;
+    foreach (lb_answers[i]) begin
+      seen++;
+      if (lb_answers[i].cycle > last_ans) last_ans = lb_answers[i].cycle;
+    end
+    check_eq(seen, NUM_EPS, "answers at the hub ring input");
+    limit_ans = NUM_EPS * (RESP_WORDS + 1) + 128;
+    $display("PERF_LBIST answers: all %0d in the response FIFO %0d cycles after the last segment end (cycle %0d), limit 32 x 12 + 128 = %0d",
+             seen, (last_ans >= last_end) ? last_ans - last_end : 0, last_end, limit_ans);
+    check(last_ans <= last_end + limit_ans,
+          $sformatf("answers complete %0d cycles after the last segment end, limit %0d",
+                    last_ans - last_end, limit_ans));
+    $display("PERF_LBIST 64 chains of %0d, P %0d, stuck-at with D %0d (C %0d), 32 endpoints",
+             len, count, dead, c_len);
+    drain_responses(seen);
+    expect_no_answers_left();
+    sync_all();
+    core_compare();
+  endtask
+
+  // Field use: the program waits on a sync input for each of three idle
+  // slots and runs one segment in each by broadcast CONFIG (start, then two
+  // continues), while SHIFT packets serve the endpoints outside the LBIST
+  // set. Endpoints outside the set keep LB_COUNT at zero, so they refuse.
+  task automatic t_lbist_field();
+    logic [31:0]        status;
+    logic [NUM_EPS-1:0] set;
+    logic [NUM_EPS-1:0] rest;
+    longint unsigned    ends [NUM_EPS];
+    longint unsigned    starts [NUM_EPS];
+    longint unsigned    slot_rise [3];
+    int unsigned        lens [NUM_EPS];
+    int unsigned        counts [3];
+    int unsigned        total;
+    int unsigned        in_set;
+    word_t              seed;
+    slice_t             mask;
+    word_t              sig;
+    word_t              one;
+    ep_ref              c;
+    word_q_t            pairs;
+    stall_pct = $urandom % 10;
+    axi_knobs(80, 40, 70, 70);
+    set    = lb_random_set(16, 28);
+    rest   = ~set;
+    in_set = lowest(set);
+    for (int e = 0; e < NUM_EPS; e++) lens[e] = 300;
+    setup_cores(lens);
+    for (int e = 0; e < NUM_EPS; e++) begin
+      refs[e].chains_planned = set[e] ? 64 : 16;
+      if (($urandom % NUM_EPS) < 6) add_defects(e, 1 + $urandom % 2);
+    end
+    setup_cores_defects();
+    set_group(3, set);
+    set_group(4, rest);
+    seed  = lb_seed();
+    mask  = lb_random_mask(6);
+    total = 0;
+    for (int k = 0; k < 3; k++) begin
+      counts[k] = 4 + $urandom % 4;
+      total += counts[k];
+    end
+    p_begin();
+    void'(a_li32(7, 32'd400_000));
+    p_config_ep(DEST_BROADCAST, 0, 64, 300, $urandom % 2, $urandom % 3, $urandom % 3, 1);
+    p_config(DEST_GROUP, 4, pair(32'(EP_REG_CHAINS), 32'd16));
+    p_shift(DEST_GROUP, 3, 1, 0, 0, 1, 100);
+    p_shift(DEST_GROUP, 4, 1, 0, 0, 1, 100);
+    pairs = lb_regs(seed, counts[0], mask);
+    p_config(DEST_GROUP, 3, pairs);
+    for (int k = 0; k < 3; k++) begin
+      void'(a_syncw(LB_SYNC_PIN, 1'b1, 7));
+      if (k > 0) p_config(DEST_GROUP, 3, pair(32'(EP_REG_LB_COUNT), 32'(counts[k])));
+      pairs.delete();
+      sig = lb_signature(in_set, pairs, k == 0);
+      if (k == 2) begin
+        c = good[in_set].clone();
+        c.config_pair(32'(EP_REG_LB_SEED), seed);
+        one = c.lb_predict(1'b1, total);
+        check_eq(sig, one, "reference: three segments give the signature of one of the same P");
+        sig = one;
+      end
+      p_config(DEST_GROUP, 3, pair(32'(EP_REG_LB_EXPECT), sig));
+      p_config(DEST_BROADCAST, 0, pair(32'(EP_REG_LB_CTRL), lb_ctrl(k == 0, 1)));
+      p_shift(DEST_GROUP, 4, 1, 1, 1, 1, 80);
+      p_shift(DEST_GROUP, 4, 1, 1, 0, 1, 80);
+      p_nsync('1);
+      void'(a_synco(4'(1) << LB_SYNC_PIN, 4'(1) << LB_SYNC_PIN));
+      void'(a_syncw(LB_SYNC_PIN, 1'b0, 7));
+      void'(a_synco(4'(1) << LB_SYNC_PIN, 4'h0));
+      $display("INFO %s: slot %0d, P %0d, expected signature 0x%08h", test_name, k, counts[k],
+               sig);
+    end
+    p_shift(DEST_GROUP, 3, 1, 1, 1, 1, 80);
+    p_end();
+    $display("INFO %s: LBIST set 0x%08h, total P %0d", test_name, set, total);
+
+    // Three idle slots, each held until the program reports its segment done
+    lb_mon_clear();
+    lb_mon_on = 1'b1;
+    load_program();
+    mon_clear();
+    start_at(MAIN_PC);
+    for (int k = 0; k < 3; k++) begin
+      wait_cycles(500 + $urandom % 3000);
+      @(negedge clk);
+      sync_in[LB_SYNC_PIN] = 1'b1;
+      slot_rise[k] = cycle;
+      wait_sync_out(1'b1);
+      @(negedge clk);
+      sync_in[LB_SYNC_PIN] = 1'b0;
+      wait_sync_out(1'b0);
+    end
+    wait_stop(status);
+    finish_run(status);
+    lb_check_whole(set, ends, starts);
+    for (int e = 0; e < NUM_EPS; e++) begin
+      if (!set[e]) continue;
+      check_eq(refs[e].lb_total, total, $sformatf("endpoint %0d reference pattern total", e));
+      if (lb_ctrl_seen[e].size() != 3) continue;
+      for (int k = 0; k < 3; k++) begin
+        check(lb_ctrl_seen[e][k].cycle > slot_rise[k],
+              $sformatf("endpoint %0d segment %0d begins before its idle slot", e, k));
+      end
+    end
+    lb_expect_status(rest, 7'(1) << LB_ST_REFUSED_BIT, '1, "outside the LBIST set");
+  endtask
+
+  task automatic wait_sync_out(input logic level);
+    longint unsigned start = cycle;
+    while (sync_out[LB_SYNC_PIN] !== level) begin
+      @(negedge clk);
+      if (cycle - start > 400_000) begin
+        fail($sformatf("sync output %0d never goes to %0b", LB_SYNC_PIN, level));
+        finish_test();
+      end
+    end
+  endtask
