@@ -10,8 +10,8 @@ requirements and the plan. They worked concrete cases through it and reported
 only faults they could show. A second review of the plan found six further
 cases (R-1 to R-6). A review of the memory BIST and repair RTL found four
 more (R-7 to R-10). A code review of the whole block before release found
-three (R-11 to R-13), and a review of the scan compression plan five more
-(DC-1 to DC-5). Each finding below has its failing case, its severity,
+three (R-11 to R-13), a review of the scan compression plan five more
+(DC-1 to DC-5), and a review of the logic BIST plan five (LB-1 to LB-5). Each finding below has its failing case, its severity,
 the fix now in the specification and the test that covers it.
 
 2. Findings
@@ -193,3 +193,28 @@ The findings are listed in the following table.
      - With ``W`` = 63 and ``L`` = 65,535 the payload slice number of a late fail overflowed 16 bits and lay ``W`` away from the chain position.
      - The first fail records the shift index, which is the chain position. The chain mask applies to its own SHIFT's unload.
      - ``make test-far`` (comp_logs, first fail at shift 65,500 with ``W`` = 63)
+   * - LB-1
+     - Serious
+     - A program that starts a segment and waits on a tagged READ got every answer at once with a clear status, long before the segments ended. An untagged answer at the segment end never matched the wait's tag and, with the early answers, overflowed the response FIFO.
+     - There is no unsolicited answer. A READ taken during a segment is held and answered with the snapshot of the segment end, and a newer READ replaces a held one.
+     - ``make test-ep-lbist`` (lbist_read), ``make test-scan`` (lbist_bcast, lbist-field)
+   * - LB-2
+     - Serious
+     - Scan fails left in the logs made a passing segment read as failed in the hub's fail summary, and a failed segment's verdict made later clean diagnosis READs read as failed.
+     - LBIST is a mode of the logs. Start clears them as a change of mode does, and a failing compare is a fail of the logs that CTRL clear, a change of mode or the next start clears.
+     - ``make test-ep-lbist`` (lbist_logs)
+   * - LB-3
+     - Lesser
+     - 32 segments ending together send 384 answer flits over the one ring link into the hub, so the last answer arrived hundreds of cycles after its segment ended, beyond the time target's 64 cycles.
+     - The time target applies at each endpoint's segment end. The arrival of all 32 answers in an empty FIFO is bounded separately by 32 x 12 + 128 cycles.
+     - ``make perf-lbist``
+   * - LB-4
+     - Serious
+     - A compressed SHIFT between two idle slots cleared the shared generator, so the continued segment ran all-zero patterns and a good core failed. The signature also depended on how P was split.
+     - LBIST keeps its own PRPG state, saved at the start of each segment's last load, and continue loads it. A split test gives the signature of one segment of the same total P.
+     - ``make lbist-sig``, ``make test-ep-lbist`` (lbist_logs), ``make test-scan`` (lbist_continue, lbist-field)
+   * - LB-5
+     - Serious
+     - Diagnosis SHIFTs sent after a stop met the segment still winding down or in a capture sequence, and were consumed with a busy error or not depending on timing.
+     - Under the packet-order rule a stop is treated as a CAPTURE is. The parser starts nothing after the stop pair until shifting has ended and a capture sequence in progress has finished with scan enable high.
+     - ``make test-ep-lbist`` (lbist_stop), ``make test-scan`` (lbist_stop)
