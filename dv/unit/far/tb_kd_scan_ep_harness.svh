@@ -364,6 +364,19 @@
   bit           r_abort = 1'b0;
   bit           r_locked = 1'b0;
 
+  // Logic BIST registers, log bit and answer words
+  bit [31:0]    r_lb_seed = 0;
+  bit [31:0]    r_lb_count = 0;
+  bit [31:0]    r_lb_expect = 0;
+  slice_t       r_lb_mask = '0;
+  bit           r_lb_fail = 1'b0;
+  bit [6:0]     r_lb_status = '0;
+  bit [31:0]    r_lb_patterns = 0;
+  bit [31:0]    r_lb_misr = 0;
+
+  // Accepted start and continue words, for a bench that models segments
+  bit [31:0]    lb_ctrl_q [$];
+
   // Result of the newest compressed compare in the reference
   comp_out_t    last_fails;
   int           last_first_k;
@@ -412,6 +425,8 @@
     r_fail_count  = 0;
     r_fmt         = 1'b0;
     r_abort       = 1'b0;
+    r_lb_fail     = 1'b0;
+    r_lb_status[5:0] = '0;
     epoch++;
   endfunction
 
@@ -426,6 +441,14 @@
     r_w     = 0;
     r_known = 1'b0;
     r_patterns = 0;
+    r_lb_seed     = 0;
+    r_lb_count    = 0;
+    r_lb_expect   = 0;
+    r_lb_mask     = '0;
+    r_lb_status   = '0;
+    r_lb_patterns = 0;
+    r_lb_misr     = 0;
+    lb_ctrl_q.delete();
     ref_clear_logs();
   endfunction
 
@@ -435,6 +458,13 @@
 
   function automatic int words_per_kind();
     return (r_e * r_l + 31) / 32;
+  endfunction
+
+  // Exactly one of start, continue and stop; compare only with start or
+  // continue
+  function automatic bit lb_ctrl_legal(bit [31:0] data);
+    return (data[31:4] == 0) && ($countones(data[3:0] & 4'b1011) == 1) &&
+           !(data[2] && data[3]);
   endfunction
 
   // CONFIG pair legality and effect, from the register table
@@ -448,6 +478,9 @@
       32'h3: legal = (data <= 255);
       32'h4: legal = (data <= 3);
       32'h5: legal = comp_config_legal(data);
+      32'h6, 32'h8, 32'h9, 32'hA: legal = 1'b1;
+      32'h7: legal = (data <= 65535);
+      32'hB: legal = lb_ctrl_legal(data);
       default: legal = 1'b0;
     endcase
     if (!legal) begin
@@ -466,6 +499,15 @@
         if (data[0]) ref_clear_logs();
         if (data[1]) r_patterns = 0;
       end
+      32'h6: r_lb_seed = data;
+      32'h7: r_lb_count = data;
+      32'h8: r_lb_expect = data;
+      32'h9: r_lb_mask[31:0] = data;
+      32'hA: r_lb_mask[63:32] = data;
+      32'hB: begin
+        // A stop with no segment running does nothing
+        if (!data[3]) lb_ctrl_q.push_back(data);
+      end
       default: begin
         if (data[0] != r_mode) ref_clear_logs();
         r_mode = data[0];
@@ -478,13 +520,16 @@
   function automatic void ref_snapshot(bit [31:0] tag);
     words_t w;
     w[RESP_TAG]        = tag;
-    w[RESP_STATUS]     = {28'd0, r_mode, r_abort, r_fmt, (r_fail_bits != '0)};
+    w[RESP_STATUS]     = {28'd0, r_mode, r_abort, r_fmt, (r_fail_bits != '0) || r_lb_fail};
     w[RESP_PATTERNS]   = r_patterns;
     w[RESP_FIRST_PAT]  = r_first_v ? r_first_pat : 0;
     w[RESP_FIRST_LOC]  = r_first_v ? {1'b1, 9'd0, 6'(r_first_chain), 16'(r_first_slice)} : 0;
     w[RESP_FAIL_COUNT] = r_fail_count;
     w[RESP_CHAIN_LO]   = r_fail_bits[31:0];
     w[RESP_CHAIN_HI]   = r_fail_bits[63:32];
+    w[RESP_LB_STATUS]   = 32'(r_lb_status);
+    w[RESP_LB_PATTERNS] = r_lb_patterns;
+    w[RESP_LB_MISR]     = r_lb_misr;
     ans_words.push_back(w);
     ans_epoch.push_back(epoch);
   endfunction
