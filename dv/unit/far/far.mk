@@ -22,6 +22,12 @@ FAR_COMP_BIN   := $(FAR_BUILD)/ep_comp/Vtb_kd_scan_ep_comp
 FAR_COMP_TESTS ?= comp_config comp_payload comp_gen comp_logs comp_detect comp_unknown \
                   comp_abort comp_uncomp comp_mix
 
+FAR_LBIST_BIN   := $(FAR_BUILD)/ep_lbist/Vtb_kd_scan_ep_lbist
+FAR_LBIST_REF   := $(FAR_BUILD)/lbist_ref/Vtb_kd_lbist_ref
+FAR_LBIST_PKG   := dv/ref/kd_lbist_ref_pkg.sv
+FAR_LBIST_TESTS ?= lbist_config lbist_sig lbist_busy lbist_read lbist_stop lbist_lock \
+                   lbist_reset lbist_logs lbist_detect lbist_unknown
+
 # Second build of the endpoint bench with a narrow fail count, so that the
 # count can saturate
 FAR_SAT_BIN    := $(FAR_BUILD)/ep_sat/Vtb_kd_scan_ep
@@ -38,6 +44,7 @@ far_ep_build = $(VERILATOR) $(FAR_VFLAGS) -Idv/unit/far $(3) --Mdir $(FAR_BUILD)
 	  > $(FAR_BUILD)/build_$(1).log 2>&1 || { tail -30 $(FAR_BUILD)/build_$(1).log; exit 1; }
 
 .PHONY: test-far test-router test-ep test-ep-sat test-ep-comp
+.PHONY: test-ep-lbist lbist-ref lbist-sig lbist-detect lbist-unknown lbist-ci
 
 test-far: test-router test-ep test-ep-sat test-ep-comp
 
@@ -87,3 +94,15 @@ $(FAR_COMP_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_EP_RTL) $(FAR_EP_TB) dv/unit/far
                  $(call kd_cov_src,kd_cov_ep.sv kd_cov_ep_unknown.sv) $(FAR_EP_INC)
 	@mkdir -p $(FAR_BUILD)
 	$(call far_ep_build,ep_comp,tb_kd_scan_ep_comp)
+
+# -----------------------------------------------------------------------------
+# Logic BIST
+# -----------------------------------------------------------------------------
+# The reference model alone on the worked example
+lbist-ref: $(FAR_LBIST_REF)
+	@$(call far_case,$(FAR_LBIST_REF) +seed=1 +verilator+seed+1,lbist_ref,lbist-ref,far-lbist-ref)
+
+$(FAR_LBIST_REF): dv/ref/kd_comp_ref_pkg.sv $(FAR_LBIST_PKG) dv/unit/far/tb_kd_lbist_ref.sv
+	@mkdir -p $(FAR_BUILD)
+	$(VERILATOR) $(FAR_VFLAGS) --Mdir $(FAR_BUILD)/lbist_ref --top-module tb_kd_lbist_ref $^ \
+	  > $(FAR_BUILD)/build_lbist_ref.log 2>&1 || { tail -30 $(FAR_BUILD)/build_lbist_ref.log; exit 1; }
