@@ -25,6 +25,7 @@ FAR_COMP_TESTS ?= comp_config comp_payload comp_gen comp_logs comp_detect comp_u
 FAR_LBIST_BIN   := $(FAR_BUILD)/ep_lbist/Vtb_kd_scan_ep_lbist
 FAR_LBIST_REF   := $(FAR_BUILD)/lbist_ref/Vtb_kd_lbist_ref
 FAR_LBIST_PKG   := dv/ref/kd_lbist_ref_pkg.sv
+FAR_LBIST_ARGS  ?=
 FAR_LBIST_TESTS ?= lbist_config lbist_sig lbist_busy lbist_read lbist_stop lbist_lock \
                    lbist_reset lbist_logs lbist_detect lbist_unknown
 
@@ -106,3 +107,33 @@ $(FAR_LBIST_REF): dv/ref/kd_comp_ref_pkg.sv $(FAR_LBIST_PKG) dv/unit/far/tb_kd_l
 	@mkdir -p $(FAR_BUILD)
 	$(VERILATOR) $(FAR_VFLAGS) --Mdir $(FAR_BUILD)/lbist_ref --top-module tb_kd_lbist_ref $^ \
 	  > $(FAR_BUILD)/build_lbist_ref.log 2>&1 || { tail -30 $(FAR_BUILD)/build_lbist_ref.log; exit 1; }
+
+# Every case on every seed, then the three targets and a seeded subset
+far_lbist_runs = for s in $(FAR_SEEDS); do for t in $(1); do \
+	  $(call far_case,$(FAR_LBIST_BIN) +seed=$$s +test=$$t $(2) +verilator+seed+$$s, \
+	    $${t}_$$s,$$t seed=$$s,far-ep-$$t-$$s); \
+	  grep -hE "^(SIG|DETECT|UNKNOWN|LATENCY) " $(FAR_BUILD)/$${t}_$$s.log; \
+	done; done
+
+test-ep-lbist: $(FAR_LBIST_BIN)
+	@$(call far_lbist_runs,$(FAR_LBIST_TESTS),$(FAR_LBIST_ARGS))
+
+lbist-sig: $(FAR_LBIST_BIN)
+	@$(call far_lbist_runs,lbist_sig,)
+
+lbist-detect: $(FAR_LBIST_BIN)
+	@$(call far_lbist_runs,lbist_detect,+faults=1000)
+
+lbist-unknown: $(FAR_LBIST_BIN)
+	@$(call far_lbist_runs,lbist_unknown,)
+
+# One seed, the short form of every case
+lbist-ci: $(FAR_LBIST_REF) $(FAR_LBIST_BIN)
+	@$(call far_case,$(FAR_LBIST_REF) +seed=1 +verilator+seed+1,lbist_ref,lbist-ref,far-lbist-ref)
+	@$(MAKE) --no-print-directory test-ep-lbist FAR_SEEDS=3 \
+	  FAR_LBIST_TESTS="$(FAR_LBIST_TESTS)" FAR_LBIST_ARGS=+quick=1
+
+$(FAR_LBIST_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_EP_RTL) $(FAR_EP_TB) $(FAR_LBIST_PKG) \
+                  dv/unit/far/tb_kd_scan_ep_lbist.sv $(call kd_cov_src,kd_cov_ep.sv) $(FAR_EP_INC)
+	@mkdir -p $(FAR_BUILD)
+	$(call far_ep_build,ep_lbist,tb_kd_scan_ep_lbist)

@@ -27,6 +27,11 @@ module tb_far_core
   int      defect_pos   [$];
   bit      defect_val   [$];
 
+  // Inverting defects: the flop captures the inverse of its capture
+  // function at every pulse
+  int      invert_chain [$];
+  int      invert_pos   [$];
+
   // Unknown capture sources, flags per position, and the plan of each
   // expected capture sequence: unknowns on or off, draw, and bit flips
   // applied after its last pulse. Without a plan nothing is unknown.
@@ -91,6 +96,13 @@ module tb_far_core
     defect_chain.delete();
     defect_pos.delete();
     defect_val.delete();
+    invert_chain.delete();
+    invert_pos.delete();
+  endfunction
+
+  function automatic void add_invert(int c, int p);
+    invert_chain.push_back(c);
+    invert_pos.push_back(p);
   endfunction
 
   function automatic void add_defect(int c, int p, bit v);
@@ -217,6 +229,11 @@ module tb_far_core
       if (defect_pos[d] < l) begin
         nxt[defect_pos[d]][defect_chain[d]] = defect_val[d];
         nx[defect_pos[d]][defect_chain[d]]  = 1'b0;
+      end
+    end
+    for (int d = 0; d < invert_chain.size(); d++) begin
+      if (invert_pos[d] < l) begin
+        nxt[invert_pos[d]][invert_chain[d]] ^= 1'b1;
       end
     end
     if (x_en) begin

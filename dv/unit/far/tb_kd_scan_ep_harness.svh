@@ -101,6 +101,7 @@
   flit_t       in_q [$];
   int          in_gap_pct = 0;
   int unsigned in_xfers = 0;
+  int unsigned in_pops = 0;
   int unsigned in_stop_at = '1;
 
   always @(posedge clk) begin
@@ -115,6 +116,7 @@
             (in_xfers < in_stop_at)) begin
           in_valid <= 1'b1;
           in_flit  <= in_q.pop_front();
+          in_pops++;
         end else begin
           in_valid <= 1'b0;
         end
@@ -364,18 +366,18 @@
   bit           r_abort = 1'b0;
   bit           r_locked = 1'b0;
 
-  // Logic BIST registers, log bit and answer words
-  bit [31:0]    r_lb_seed = 0;
-  bit [31:0]    r_lb_count = 0;
-  bit [31:0]    r_lb_expect = 0;
-  slice_t       r_lb_mask = '0;
+  // Logic BIST log bit and answer words
   bit           r_lb_fail = 1'b0;
   bit [6:0]     r_lb_status = '0;
   bit [31:0]    r_lb_patterns = 0;
   bit [31:0]    r_lb_misr = 0;
 
-  // Accepted start and continue words, for a bench that models segments
-  bit [31:0]    lb_ctrl_q [$];
+  // A bench that defines FAR_LBIST models logic BIST segments: its
+  // lb_on_pair and lb_on_read see every CONFIG pair and READ first, in
+  // stream order, and return 1 for those they have handled
+
+  // Transfer index of the data word of the pair being modelled
+  int unsigned  cfg_data_flit = 0;
 
   // Result of the newest compressed compare in the reference
   comp_out_t    last_fails;
@@ -441,14 +443,9 @@
     r_w     = 0;
     r_known = 1'b0;
     r_patterns = 0;
-    r_lb_seed     = 0;
-    r_lb_count    = 0;
-    r_lb_expect   = 0;
-    r_lb_mask     = '0;
     r_lb_status   = '0;
     r_lb_patterns = 0;
     r_lb_misr     = 0;
-    lb_ctrl_q.delete();
     ref_clear_logs();
   endfunction
 
@@ -462,13 +459,13 @@
 
   // Exactly one of start, continue and stop; compare only with start or
   // continue
-  function automatic bit lb_ctrl_legal(bit [31:0] data);
+  function automatic bit ref_lb_ctrl_legal(bit [31:0] data);
     return (data[31:4] == 0) && ($countones(data[3:0] & 4'b1011) == 1) &&
            !(data[2] && data[3]);
   endfunction
 
   // CONFIG pair legality and effect, from the register table
-  function automatic void ref_config(bit [31:0] idx, bit [31:0] data);
+  function automatic bit ref_pair_legal(bit [31:0] idx, bit [31:0] data);
     bit legal;
     legal = 1'b0;
     case (idx)
@@ -480,10 +477,18 @@
       32'h5: legal = comp_config_legal(data);
       32'h6, 32'h8, 32'h9, 32'hA: legal = 1'b1;
       32'h7: legal = (data <= 65535);
-      32'hB: legal = lb_ctrl_legal(data);
+      32'hB: legal = ref_lb_ctrl_legal(data);
       default: legal = 1'b0;
     endcase
-    if (!legal) begin
+    return legal;
+  endfunction
+
+  // Logic BIST registers are left to a bench that defines FAR_LBIST
+  function automatic void ref_config(bit [31:0] idx, bit [31:0] data);
+`ifdef FAR_LBIST
+    if (lb_on_pair(idx, data)) return;
+`endif
+    if (!ref_pair_legal(idx, data)) begin
       r_fmt = 1'b1;
       return;
     end
@@ -499,15 +504,7 @@
         if (data[0]) ref_clear_logs();
         if (data[1]) r_patterns = 0;
       end
-      32'h6: r_lb_seed = data;
-      32'h7: r_lb_count = data;
-      32'h8: r_lb_expect = data;
-      32'h9: r_lb_mask[31:0] = data;
-      32'hA: r_lb_mask[63:32] = data;
-      32'hB: begin
-        // A stop with no segment running does nothing
-        if (!data[3]) lb_ctrl_q.push_back(data);
-      end
+      32'h6, 32'h7, 32'h8, 32'h9, 32'hA, 32'hB: ;
       default: begin
         if (data[0] != r_mode) ref_clear_logs();
         r_mode = data[0];
@@ -697,6 +694,7 @@
       in_q.push_back(mk_flit(pairs[i], i == pairs.size() - 1));
     end
     for (int i = 0; i + 1 < pairs.size(); i += 2) begin
+      cfg_data_flit = in_pops + in_q.size() - pairs.size() + i + 1;
       ref_config(pairs[i], pairs[i+1]);
     end
   endtask
@@ -719,6 +717,9 @@
   task automatic send_read(bit [31:0] tag);
     push_hdr(other_hdr(PKT_READ, 1), dest_mask, 1'b0);
     in_q.push_back(mk_flit(tag, 1'b1));
+`ifdef FAR_LBIST
+    if (lb_on_read(tag)) return;
+`endif
     ref_snapshot(tag);
   endtask
 
