@@ -650,7 +650,7 @@
     while (core_shifts[0] < min_shifts || (core_shifts[0] % len) < len / 5
            || (core_shifts[0] % len) > 4 * len / 5) begin
       @(negedge clk);
-      if (cycle - start > 400_000) begin
+      if (cycle - start > 100_000) begin
         fail("endpoint 0 never reaches the middle of a load");
         finish_test();
       end

@@ -186,28 +186,6 @@ package kd_scan_ref_pkg;
   // ===========================================================================
   // Logic BIST helpers
   // ===========================================================================
-  // MISR feedback cells of x^32 + x^22 + x^2 + x + 1 and the cell spacing of
-  // the compacted inputs
-  localparam word_t       LB_MISR_TAPS = 32'h0040_0007;
-  localparam int unsigned LB_MISR_STEP = 4;
-
-  function automatic word_t misr_step(input word_t m, input logic [7:0] d);
-    word_t n;
-    n = {m[30:0], 1'b0};
-    if (m[31]) n ^= LB_MISR_TAPS;
-    for (int j = 0; j < 8; j++) n[LB_MISR_STEP * j] ^= d[j];
-    return n;
-  endfunction
-
-  // Exactly one of start, continue and stop; compare only with a start or
-  // continue
-  function automatic bit lb_ctrl_legal(input word_t data);
-    if ((data & ~32'h0000_000F) != 0) return 1'b0;
-    if ($countones(data[3:0] & 4'b1011) != 1) return 1'b0;
-    if (data[LB_CTRL_COMPARE_BIT] && data[LB_CTRL_STOP_BIT]) return 1'b0;
-    return 1'b1;
-  endfunction
-
   function automatic bit ep_pair_legal(input word_t index, input word_t data);
     case (index)
       32'(EP_REG_CHAINS):   return data >= 1 && data <= MAX_CHAINS;
@@ -219,7 +197,7 @@ package kd_scan_ref_pkg;
       32'(EP_REG_LB_SEED), 32'(EP_REG_LB_EXPECT), 32'(EP_REG_LB_MASK_LO),
       32'(EP_REG_LB_MASK_HI): return 1'b1;
       32'(EP_REG_LB_COUNT): return (data & ~32'h0000_FFFF) == 0;
-      32'(EP_REG_LB_CTRL):  return lb_ctrl_legal(data);
+      32'(EP_REG_LB_CTRL):  return kd_lbist_ref_pkg::lb_ctrl_legal(data);
       default:              return 1'b0;
     endcase
   endfunction
@@ -273,6 +251,40 @@ package kd_scan_ref_pkg;
     ev.held_tag = '0;
     return ev;
   endfunction
+
+  // The core model's capture function for the LBIST reference. It keeps the
+  // chain state before each capture sequence for the core check.
+  class lb_scan_core extends kd_lbist_ref_pkg::lb_core_c;
+    defect_t defects[$];
+    xcell_t  xcells[$];
+    slice_t  cap_states[$];
+    slice_t  cap_xms[$];
+
+    virtual function void capture(ref kd_lbist_ref_pkg::lb_chains_a st,
+                                  ref kd_lbist_ref_pkg::lb_chains_a xs, input int pattern,
+                                  input int pulse, input bit last);
+      slice_t v [];
+      slice_t x [];
+      v = new[st.size()];
+      x = new[st.size()];
+      foreach (st[p]) begin
+        v[p] = st[p];
+        x[p] = xs[p];
+      end
+      if (pulse == 0) begin
+        foreach (v[p]) begin
+          cap_states.push_back(v[p]);
+          cap_xms.push_back(x[p]);
+        end
+      end
+      capture_once(v, st.size(), defects);
+      capture_once_x(x, st.size(), xcells, defects);
+      foreach (st[p]) begin
+        st[p] = v[p];
+        xs[p] = x[p];
+      end
+    endfunction
+  endclass
 
   // ===========================================================================
   // Endpoint and core reference
@@ -446,89 +458,95 @@ package kd_scan_ref_pkg;
       lb_cmp     = ev.compare;
     endfunction
 
-    // Runs the segment from its load state for at most max_shifts shifts and
-    // max_caps capture sequences, in the order of the segment sequence.
-    // Returns 1 when the whole segment ran.
+    // Runs the segment through the LBIST reference for at most max_shifts
+    // shifts and max_caps capture sequences, in the order of the segment
+    // sequence, and leaves the chains, the MISR and the pattern total as
+    // they were then. Returns 1 when the whole segment ran.
     function bit lb_run(input longint unsigned max_shifts, input int unsigned max_caps);
-      comp_gen_t       g;
-      comp_chains_t    in;
-      comp_out_t       d;
-      comp_out_t       d_x;
-      slice_t          ring [];
-      slice_t          xring [];
-      int unsigned     h;
-      int unsigned     nl;
-      int unsigned     np;
-      int unsigned     e;
-      longint unsigned shifts;
-      int unsigned     caps;
-      bit              whole;
+      kd_lbist_ref_pkg::lb_seg_t    seg;
+      kd_lbist_ref_pkg::lb_result_c r;
+      lb_scan_core                  core;
+      slice_t                       base [];
+      slice_t                       base_x [];
+      longint unsigned              full;
+      longint unsigned              n;
+      int unsigned                  caps;
+      int unsigned                  nl;
+      int unsigned                  q;
+      int unsigned                  j;
+      bit                           whole;
       nl = lb_events[lb_seg].len;
-      np = lb_events[lb_seg].count;
-      e  = lb_events[lb_seg].chains;
       if (nl != core_len) begin
         ref_error($sformatf("LBIST with L %0d on a core of length %0d", nl, core_len));
         return 1'b0;
       end
-      g      = lb_g0;
-      ring   = st;
-      xring  = xm;
-      h      = 0;
-      shifts = 0;
-      caps   = 0;
-      whole  = 1'b1;
-      for (int unsigned q = 0; q <= np && whole; q++) begin
-        if (q == np) lb_saved = g;
-        for (int unsigned j = 0; j < nl; j++) begin
-          if (shifts == max_shifts) begin
-            whole = 1'b0;
-            break;
-          end
-          g  = comp_gen_step(g, 0, '0);
-          in = comp_phase_shift(g, e);
-          if (q >= 1) begin
-            comp_compact_x(comp_chains_t'(ring[h]), comp_chains_t'(xring[h]),
-                           comp_chains_t'(lb_mask), e, d, d_x);
-            if (d_x != 0) ref_error($sformatf("load %0d shift %0d: unknown bits enter the MISR",
-                                              q, j));
-            lb_misr = misr_step(lb_misr, d);
-          end
-          ring[h]  = slice_t'(in);
-          xring[h] = '0;
-          h        = (h + 1) % nl;
-          shifts++;
-          if (j == nl - 1) begin
-            known = 1'b1;
-            if (q >= 1) lb_total++;
-          end
-        end
-        if (!whole || q == np) break;
-        if (caps == max_caps) begin
-          whole = 1'b0;
-          break;
-        end
-        for (int unsigned p = 0; p < nl; p++) begin
-          st[p] = ring[(h + p) % nl];
-          xm[p] = xring[(h + p) % nl];
-        end
-        do_capture_seq();
-        ring = st;
-        xring = xm;
-        h    = 0;
-        caps++;
-      end
-      for (int unsigned p = 0; p < nl; p++) begin
-        st[p] = ring[(h + p) % nl];
-        xm[p] = xring[(h + p) % nl];
-      end
-      shifts_done += shifts;
-      lb_events[lb_seg].shifts = shifts;
-      lb_events[lb_seg].caps   = caps;
-      if (!whole && (shifts != max_shifts || caps != max_caps)) begin
+      seg.e      = lb_events[lb_seg].chains;
+      seg.l      = nl;
+      seg.p      = lb_events[lb_seg].count;
+      seg.loc    = lb_events[lb_seg].loc;
+      seg.dead   = lb_events[lb_seg].dead;
+      seg.gap    = lb_events[lb_seg].gap;
+      seg.mask   = comp_chains_t'(lb_mask);
+      seg.g0     = lb_g0;
+      seg.misr0  = lb_misr;
+      seg.total0 = lb_total;
+      core         = new();
+      core.defects = defects;
+      core.xcells  = xcells;
+      r = kd_lbist_ref_pkg::lb_run(seg, core);
+      if (r.x_entered != 0) ref_error($sformatf("%0d unknown compacted bits enter the MISR",
+                                                r.x_entered));
+
+      // How far it got: q whole loads and j shifts of the next, caps captures
+      full  = longint'(seg.p + 1) * nl;
+      n     = (max_shifts < full) ? max_shifts : full;
+      caps  = (max_caps < seg.p) ? max_caps : seg.p;
+      whole = (n == full) && (caps == seg.p);
+      q     = n / nl;
+      j     = n % nl;
+      if (!((j == 0 && (caps == q || caps + 1 == q)) || (j != 0 && caps == q))
+          || caps > seg.p) begin
         ref_error($sformatf({"%0d shifts and %0d capture sequences seen at the core do not ",
-                             "follow the segment sequence (%0d and %0d made)"}, max_shifts,
-                            max_caps, shifts, caps));
+                             "follow the segment sequence"}, max_shifts, max_caps));
       end
+
+      // Chains: what the last capture left, or the pre-segment state, moved on
+      // by the j shifts of the load in progress
+      base   = new[nl];
+      base_x = new[nl];
+      for (int unsigned k = 0; k < nl; k++) begin
+        if (caps == 0 && q == 0) begin
+          base[k]   = st[k];
+          base_x[k] = xm[k];
+        end else if (caps == q) begin
+          base[k]   = slice_t'(r.unload[q * nl + k]);
+          base_x[k] = slice_t'(r.unload_x[q * nl + k]);
+        end else begin
+          base[k]   = slice_t'(r.sin[(q - 1) * nl + k]);
+          base_x[k] = '0;
+        end
+      end
+      for (int unsigned k = 0; k < nl; k++) begin
+        if (k < nl - j) begin
+          st[k] = base[k + j];
+          xm[k] = base_x[k + j];
+        end else begin
+          st[k] = slice_t'(r.sin[q * nl + k - (nl - j)]);
+          xm[k] = '0;
+        end
+      end
+      if (q >= 1) known = 1'b1;
+      for (int unsigned k = 0; k < caps * nl; k++) begin
+        cap_states.push_back(core.cap_states[k]);
+        cap_xms.push_back(core.cap_xms[k]);
+      end
+      for (int unsigned c = 0; c < caps; c++) cap_lens.push_back(nl);
+      lb_misr  = r.misr_after(int'(n));
+      lb_total = r.total_after(int'(n));
+      if (whole) lb_saved = r.saved;
+      shifts_done += n;
+      lb_events[lb_seg].shifts = n;
+      lb_events[lb_seg].caps   = caps;
       return whole;
     endfunction
 

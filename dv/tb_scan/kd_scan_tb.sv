@@ -581,7 +581,7 @@ module kd_scan_tb;
               && h.length[0] == 1'b0) begin
             if (idx % 2 == 0) begin
               index = ep_flit[e].data;
-            end else if (index == 32'(EP_REG_LB_CTRL) && lb_ctrl_legal(ep_flit[e].data)) begin
+            end else if (index == 32'(EP_REG_LB_CTRL) && kd_lbist_ref_pkg::lb_ctrl_legal(ep_flit[e].data)) begin
               lb_ctrl_seen[e].push_back('{cycle, ep_flit[e].data});
             end
           end

@@ -27,7 +27,8 @@ SCAN_RTL   := $(shell cat rtl/kd_top.f) rtl/pkg/kd_ep_pkg.sv rtl/common/kd_link_
               rtl/net/kd_net_router.sv \
               $(filter-out rtl/ep/kd_scan_ep.sv,$(sort $(wildcard rtl/ep/*.sv))) \
               rtl/ep/kd_scan_ep.sv
-SCAN_DV    := dv/ref/kd_ref_pkg.sv dv/ref/kd_comp_ref_pkg.sv dv/tb/kd_asm_pkg.sv dv/tb/kd_apb_bfm.sv \
+SCAN_DV    := dv/ref/kd_ref_pkg.sv dv/ref/kd_comp_ref_pkg.sv dv/ref/kd_lbist_ref_pkg.sv \
+              dv/tb/kd_asm_pkg.sv dv/tb/kd_apb_bfm.sv \
               dv/tb/kd_jtag_bfm.sv dv/tb/kd_quad_harness.sv dv/models/kd_efuse_model.sv \
               dv/tb_scan/kd_scan_ref_pkg.sv dv/tb_scan/kd_axi_mem_bfm.sv \
               dv/tb_scan/kd_scan_core_model.sv dv/tb_scan/kd_link_throttle.sv \
