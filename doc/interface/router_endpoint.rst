@@ -1180,7 +1180,8 @@ sequence, and ABORTED is set in it. Under the packet-order rule of 2.1 the
 parser takes nothing after the stop pair, of the same packet or the next,
 until cycle ``e + 1``, a wait of at most ``C + 6`` cycles. The MISR and
 the pattern total hold every shift made and every load completed before
-the stop, and no compare is made.
+the stop, and no compare is made. A stop taken in cycle ``e`` itself finds
+the segment complete and changes nothing.
 
 Lock. In the cycle after ``i_lock`` rises (the registered lock, 2.10), a
 segment aborts as a SHIFT does: the outputs are gated from the cycle
