@@ -134,6 +134,7 @@ lbist-ci: $(FAR_LBIST_REF) $(FAR_LBIST_BIN)
 	  FAR_LBIST_TESTS="$(FAR_LBIST_TESTS)" FAR_LBIST_ARGS=+quick=1
 
 $(FAR_LBIST_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_EP_RTL) $(FAR_EP_TB) $(FAR_LBIST_PKG) \
-                  dv/unit/far/tb_kd_scan_ep_lbist.sv $(call kd_cov_src,kd_cov_ep.sv) $(FAR_EP_INC)
+                  dv/unit/far/tb_kd_scan_ep_lbist.sv $(call kd_cov_src,kd_cov_ep.sv kd_cov_ep_lbist.sv) \
+                  $(FAR_EP_INC)
 	@mkdir -p $(FAR_BUILD)
 	$(call far_ep_build,ep_lbist,tb_kd_scan_ep_lbist)

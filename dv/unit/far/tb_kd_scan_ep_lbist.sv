@@ -85,6 +85,8 @@ module tb_kd_scan_ep_lbist;
   // ===========================================================================
   bit          mon_on = 1'b0;
   bit          mon_idle = 1'b0;
+  longint      mon_plan_t0 = -1;
+  bit          prev_scan_en = 1'b0;
   bit          mon_waits = 1'b0;
   int unsigned mon_flit = 0;
   longint      mon_t_data = -1;
@@ -163,11 +165,23 @@ module tb_kd_scan_ep_lbist;
       mon_t_data = xfer_cycle[mon_flit % XFER_KEEP];
     end
     if (cycle <= mon_t_data) return;
+    // Cycle 0 is found from the first shift, two cycles later, because the
+    // parser's latency behind the input FIFO is the design's own. A lock in
+    // cycle 0 to 2 leaves no shift, so those cases use the planned cycle 0.
     if (mon_t0 < 0) begin
-      if (mon_idle && lin_cal >= 0) begin
-        mon_t0 = mon_t_data + lin_cal;
+      if (mon_plan_t0 >= 0 && mon_lock <= 2) begin
+        mon_t0 = mon_plan_t0;
       end else if (shift_en) begin
         mon_t0 = cycle - 2;
+        if (!prev_scan_en) fail($sformatf("segment %0d: scan enable low in cycle 1", seg_count));
+        if (mon_plan_t0 >= 0 && mon_t0 != mon_plan_t0) begin
+          fail($sformatf("test bug: segment %0d began in cycle %0d, planned %0d", seg_count,
+                         mon_t0, mon_plan_t0));
+        end
+        if (mon_idle && lin_cal >= 0 && mon_t0 != mon_t_data + lin_cal) begin
+          $display("NOTE segment %0d: start data word to cycle 0 took %0d cycles, %0d when calibrated",
+                   seg_count, mon_t0 - mon_t_data, lin_cal);
+        end
       end else begin
         if (cap_en) fail("capture pulse before the first shift of a segment");
         if (cycle > mon_t_data + 400) begin
@@ -209,9 +223,10 @@ module tb_kd_scan_ep_lbist;
   endfunction
 
   always @(posedge clk) begin
+    // The bench stops the monitor at a reset, because the first packet
+    // after it can arm the monitor in the same time step as reset ends
     if (!rst_n) begin
       hdr_in_pkt = 1'b0;
-      mon_on     = 1'b0;
     end else begin
       if (in_valid && in_ready) begin
         xfer_cycle[xfers_seen % XFER_KEEP] = cycle;
@@ -226,6 +241,7 @@ module tb_kd_scan_ep_lbist;
         end
       end
       if (mon_on) mon_step();
+      prev_scan_en = scan_en;
     end
   end
 
@@ -343,6 +359,7 @@ module tb_kd_scan_ep_lbist;
     mon_res         = cur_res;
     mon_flit        = cfg_data_flit;
     mon_idle        = start_from_idle;
+    mon_plan_t0     = -1;
     mon_waits       = 1'b0;
     mon_t_data      = -1;
     mon_t0          = -1;
@@ -450,6 +467,11 @@ module tb_kd_scan_ep_lbist;
     if (cycle - since > WAIT_MAX) begin
       $display("FAIL %s %s seed %0d: stuck waiting for %s at cycle %0d", BENCH, test_name, seed,
                what, cycle);
+      $display("  queued %0d valid %0d ready %0d transfers %0d pops %0d start word %0d at %0d",
+               in_q.size(), in_valid, in_ready, xfers_seen, in_pops, mon_flit, mon_t_data);
+      $display("  segment %0d active %0d monitor %0d t0 %0d shifts %0d/%0d expected shifts %0d captures %0d in sequence %0d",
+               seg_count, lb_active, mon_on, mon_t0, mon_shifts, mon_want_shifts, sin_q.size(),
+               u_core.chk_enable.size(), u_core.in_seq);
       $fatal(1, "stuck");
     end
   endtask
@@ -476,8 +498,10 @@ module tb_kd_scan_ep_lbist;
   task automatic wait_quiet();
     int unsigned since;
     since = cycle;
+    // A capture sequence cut by the lock ends only at the next rise of scan
+    // enable, so the core model's sequence flag is waited for only when unlocked
     while (in_q.size() != 0 || in_valid || sin_q.size() != 0 || u_core.chk_enable.size() != 0 ||
-           u_core.in_seq || mon_on || lb_active) begin
+           (u_core.in_seq && !u_core.seq_locked) || mon_on || lb_active) begin
       @(posedge clk);
       stuck("an idle endpoint", since);
     end
@@ -521,6 +545,7 @@ module tb_kd_scan_ep_lbist;
     lb_go(start, compare);
     start_from_idle = 1'b0;
     t0 = k + 4 + lin_cal;
+    if (lb_active) mon_plan_t0 = t0;
   endtask
 
   // The segment and its monitor are over, and the next packet reaches the
@@ -829,14 +854,22 @@ module tb_kd_scan_ep_lbist;
   // ===========================================================================
   // lbist_config
   // ===========================================================================
-  task automatic refuse_check(string what);
-    int shifts;
-    shifts = u_core.shift_count;
+  // Nothing shifts after a refused pair: the chain input monitor fails on
+  // a shift nobody expects, and the count is checked once the READ returns
+  task automatic refuse_check(string what, int shifts = -1);
     sync_read();
     if (!last_answer[RESP_LB_STATUS][LB_ST_REFUSED] || last_answer[RESP_LB_STATUS][LB_ST_CONT]) begin
       fail($sformatf("%s: not refused", what));
     end
-    if (u_core.shift_count != shifts) fail($sformatf("%s: shifted", what));
+    if (shifts >= 0 && u_core.shift_count != shifts) fail($sformatf("%s: shifted", what));
+  endtask
+
+  task automatic lb_refused(string what, bit start, bit compare);
+    int shifts;
+    wait_quiet();
+    shifts = u_core.shift_count;
+    lb_go(start, compare);
+    refuse_check(what, shifts);
   endtask
 
   task automatic test_config();
@@ -850,22 +883,18 @@ module tb_kd_scan_ep_lbist;
     sync_read();
     expect_status("after reset", '0);
     setup(5, 9, 1'b0, 0, 1);
-    lb_go(1'b1, 1'b0);
-    refuse_check("start with reset registers");
+    lb_refused("start with reset registers", 1'b1, 1'b0);
 
     // Each refusal of its own
     clear_logs();
     lb_regs(32'h0, 3, 0, '0);
-    lb_go(1'b1, 1'b1);
-    refuse_check("start with seed zero");
+    lb_refused("start with seed zero", 1'b1, 1'b1);
     clear_logs();
     lb_regs(rand_seed(), 0, 0, '0);
-    lb_go(1'b1, 1'b0);
-    refuse_check("start with P zero");
+    lb_refused("start with P zero", 1'b1, 1'b0);
     clear_logs();
     lb_regs(rand_seed(), 2, 0, '0);
-    lb_go(1'b0, 1'b0);
-    refuse_check("continue after reset");
+    lb_refused("continue after reset", 1'b0, 1'b0);
     sync_read();
     if (last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT]) fail("refusal set the format error");
 
@@ -927,16 +956,13 @@ module tb_kd_scan_ep_lbist;
     lock     <= 1'b1;
     r_locked = 1'b1;
     repeat (3) @(posedge clk);
-    lb_go(1'b1, 1'b0);
-    refuse_check("start while locked");
-    lb_go(1'b0, 1'b0);
-    refuse_check("continue while locked");
+    lb_refused("continue while locked", 1'b0, 1'b0);
+    lb_refused("start while locked", 1'b1, 1'b0);
     @(negedge clk);
     lock     <= 1'b0;
     r_locked = 1'b0;
     repeat (3) @(posedge clk);
-    lb_go(1'b0, 1'b0);
-    refuse_check("continue after a refused one");
+    lb_refused("continue after a refused one", 1'b0, 1'b0);
 
     // A start clears REFUSED; an aborted segment then refuses a continue
     lb_go_idle(1'b1, 1'b0, t0);
@@ -952,8 +978,7 @@ module tb_kd_scan_ep_lbist;
     lb_end();
     sync_read();
     expect_status("stopped segment", 7'b000_0010);
-    lb_go(1'b0, 1'b0);
-    refuse_check("continue after an aborted segment");
+    lb_refused("continue after an aborted segment", 1'b0, 1'b0);
     sync_read();
     expect_status("continue after abort", 7'b001_0010);
 
@@ -965,7 +990,9 @@ module tb_kd_scan_ep_lbist;
       u_core.set_length(17);
       p = '{32'h0, 32'd40, 32'h1, 32'd17, LB_REG_COUNT, 32'd2, LB_REG_CTRL,
             lb_ctrl_word(1, 0, 0, 0)};
+      start_from_idle = 1'b1;
       send_config(p);
+      start_from_idle = 1'b0;
       lb_end();
       sync_read();
       expect_status("start after CHAINS and LENGTH in one packet", 7'b100_0001);
@@ -1145,8 +1172,7 @@ module tb_kd_scan_ep_lbist;
       expv = r_state;
       send_shift(1, 1, 0, 0, rand_slices(r_l), expv, none);
     end
-    lb_go(1'b0, 1'b0);
-    refuse_check($sformatf("continue after %s", what));
+    lb_refused($sformatf("continue after %s", what), 1'b0, 1'b0);
     ring_ready_pct = 70;
     in_gap_pct     = 10;
   endtask
@@ -1219,8 +1245,7 @@ module tb_kd_scan_ep_lbist;
     if (!last_answer[RESP_LB_STATUS][LB_ST_ABORTED] || !last_answer[RESP_STATUS][RESP_ST_ABORT_BIT]) begin
       fail($sformatf("%s: not aborted with the abort error", what));
     end
-    lb_go(1'b0, 1'b0);
-    refuse_check($sformatf("continue after %s", what));
+    lb_refused($sformatf("continue after %s", what), 1'b0, 1'b0);
     ring_ready_pct = 70;
     in_gap_pct     = 10;
   endtask
