@@ -183,7 +183,7 @@ module tb_kd_scan_ep_lbist;
                    seg_count, mon_t0 - mon_t_data, lin_cal);
         end
       end else begin
-        if (cap_en) fail("capture pulse before the first shift of a segment");
+        if (cap_en && mon_idle) fail("capture pulse before the first shift of a segment");
         if (cycle > mon_t_data + 400) begin
           fail("segment never shifted");
           mon_on = 1'b0;
@@ -845,8 +845,9 @@ module tb_kd_scan_ep_lbist;
       end
     end
 
-    // Longest capture sequence
+    // Longest capture sequence, and the largest P on one-bit chains
     sig_run(33, 31, 3, 2, 1'b1);
+    if (!quick) sig_run(64, 1, 65535, 1, 1'b0);
     $display("SIG %0d tests in %0d segments equal the model bit for bit, split and whole",
              sig_runs, sig_segments);
   endtask
@@ -997,6 +998,30 @@ module tb_kd_scan_ep_lbist;
       sync_read();
       expect_status("start after CHAINS and LENGTH in one packet", 7'b100_0001);
     end
+
+    // A start right behind a SHIFT with a long capture sequence waits for
+    // it, and load 0 unloads what that capture took
+    setup(23, 19, 1'b1, 3, 40);
+    lb_regs(rand_seed(), 2, 0, rand_mask(23, 20));
+    wait_quiet();
+    begin
+      int seqs;
+      seqs = u_core.seq_count;
+      send_shift(1, 0, 0, 1, rand_slices(r_l), rand_slices(r_l), rand_slices(r_l));
+      while (sin_q.size() != 0) @(posedge clk);
+      lb_go(1'b1, 1'b0);
+      if (u_core.seq_count != seqs) fail("test bug: capture sequence over before the start");
+    end
+    lb_end();
+    sync_read();
+
+    // A continue with other CHAINS and LENGTH loads the saved state into
+    // the new chains
+    setup(61, 7, 1'b0, 0, 2);
+    lb_go(1'b0, 1'b0);
+    lb_end();
+    sync_read();
+    expect_status("continue with other CHAINS and LENGTH", 7'b100_0001);
     in_gap_pct = 10;
   endtask
 
@@ -1200,6 +1225,34 @@ module tb_kd_scan_ep_lbist;
     stop_case("stop at the last shift", lb_shift_cycle(seg, p, l - 1) - 1, 1'b1);
     stop_case("stop after the last shift", lb_shift_cycle(seg, p, l - 1) + 1, 1'b0);
     stop_case("stop right behind the start", 4, 1'b0);
+
+    // A stop in the cycle before the segment end aborts it; one in the end
+    // cycle itself finds the segment complete
+    stop_case("stop in the cycle before the end", lb_end_cycle(seg) - 1, 1'b1);
+    begin
+      longint      t0;
+      longint      k;
+      int unsigned flit;
+      wait_quiet();
+      lb_go_at(1'b1, 1'b0, t0, k);
+      mon_waits = 1'b1;
+      at_negedge(t0 + lb_end_cycle(seg) - lin_cal - 4);
+      if (lb_active) fail("test bug: segment not complete in the reference before its end");
+      flit = in_pops + in_q.size() + 3;
+      cfg1(LB_REG_CTRL, lb_ctrl_word(0, 0, 0, 1));
+      lb_end();
+      sync_read();
+      if (xfer_cycle[flit % XFER_KEEP] != t0 + lb_end_cycle(seg) - lin_cal) begin
+        fail("test bug: stop for the segment end cycle off its place");
+      end
+      if (!last_answer[RESP_LB_STATUS][LB_ST_DONE] || last_answer[RESP_LB_STATUS][LB_ST_ABORTED] ||
+          !last_answer[RESP_LB_STATUS][LB_ST_CONT]) begin
+        fail("stop in the segment end cycle changed the segment");
+      end
+      lb_go_idle(1'b0, 1'b0, t0);
+      lb_end();
+      sync_read();
+    end
 
     // Launch-off-capture, stop between the launch and capture pulses
     setup(33, 20, 1'b1, 5, 3);
