@@ -107,6 +107,7 @@ $(FAR_LBIST_REF): dv/ref/kd_comp_ref_pkg.sv $(FAR_LBIST_PKG) dv/unit/far/tb_kd_l
 	@mkdir -p $(FAR_BUILD)
 	$(VERILATOR) $(FAR_VFLAGS) --Mdir $(FAR_BUILD)/lbist_ref --top-module tb_kd_lbist_ref $^ \
 	  > $(FAR_BUILD)/build_lbist_ref.log 2>&1 || { tail -30 $(FAR_BUILD)/build_lbist_ref.log; exit 1; }
+	@touch $@
 
 # Every case on every seed, then the three targets and a seeded subset
 far_lbist_runs = for s in $(FAR_SEEDS); do for t in $(1); do \
@@ -127,14 +128,16 @@ lbist-detect: $(FAR_LBIST_BIN)
 lbist-unknown: $(FAR_LBIST_BIN)
 	@$(call far_lbist_runs,lbist_unknown,)
 
-# One seed, the short form of every case
+# The model on the worked example and every case on one seed, about 15 s
+# of simulation after the build. +quick=1 in FAR_LBIST_ARGS shortens each
+# case further for local runs.
 lbist-ci: $(FAR_LBIST_REF) $(FAR_LBIST_BIN)
 	@$(call far_case,$(FAR_LBIST_REF) +seed=1 +verilator+seed+1,lbist_ref,lbist-ref,far-lbist-ref)
-	@$(MAKE) --no-print-directory test-ep-lbist FAR_SEEDS=3 \
-	  FAR_LBIST_TESTS="$(FAR_LBIST_TESTS)" FAR_LBIST_ARGS=+quick=1
+	@$(MAKE) --no-print-directory test-ep-lbist FAR_SEEDS=3
 
 $(FAR_LBIST_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_EP_RTL) $(FAR_EP_TB) $(FAR_LBIST_PKG) \
                   dv/unit/far/tb_kd_scan_ep_lbist.sv $(call kd_cov_src,kd_cov_ep.sv kd_cov_ep_lbist.sv) \
                   $(FAR_EP_INC)
 	@mkdir -p $(FAR_BUILD)
 	$(call far_ep_build,ep_lbist,tb_kd_scan_ep_lbist)
+	@touch $@
