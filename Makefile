@@ -23,7 +23,7 @@ SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
 # Suites run by `make test` and `make coverage`, one PASS or FAIL line per case,
 # longest first so that four side by side end close together
 TEST_SUITES ?= test-mem+perf-march test-ict-top test-top-ctl ict-ci test-mbist test-scan+perf-net \
-               test-proc ctl-test test-ra test-lock test-hub test-far+comp-ci test-fuse openocd \
+               test-proc ctl-test test-ra test-lock test-hub test-far+comp-ci+lbist-ci test-fuse openocd \
                comp-tables
 
 .PHONY: all lint elab test coverage cov-report ci mutants mutants-ci formal synth clean

@@ -1163,12 +1163,13 @@ always (2.2).
 ==========  ===================================================================
 Packet      While a segment runs
 ==========  ===================================================================
-SHIFT,      Consumed whole at full rate without effect, with no length check.
-CAPTURE     Sets the busy error. An abort flit in it sets the abort error as
-            in 2.2
+SHIFT,      Consumed to its ``last`` or ``abort`` flit at full rate without
+CAPTURE     effect, with no length or framing check. Sets the busy error. An
+            abort flit in it sets the abort error as in 2.2
 CONFIG      Checked as in 2.2 and 2.3. A legal stop pair ends the segment as
             below; every other legal pair sets the busy error and is ignored
-READ        Taken and held (4.9)
+READ        Taken and held (4.9). A READ ended by an abort or a framing
+            error is not held, as in 2.8
 ==========  ===================================================================
 
 Stop. With the stop pair's data word taken in cycle ``x``, no shift is made
@@ -1217,7 +1218,8 @@ Reset in a segment                    Reset acts as in 2.11 and clears every
 
 A READ taken while a segment runs is held. Its tag is kept, and at the
 segment end ``e``, completed or aborted, it takes its snapshot as a READ
-taken in that cycle would (2.8). A newer READ taken during the same segment
+taken in that cycle would (2.8). A READ whose tag word is taken in cycle
+``e`` itself is answered with the snapshot of that cycle. A newer READ taken during the same segment
 replaces the held one, and the merge count is incremented when it is taken.
 The snapshot therefore also shows the busy errors of packets that followed
 the READ. There is no unsolicited answer: the way to wait for a segment end
