@@ -24,7 +24,7 @@ SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
 # longest first so that four side by side end close together
 TEST_SUITES ?= test-mem+perf-march test-ict-top test-top-ctl ict-ci test-mbist test-scan+perf-net \
                test-proc ctl-test test-ra test-lock test-hub test-far+comp-ci+lbist-ci test-fuse openocd \
-               comp-tables
+               comp-tables+lbist-example
 
 .PHONY: all lint elab test coverage cov-report ci mutants mutants-ci formal synth clean
 all: lint elab test
