@@ -80,15 +80,15 @@ module kd_cov_ep
 
 endmodule
 
-bind kd_scan_ep_parse kd_cov_ep u_cov_ep (
+bind kd_scan_ep kd_cov_ep u_cov_ep (
   .i_clk         (i_clk),
-  .i_rst_n       (i_rst_n),
-  .i_shift_start (o_shift_start),
-  .i_chains      (o_chains),
-  .i_length      (o_length),
-  .i_mode        (mode_r),
-  .i_ci          (ci_r),
-  .i_warm        (warm_r),
-  .i_cmask       (hdr_cmask_r),
+  .i_rst_n       (rst_n),
+  .i_shift_start (shift_start),
+  .i_chains      (chains),
+  .i_length      (length),
+  .i_mode        (mode),
+  .i_ci          (ci),
+  .i_warm        (warm),
+  .i_cmask       (u_parse.hdr_cmask_r),
   .i_mode_change (mode_change)
 );
