@@ -93,6 +93,12 @@
     apb_wr(ra(BLOCK_NET, NET_GROUP0 + 8'(4 * g)), m);
   endtask
 
+  // A wait on mask, then the bench empties the response FIFO
+  function automatic void p_nsync_drain(input logic [NUM_EPS-1:0] mask);
+    p_nsync(mask);
+    p_drain();
+  endfunction
+
   // ===========================================================================
   // Pin timeline of a segment
   // ===========================================================================
@@ -476,9 +482,9 @@
   endtask
 
   // A stop in the middle of a segment. The stop packet also writes CHAINS,
-  // which the parser must take after the segment end, and the SHIFTs right
-  // behind it must take full effect. A READ held before the stop and a READ
-  // after it give the same words.
+  // which the parser must take after the segment end, and the SHIFT right
+  // behind it must take full effect. A READ held before the stop and the
+  // tagged READ after that SHIFT give the same words.
   task automatic t_lbist_stop();
     logic [31:0]     status;
     longint unsigned t_mark;
@@ -509,7 +515,14 @@
     pairs.push_back(32'd64);
     p_config(DEST_BROADCAST, 0, pairs);
     p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100, 0, 1, -1, LB_MARK);
-    p_read(DEST_BROADCAST, 0);
+
+    // The held answers are in once that SHIFT has left pattern fetch
+    void'(a_li32(1, 32'h1 << FST_IDLE_BIT));
+    void'(a_li32(2, 32'h1 << FST_IDLE_BIT));
+    void'(a_li32(3, SYNC_WAIT));
+    void'(a_rwait({BLOCK_FETCH, FETCH_STATUS}, 1, 2, 3));
+    p_drain();
+    p_nsync_drain('1);
     p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 80, 0, 1, -1, LB_MARK);
     p_nsync('1);
     p_end();
@@ -629,7 +642,7 @@
     p_begin();
     p_config_ep(DEST_BROADCAST, 0, 64, 300, 1, 1, 1, 0);
     void'(p_lbist(DEST_BROADCAST, 0, 0, lb_regs(lb_seed(), 2, '0), lb_ctrl(0, 0)));
-    p_nsync('1);
+    p_nsync_drain('1);
     void'(p_lbist(DEST_BROADCAST, 0, 0, lb_regs(lb_seed(), 2, '0), lb_ctrl(1, 1)));
     p_nsync('1);
     p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 80);
@@ -683,15 +696,17 @@
     p_nsync('1);
     p_end();
 
-    // Second program: reset values, so the registers are written again
+    // Second program: reset values, so the registers are written again, and
+    // the sync tag starts from zero
     pc2 = here();
     void'(a_fsel(0));
     for (int e = 0; e < NUM_EPS; e++) begin
       good[e].reset();
       good[e].known = 1'b0;
     end
+    tag_next = 1;
     p_config(DEST_BROADCAST, 0, pair(32'(EP_REG_LB_CTRL), lb_ctrl(0, 0)));
-    p_nsync('1);
+    p_nsync_drain('1);
     p_config_ep(DEST_BROADCAST, 0, 64, 300, $urandom % 2, 1, 1, 0);
     void'(p_lbist(DEST_BROADCAST, 0, 0, lb_regs(lb_seed(), 3, '0), lb_ctrl(1, 1)));
     p_nsync('1);
@@ -784,7 +799,7 @@
     p_config_ep(DEST_BROADCAST, 0, 64, 150, $urandom % 2, $urandom % 3, $urandom % 3, 1);
     p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
     sig1 = p_lbist(DEST_BROADCAST, 0, 0, lb_regs(seed, p1, mask), lb_ctrl(1, 1));
-    p_nsync('1);
+    p_nsync_drain('1);
 
     // Compressed SHIFTs against the last load, then the continue
     p_mode(DEST_BROADCAST, 0, 1, 1 + $urandom % 8, $urandom % 8);
@@ -970,7 +985,7 @@
       p_config(DEST_BROADCAST, 0, pair(32'(EP_REG_LB_CTRL), lb_ctrl(k == 0, 1)));
       p_shift(DEST_GROUP, 4, 1, 1, 1, 1, 80);
       p_shift(DEST_GROUP, 4, 1, 1, 0, 1, 80);
-      p_nsync('1);
+      p_nsync_drain('1);
       void'(a_synco(4'(1) << LB_SYNC_PIN, 4'(1) << LB_SYNC_PIN));
       void'(a_syncw(LB_SYNC_PIN, 1'b0, 7));
       void'(a_synco(4'(1) << LB_SYNC_PIN, 4'h0));
@@ -987,17 +1002,19 @@
     load_program();
     mon_clear();
     start_at(MAIN_PC);
-    for (int k = 0; k < 3; k++) begin
-      wait_cycles(500 + $urandom % 3000);
-      @(negedge clk);
-      sync_in[LB_SYNC_PIN] = 1'b1;
-      slot_rise[k] = cycle;
-      wait_sync_out(1'b1);
-      @(negedge clk);
-      sync_in[LB_SYNC_PIN] = 1'b0;
-      wait_sync_out(1'b0);
-    end
-    wait_stop(status);
+    fork
+      for (int k = 0; k < 3; k++) begin
+        wait_cycles(500 + $urandom % 3000);
+        @(negedge clk);
+        sync_in[LB_SYNC_PIN] = 1'b1;
+        slot_rise[k] = cycle;
+        wait_sync_out(1'b1);
+        @(negedge clk);
+        sync_in[LB_SYNC_PIN] = 1'b0;
+        wait_sync_out(1'b0);
+      end
+      wait_stop(status);
+    join
     finish_run(status);
     lb_check_whole(set, ends, starts);
     for (int e = 0; e < NUM_EPS; e++) begin

@@ -8,6 +8,7 @@
   localparam logic [15:0] MAIN_HALT   = 16'h00A1;
   localparam int unsigned SYNC_WAIT   = 200_000;
   localparam logic [1:0]  AXI_SLVERR  = 2'b10;
+  localparam int unsigned DRAIN_PIN   = 1;
 
   // ===========================================================================
   // Boot
@@ -317,9 +318,38 @@
     apb_wr(ra(BLOCK_PROC, PROC_CTRL), (32'(pc) << CTRL_PC_LSB) | 32'h1);
   endtask
 
+  // Answers read out of the response FIFO during a run, compared first
+  word_t rsp_buf [$];
+
+  // The response FIFO holds 42 answers, fewer than some programs ask for.
+  // Such a program raises the drain sync output and waits for the bench's
+  // answer on the sync input, and the bench moves the stored answers into
+  // rsp_buf meanwhile.
+  function automatic void p_drain();
+    void'(a_li32(7, SYNC_WAIT));
+    void'(a_synco(4'(1) << DRAIN_PIN, 4'(1) << DRAIN_PIN));
+    void'(a_syncw(DRAIN_PIN, 1'b1, 7));
+    void'(a_synco(4'(1) << DRAIN_PIN, 4'h0));
+    void'(a_syncw(DRAIN_PIN, 1'b0, 7));
+  endfunction
+
   task automatic wait_stop(output logic [31:0] status);
+    logic [31:0] level;
+    logic [31:0] w;
     do begin
       wait_cycles(64);
+      if (sync_out[DRAIN_PIN] && !sync_in[DRAIN_PIN]) begin
+        apb_rd(ra(BLOCK_NET, NET_RSP_LEVEL), level);
+        repeat (level[9:0]) begin
+          apb_rd(ra(BLOCK_NET, NET_RSP_DATA), w);
+          rsp_buf.push_back(w);
+        end
+        @(negedge clk);
+        sync_in[DRAIN_PIN] = 1'b1;
+      end else if (!sync_out[DRAIN_PIN] && sync_in[DRAIN_PIN]) begin
+        @(negedge clk);
+        sync_in[DRAIN_PIN] = 1'b0;
+      end
       apb_rd(ra(BLOCK_PROC, PROC_STATUS), status);
     end while (status[2:0] == PROC_RUNNING);
   endtask
@@ -424,13 +454,41 @@
   endfunction
 
   // Drains the response FIFO and compares every answer with the reference
+  function automatic void check_answer(input word_t words [$], inout int unsigned packets);
+    resp_hdr_t   h;
+    resp_t       exp_r;
+    int unsigned ep;
+    h = resp_hdr_t'(words[0]);
+    check(h.ptype == PKT_RESP && h.length == RESP_WORDS,
+          $sformatf("response header 0x%08h", words[0]));
+    ep = h.ep_id;
+    packets++;
+    if (refs[ep].answers.size() == 0) begin
+      check(1'b0, $sformatf("unexpected answer from endpoint %0d", ep));
+      return;
+    end
+    exp_r = refs[ep].answers[0];
+    refs[ep].answers.delete(0);
+    for (int i = 0; i < RESP_WORDS; i++) begin
+      check_eq(words[i + 1], exp_r[i], $sformatf("endpoint %0d answer %s", ep, resp_name(i)));
+    end
+  endfunction
+
   task automatic drain_responses(output int unsigned packets);
     logic [31:0] level;
     logic [31:0] w;
     resp_hdr_t   h;
     resp_t       exp_r;
     int unsigned ep;
+    word_t       words [$];
     packets = 0;
+    while (rsp_buf.size() >= RESP_WORDS + 1) begin
+      words = rsp_buf[0:RESP_WORDS];
+      repeat (RESP_WORDS + 1) void'(rsp_buf.pop_front());
+      check_answer(words, packets);
+    end
+    check_eq(rsp_buf.size(), 0, "answer words read during the run");
+    rsp_buf.delete();
     apb_rd(ra(BLOCK_NET, NET_RSP_LEVEL), level);
     check(level[9:0] % (RESP_WORDS + 1) == 0,
           $sformatf("RSP_LEVEL %0d is not whole packets", level[9:0]));
