@@ -342,3 +342,125 @@ Endpoint shift cycles, twelve patterns     at least    97.8%       perf-comp
 * A lock abort sets the endpoint's abort error, but only power-on reset
   unlocks a quadrant and it clears the logs, so the bit cannot be read at
   the top level. The test checks the chain state instead.
+
+3. Logic BIST
+=============
+
+3.1 Testbenches
+---------------
+
+Logic BIST is tested on its own endpoint bench ``tb_kd_scan_ep_lbist``,
+which shares the harness, core model and packet tasks of the other two
+endpoint benches, and on the quadrant bench of section 2. Both take their
+expected values from ``kd_lbist_ref_pkg``, written from the endpoint
+specification, section 4. The model types the MISR, the segment sequence,
+the saved PRPG state and the refusals from that section and uses only
+``kd_comp_ref_pkg`` (itself typed from the specification) for the
+generator, phase shifter and compactor. Each bench extends the model's core
+class with its own core model's capture function.
+
+``make lbist-ref`` runs the model alone on the worked example of section
+4.6 and checks every PRPG state, chain input, unload bit, compacted byte
+and MISR value, the saved state 0x5AAD745A, the signature 0x0098F1FF and the
+22-cycle length. ``make lbist-example`` computes the same example from the
+specification in Python and checks that the document holds its figures.
+
+The endpoint bench checks ``o_shift_en``, ``o_scan_en``, ``o_cap_en`` and
+``o_scan_in`` in every cycle of every segment, and every word of every
+answer. The delay from the input port to the parser is not visible at the
+ports, so each segment's cycle 0 is placed two cycles before its first
+shift. The core model checks the whole chain state at every capture.
+
+3.2 Tests
+---------
+
+The endpoint bench's cases are given in the following table. Each runs with
+a seed, a cycle watchdog and one PASS or FAIL line.
+
+==============  ===============================================================
+Case            Checks
+==============  ===============================================================
+lbist_config    Reset values, legal and illegal LB_COUNT and LB_CTRL words,
+                every refusal of 4.7 (locked, seed zero, P zero, continue
+                after reset, after an abort and after a refusal), a start as
+                the registered lock rises, PASS, FAIL, CONT and REFUSED,
+                CHAINS and LENGTH written in the start's packet, and a
+                continue with other CHAINS and LENGTH.
+lbist_sig       Signatures and pins over every E in {1, 2, 31, 32, 33, 63,
+                64} with every L in {1, 2, 31, 32, 33, 1000} at P of 1 to 3,
+                P = 100 on a subset and P = 65,535 once, both capture modes
+                with random D and G, with and without a session mask, and
+                runs of one to three segments that must equal one segment
+                of the same total P.
+lbist_busy      Pairs of every register, SHIFTs (one of a wrong length and
+                one with an abort), CAPTUREs and illegal pairs during a
+                segment, with ``o_ready`` high throughout and no effect;
+                packets to other endpoints and a broadcast SHIFT.
+lbist_read      A held READ answered at the segment end, a newer READ
+                replacing it with the merge count, busy errors of later
+                packets in the snapshot, and a READ before and after a stop.
+lbist_stop      Stops in a load, in a capture sequence and at its first
+                cycle, just before a capture, at and after the last shift,
+                one cycle before the segment end, in the end cycle, between
+                the two launch-off-capture pulses and while idle. The
+                parser's wait, the end-time bound, the MISR and pattern
+                total, and the refused continue.
+lbist_lock      The lock in a load, around a capture pulse, at the last
+                shift and in cycle 0, and a stop and the lock in one cycle.
+                Pins gated in the cycle the lock rises, the abort error, and
+                the segment end within four cycles.
+lbist_reset     A functional reset in a load and in a capture sequence, then
+                a start, a continue (refused) or a SHIFT first.
+lbist_logs      Start clears the logs and keeps the pattern counter; a
+                failing compare sets STATUS bit 0 and FAIL; CTRL clear and a
+                mode change clear them; CONT survives; a continue after a
+                compressed SHIFT between segments equals one segment.
+lbist_detect    1,000 single capture faults a seed (stuck at 0 or 1, or
+                inverted) in chains that are not blocked. Every fault that
+                the model shows changes the compacted unload stream must
+                change the signature.
+lbist_unknown   Unknown capture bits only in blocked chains. Two runs with
+                opposite draws must give the model's signature.
+==============  ===============================================================
+
+The quadrant tests are given in the following table.
+
+================  =============================================================
+Test              Checks
+================  =============================================================
+lbist_bcast       One broadcast CONFIG starts a segment on all 32 endpoints.
+                  An inline READ and then a tagged broadcast READ are held,
+                  the second replacing the first, and the 32 answers carry
+                  the model's signatures.
+lbist_subset      A segment on a group of endpoints while SHIFT packets serve
+                  the others. Packets to running endpoints are consumed with
+                  the busy error, and a broadcast SHIFT takes effect at the
+                  others only.
+lbist_stop        A stop in a segment, in a packet that also writes CHAINS,
+                  which takes effect after the segment end, with SHIFTs right
+                  behind it taking full effect.
+lbist_lock        The software lock in a segment gates the pins in the cycle
+                  it rises; after power-on reset a continue is refused and a
+                  new segment passes.
+lbist_reset       A functional reset in a segment, then a program whose
+                  continue is refused, whose READ finds the LBIST words
+                  cleared and whose new segment passes.
+lbist_continue    A compressed SHIFT between two segments, and a continue
+                  that gives the one-segment signature.
+lbist_field       The field-use program: three idle slots signalled on a sync
+                  input, one segment in each by broadcast CONFIG (a start and
+                  two continues), a wait for the 32 answers after each, the
+                  final signatures against the model, and SHIFTs to the
+                  endpoints outside the LBIST set with their compares.
+perf_lbist        The time target below.
+================  =============================================================
+
+3.3 Running
+-----------
+
+``make test-ep-lbist`` runs the endpoint cases on ``FAR_SEEDS``, and
+``make lbist-sig``, ``lbist-detect`` and ``lbist-unknown`` run one case
+each. ``make lbist-ci``, run by ``make ci``, runs the model check and every
+endpoint case on seed 3. ``make -f dv/tb_scan/scan.mk scan-lbist`` runs
+the quadrant tests, ``perf-lbist`` the time target and ``lbist-field`` the
+field-use program on three seeds. ``test-scan`` runs short forms of each.
