@@ -53,7 +53,7 @@ d2d lanes <------------------------->| interconnect engine, A2, 528 lanes, remap
 Every unit is in RTL and wired into `kd_top`. No output is held inactive.
 
 This is not release 1.0. A release also passes `make pnr` on its own RTL,
-and both collar sizes have no layout of this revision's RTL (see Layout
+and kd_mem_collar 4,096×72 has no layout of this revision's RTL (see Layout
 under Measured results and Known issues).
 
 ## Build and test
@@ -239,7 +239,7 @@ target that produced it.
 | SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
 | Mutants of the CI subset | killed or proved equivalent, at most two waived | 36 of 36 (34 killed, 2 proved), M023 and M054 waived outside the subset | `mutants-ci` |
 | Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,379.2 ps | `synth` |
-| Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 12 of 14 runs pass on this revision's RTL; both collar sizes have no figures on this RTL | `pnr` |
+| Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 13 of 14 runs pass on this revision's RTL; kd_mem_collar 4,096×72 has no figures on this RTL | `pnr` |
 
 Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock
 (`make synth`) gave the following. This is timing after synthesis, with
@@ -333,11 +333,17 @@ revision.
 | kd_scan_ep (compressed mode) | 23,734 | 3,351.5 | +699.4 | +60.7 | +1,354.4 | +26.2 | 4,085 | this revision |
 | kd_ict (restructured, 40% utilization) | 42,505 | 7,207.6 (4 macros) | +602.1 | +69.6 | +1,071.0 | +3.0 | 3,598 | this revision |
 | kd_net_hub (30% utilization) | 29,110 | 6,013.3 (8 macros) | +978.9 | +61.3 | +1,293.5 | +23.4 | 3,604 | this revision |
+| kd_mem_collar 16,384×144 | 33,889 | 4,496.5 | +453.8 | +62.9 | +1,302.3 | +28.3 | 6,994 | this revision |
 | kd_mem_collar 4,096×72 | 27,415 | 3,701.9 | +685.7 | +58.6 | +1,363.4 | +27.8 | 5,702 | earlier revision |
 
 `make pnr-report` also gives the peak memory of each run's largest flow
-step. On this revision kd_scan_ep peaked at 9.0 GB, kd_net_hub at 12.3 GB
-and kd_ict at 15.5 GB, each in detailed routing. kd_ict's fast-corner hold slack of +3.0 ps is on a
+step. On this revision kd_scan_ep peaked at 9.0 GB, kd_net_hub at 12.3 GB,
+kd_ict at 15.5 GB and kd_mem_collar 16,384×144 at 12.3 GB, each in detailed
+routing. The first kd_mem_collar 16,384×144 run was stopped by the kernel's
+out-of-memory killer in the second pass of detailed routing, at 12.3 GB,
+while a testbench compile of 7.0 GB shared the machine. The second run,
+with the compilers marked as the first to be stopped, finished; its wall
+time includes that load. kd_ict's fast-corner hold slack of +3.0 ps is on a
 write data pin of its code RAM macro.
 
 kd_proc_top's first run at the default 40% utilization was killed for
@@ -403,7 +409,6 @@ following table with their best figure.
 | Run | State | Best figure |
 |---|---|---|
 | kd_mem_collar 4,096×72 | Not rerun on this revision | the earlier revision above |
-| kd_mem_collar 16,384×144 | Not run | none, synthesis only (+1,166.2 ps) |
 
 ### Gate-level simulation
 
@@ -527,9 +532,8 @@ four rows at a time.
 ## Known issues
 
 - Layout is incomplete on this revision's RTL, so the block is not signed
-  off at 384 MHz after routing. kd_mem_collar 16,384×144 has never been
-  laid out, and kd_mem_collar 4,096×72 only on the earlier RTL with
-  data-path resets (see Layout). Each layout takes 30 to 110
+  off at 384 MHz after routing. kd_mem_collar 4,096×72 is laid out only on
+  the earlier RTL with data-path resets (see Layout). Each layout takes 30 to 110
   minutes, and only one runs at a time unless the peak memories of the two
   runs' earlier layouts add up to less than 16 GB.
 - The last clean-clone CI run used 206 CPU-minutes on a loaded machine
