@@ -499,35 +499,41 @@ in 45 s (`doc/formal.rst`, section 4.1).
 
 ### Suite times
 
-The clean-clone `.ci/run` of this revision's code, with an empty HOME,
-ended with 522 passed, 0 failed. It took 55 minutes of wall time on the
-8-core machine while a layout (four threads) and other simulations shared
-it, and 206.4 minutes of CPU time (11,919 s user and 463 s system, measured
-by `/usr/bin/time` over the whole run). The run before, on the revision
-before the shared endpoint bench harness, took 124.6 CPU-minutes beside one
-layout. The rise comes mostly from the endpoint benches: the shared harness
-gives both the uncompressed and the compressed bench the whole reference
-and checks, so their C++ grew from 31 to 44 MB, and the saturation case
-adds a third build of 15 MB. After the run, that third build was made
-without optimization (1.7 CPU-minutes when built alone); the run was not
-repeated. Under this load the CPU time is larger than on an idle machine,
-and no idle run was made. The time of each suite, build included, is given
-in the following table. Four suites run side by side, and the mutants run
-four rows at a time.
+The clean-clone `.ci/run` of the release RTL, with an empty HOME, ended
+with 518 passed, 4 failed. It took 69 minutes of wall time on the 8-core
+machine while a layout (six threads) and three testbench builds shared it,
+and 207.3 minutes of CPU time (12,016 s user and 424 s system, measured by
+`/usr/bin/time` over the whole run). The four failures were the endpoint
+bench rows of `mutants-ci` (M025, M026, M065 and M066), which reached the
+900 s limit of a mutant run while compiling the bench. Their builds had
+taken `-O1` from the far benches' CFLAGS, which came after the `-O0` of
+the light build. With that fixed, the five endpoint rows of the subset were
+killed in 38 to 157 s on the same loaded machine; the whole run was not
+repeated. The run before, of the same RTL, ended with 522 passed, 0 failed
+in 55 minutes and 206.4 CPU-minutes. An earlier run, before the shared
+endpoint bench harness, took 124.6 CPU-minutes beside one layout. The rise
+comes mostly from the endpoint benches: the shared harness gives both the
+uncompressed and the compressed bench the whole reference and checks, so
+their C++ grew from 31 to 44 MB, and the saturation case adds a third build
+of 15 MB. Under this load the CPU time is larger than on an idle machine,
+and no idle run was made. The time of each suite of the last run, build
+included, is given in the following table. Four suites run side by side,
+and the mutants run four rows at a time.
 
 | Suite | Time (s) | Suite | Time (s) |
 |---|---|---|---|
-| `test-mem` (no coverage) | 1,567 | `test-proc` | 210 |
-| `mutants-ci` (no coverage) | 1,517 | `ict-ci` | 200 |
-| `test-far` | 1,354 | `ctl-test` | 173 |
-| `test-ict-top` | 1,027 | `test-lock` | 153 |
-| `test-mbist` | 815 | `test-ra` | 145 |
-| `test-scan` | 759 | `test-hub` | 108 |
-| `test-top-ctl` | 706 | `test-fuse` | 81 |
-| `formal` | 456 | `openocd` | 70 |
-| `perf-march` (no coverage) | 64 | `comp-tables` | 50 |
-| `perf-net` | 28 | `elab`, `lint` | 20, 8 |
-| `comp-ci` | 14 | `cov-report` | 3 |
+| `test-mem` (no coverage) | 2,562 | `test-ra` | 195 |
+| `mutants-ci` (no coverage) | 2,319 | `perf-march` (no coverage) | 145 |
+| `test-ict-top` | 1,703 | `test-hub` | 144 |
+| `test-mbist` | 1,138 | `comp-tables` | 118 |
+| `test-top-ctl` | 1,107 | `test-fuse` | 107 |
+| `test-far` | 1,076 | `openocd` | 98 |
+| `test-scan` | 1,022 | `elab` | 78 |
+| `formal` | 759 | `perf-net` | 58 |
+| `test-proc` | 352 | `lint` | 27 |
+| `ctl-test` | 282 | `comp-ci` | 25 |
+| `ict-ci` | 258 | `cov-report` | 4 |
+| `test-lock` | 221 |  |  |
 
 ## Known issues
 
