@@ -53,7 +53,7 @@ d2d lanes <------------------------->| interconnect engine, A2, 528 lanes, remap
 Every unit is in RTL and wired into `kd_top`. No output is held inactive.
 
 This is not release 1.0. A release also passes `make pnr` on its own RTL,
-and both collar sizes have no layout of this revision's RTL (see Layout
+and kd_mem_collar 4,096×72 has no layout of this revision's RTL (see Layout
 under Measured results and Known issues).
 
 ## Build and test
@@ -239,7 +239,7 @@ target that produced it.
 | SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
 | Mutants of the CI subset | killed or proved equivalent, at most two waived | 36 of 36 (34 killed, 2 proved), M023 and M054 waived outside the subset | `mutants-ci` |
 | Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,379.2 ps | `synth` |
-| Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 12 of 14 runs pass on this revision's RTL; both collar sizes have no figures on this RTL | `pnr` |
+| Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 13 of 14 runs pass on this revision's RTL; kd_mem_collar 4,096×72 has no figures on this RTL | `pnr` |
 
 Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock
 (`make synth`) gave the following. This is timing after synthesis, with
@@ -333,11 +333,17 @@ revision.
 | kd_scan_ep (compressed mode) | 23,734 | 3,351.5 | +699.4 | +60.7 | +1,354.4 | +26.2 | 4,085 | this revision |
 | kd_ict (restructured, 40% utilization) | 42,505 | 7,207.6 (4 macros) | +602.1 | +69.6 | +1,071.0 | +3.0 | 3,598 | this revision |
 | kd_net_hub (30% utilization) | 29,110 | 6,013.3 (8 macros) | +978.9 | +61.3 | +1,293.5 | +23.4 | 3,604 | this revision |
+| kd_mem_collar 16,384×144 | 33,889 | 4,496.5 | +453.8 | +62.9 | +1,302.3 | +28.3 | 6,994 | this revision |
 | kd_mem_collar 4,096×72 | 27,415 | 3,701.9 | +685.7 | +58.6 | +1,363.4 | +27.8 | 5,702 | earlier revision |
 
 `make pnr-report` also gives the peak memory of each run's largest flow
-step. On this revision kd_scan_ep peaked at 9.0 GB, kd_net_hub at 12.3 GB
-and kd_ict at 15.5 GB, each in detailed routing. kd_ict's fast-corner hold slack of +3.0 ps is on a
+step. On this revision kd_scan_ep peaked at 9.0 GB, kd_net_hub at 12.3 GB,
+kd_ict at 15.5 GB and kd_mem_collar 16,384×144 at 12.3 GB, each in detailed
+routing. The first kd_mem_collar 16,384×144 run was stopped by the kernel's
+out-of-memory killer in the second pass of detailed routing, at 12.3 GB,
+while a testbench compile of 7.0 GB shared the machine. The second run,
+with the compilers marked as the first to be stopped, finished; its wall
+time includes that load. kd_ict's fast-corner hold slack of +3.0 ps is on a
 write data pin of its code RAM macro.
 
 kd_proc_top's first run at the default 40% utilization was killed for
@@ -403,7 +409,6 @@ following table with their best figure.
 | Run | State | Best figure |
 |---|---|---|
 | kd_mem_collar 4,096×72 | Not rerun on this revision | the earlier revision above |
-| kd_mem_collar 16,384×144 | Not run | none, synthesis only (+1,166.2 ps) |
 
 ### Gate-level simulation
 
@@ -494,42 +499,47 @@ in 45 s (`doc/formal.rst`, section 4.1).
 
 ### Suite times
 
-The clean-clone `.ci/run` of this revision's code, with an empty HOME,
-ended with 522 passed, 0 failed. It took 55 minutes of wall time on the
-8-core machine while a layout (four threads) and other simulations shared
-it, and 206.4 minutes of CPU time (11,919 s user and 463 s system, measured
-by `/usr/bin/time` over the whole run). The run before, on the revision
-before the shared endpoint bench harness, took 124.6 CPU-minutes beside one
-layout. The rise comes mostly from the endpoint benches: the shared harness
-gives both the uncompressed and the compressed bench the whole reference
-and checks, so their C++ grew from 31 to 44 MB, and the saturation case
-adds a third build of 15 MB. After the run, that third build was made
-without optimization (1.7 CPU-minutes when built alone); the run was not
-repeated. Under this load the CPU time is larger than on an idle machine,
-and no idle run was made. The time of each suite, build included, is given
-in the following table. Four suites run side by side, and the mutants run
-four rows at a time.
+The clean-clone `.ci/run` of the release RTL, with an empty HOME, ended
+with 518 passed, 4 failed. It took 69 minutes of wall time on the 8-core
+machine while a layout (six threads) and three testbench builds shared it,
+and 207.3 minutes of CPU time (12,016 s user and 424 s system, measured by
+`/usr/bin/time` over the whole run). The four failures were the endpoint
+bench rows of `mutants-ci` (M025, M026, M065 and M066), which reached the
+900 s limit of a mutant run while compiling the bench. Their builds had
+taken `-O1` from the far benches' CFLAGS, which came after the `-O0` of
+the light build. With that fixed, the five endpoint rows of the subset were
+killed in 38 to 157 s on the same loaded machine; the whole run was not
+repeated. The run before, of the same RTL, ended with 522 passed, 0 failed
+in 55 minutes and 206.4 CPU-minutes. An earlier run, before the shared
+endpoint bench harness, took 124.6 CPU-minutes beside one layout. The rise
+comes mostly from the endpoint benches: the shared harness gives both the
+uncompressed and the compressed bench the whole reference and checks, so
+their C++ grew from 31 to 44 MB, and the saturation case adds a third build
+of 15 MB. Under this load the CPU time is larger than on an idle machine,
+and no idle run was made. The time of each suite of the last run, build
+included, is given in the following table. Four suites run side by side,
+and the mutants run four rows at a time.
 
 | Suite | Time (s) | Suite | Time (s) |
 |---|---|---|---|
-| `test-mem` (no coverage) | 1,567 | `test-proc` | 210 |
-| `mutants-ci` (no coverage) | 1,517 | `ict-ci` | 200 |
-| `test-far` | 1,354 | `ctl-test` | 173 |
-| `test-ict-top` | 1,027 | `test-lock` | 153 |
-| `test-mbist` | 815 | `test-ra` | 145 |
-| `test-scan` | 759 | `test-hub` | 108 |
-| `test-top-ctl` | 706 | `test-fuse` | 81 |
-| `formal` | 456 | `openocd` | 70 |
-| `perf-march` (no coverage) | 64 | `comp-tables` | 50 |
-| `perf-net` | 28 | `elab`, `lint` | 20, 8 |
-| `comp-ci` | 14 | `cov-report` | 3 |
+| `test-mem` (no coverage) | 2,562 | `test-ra` | 195 |
+| `mutants-ci` (no coverage) | 2,319 | `perf-march` (no coverage) | 145 |
+| `test-ict-top` | 1,703 | `test-hub` | 144 |
+| `test-mbist` | 1,138 | `comp-tables` | 118 |
+| `test-top-ctl` | 1,107 | `test-fuse` | 107 |
+| `test-far` | 1,076 | `openocd` | 98 |
+| `test-scan` | 1,022 | `elab` | 78 |
+| `formal` | 759 | `perf-net` | 58 |
+| `test-proc` | 352 | `lint` | 27 |
+| `ctl-test` | 282 | `comp-ci` | 25 |
+| `ict-ci` | 258 | `cov-report` | 4 |
+| `test-lock` | 221 |  |  |
 
 ## Known issues
 
 - Layout is incomplete on this revision's RTL, so the block is not signed
-  off at 384 MHz after routing. kd_mem_collar 16,384×144 has never been
-  laid out, and kd_mem_collar 4,096×72 only on the earlier RTL with
-  data-path resets (see Layout). Each layout takes 30 to 110
+  off at 384 MHz after routing. kd_mem_collar 4,096×72 is laid out only on
+  the earlier RTL with data-path resets (see Layout). Each layout takes 30 to 110
   minutes, and only one runs at a time unless the peak memories of the two
   runs' earlier layouts add up to less than 16 GB.
 - The last clean-clone CI run used 206 CPU-minutes on a loaded machine
