@@ -49,6 +49,12 @@ d2d lanes <------------------------->| interconnect engine, A2, 528 lanes, remap
   chains through a phase shifter, and an X-tolerant 64-to-8 XOR compactor
   with a per-pattern chain mask and per-output compare masks. The
   uncompressed mode is unchanged and remains the diagnosis mode.
+- Logic BIST at every endpoint for field test in idle slots: the
+  compression generator as a pattern generator, a session chain mask, the
+  compactor and a 32-bit MISR, P of 1 to 65,535 patterns in one or more
+  segments whose signature equals one segment's, a compare with an expected
+  signature, and READs held until a segment ends. The network never waits
+  for a segment (endpoint specification, section 4).
 
 Every unit is in RTL and wired into `kd_top`. No output is held inactive.
 
@@ -102,6 +108,9 @@ The main make targets are listed in the following table.
 | `comp-tables` | Checks of the scan compression tables against the specification, primitivity and encoding rate, also run by `make test` |
 | `comp-gen`, `comp-encode`, `comp-detect` | Compressed-mode generator, encoding and detection targets on the endpoint bench; `comp-ci` runs a seeded subset of each in `make test` |
 | `perf-comp` | Shift rate of compressed patterns broadcast to 32 endpoints; a shorter case runs in `test-scan` |
+| `test-ep-lbist`, `lbist-sig`, `lbist-detect`, `lbist-unknown`, `lbist-ref` | Logic BIST endpoint bench, its signature, detection and unknowns targets, and the reference model on the specification's worked example; `lbist-ci` runs every case on one seed in `make test` |
+| `lbist-example` | The worked example of the endpoint specification, section 4.6, computed from the document, also run by `make test` |
+| `scan-lbist`, `perf-lbist`, `lbist-field` | Logic BIST quadrant tests, the segment and answer time target, and the field-use program on three seeds; short forms run in `test-scan` |
 | `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, eight per unit |
 | `mutants-ci` | Two control and two data rows of every unit and the four compressed-mode rows, 36 in all; run by `make ci` |
 | `coverage` | All suites of `test` built with coverage, then the coverage report; `make ci` runs it without the memory bench |
@@ -233,6 +242,11 @@ target that produced it.
 | Compressed generator, chain inputs against the reference for every CI of 1 to 8 and W of 0, 1 and 63, every E and L pair of the endpoint bench, seeds 1 and 2 | equal bit for bit | 471,056 shifts of 7,056 SHIFTs equal | `comp-gen` |
 | Encoding, CI = 4, W = 8, 64 chains of 1,000, 1% care bits, 1,000 seeded patterns | at least 99% encode, every care bit at its chain position | 1,000 of 1,000 encode; 40 simulated with 25,600 of 25,600 care bits in place (W = 0 gives 646 of 1,000) | `comp-encode` |
 | Compressed broadcast to 32 endpoints, CI = 4, W = 8, E, M and chain mask, 64 chains of 1,000, AXI latency 200 ± 50 with random ready | every endpoint shifts on at least 90% of the cycles from its first shift to its last | 97.8% at the lowest endpoint | `perf-comp` |
+| Logic BIST signature and pins against the reference, every E of 1, 2, 31, 32, 33, 63, 64 with every L of 1, 2, 31, 32, 33, 1,000 at P of 1 to 3, P of 100 and 65,535, both capture modes, with and without a session mask, one to three segments | equal bit for bit, split segments equal one segment | equal, seeds 1, 2 and 3 | `lbist-sig` |
+| Logic BIST detection, 1,000 seeded single capture faults in unblocked chains | every fault that changes the compacted unload changes the signature | 919 of 919, 910 of 910 and 930 of 930 on seeds 1, 2 and 3 | `lbist-detect` |
+| Logic BIST unknowns only in blocked chains, two opposite draws | same signature, equal to the reference | 60 of 60 a seed | `lbist-unknown` |
+| Logic BIST time, 32 endpoints started by one broadcast CONFIG, 64 chains of 1,000, P = 100, D = 2 (C = 5) | each segment within (P+1)L + P(C+4) + 64 = 101,964 cycles; 32 answers within 32 x 12 + 128 = 512 cycles of the last end | 101,606 cycles at the worst endpoint; 385 cycles | `perf-lbist` |
+| Logic BIST field use, three idle slots on a sync input, a start and two continues by broadcast CONFIG, SHIFTs to the other endpoints | final signatures equal the reference, SHIFT compares correct | passes, seeds 1 to 3 | `lbist-field` |
 | Detection: every set of one to three erroneous chains in a shift, unknowns blocked or masked with two opposite draws, a single erroneous bit beside them, and the two aliasing cases of the specification | all flagged, no false fail, aliasing cases not flagged as stated | 43,744 of 43,744 sets flagged; no false fail in 309 patterns with unknowns; 291 of 291 single bits flagged; both aliasing cases give no fail | `comp-detect` |
 | Line and branch coverage, every suite but the memory bench | at least 90% each | 99.0% of lines, 98.0% of branches, 189 of 189 cover points hit | `ci` (`cov-report`) |
 | Line and branch coverage, every suite with the memory bench, before the compressed mode | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `coverage` |
@@ -254,6 +268,7 @@ the revision in which every data register had a synchronous reset.
 | kd_top | 156,766 | 38,608.0 (17,250 in 18 RAM macros) | +1,379.2 | 186,647 | +1,352.9 |
 | kd_ict | 43,481 | 7,042.3 (1,100 in 4 RAM macros) | +1,392.3 | | |
 | kd_scan_ep (compressed mode) | 24,274 | 3,282.4 | +1,237.8 | 23,528 | +1,308.2 |
+| kd_scan_ep with logic BIST | 26,415 | 3,610.2 | +1,296.5 | 23,968 | +1,209.6 |
 | kd_net_router | 11,355 | 1,610.3 | +1,528.1 | 12,834 | +1,506.7 |
 | kd_mem_collar 4,096×72 | 29,030 | 3,738.5 | +1,247.6 | 29,229 | +1,208.4 |
 | kd_mem_collar 16,384×144 | 34,580 | 4,449.5 | +1,166.2 | 34,527 | +1,121.8 |
@@ -536,6 +551,12 @@ and the mutants run four rows at a time.
 | `test-lock` | 221 |  |  |
 
 ## Known issues
+
+- Logic BIST is not closed. Its mutant rows (the control and the MISR),
+  the coverage of `rtl/ep` with its suites, the layout of kd_scan_ep with
+  it, and a clean-clone CI run of this revision have not been made. The
+  kd_scan_ep synthesis row "before" is the revision the logic BIST work
+  started from, with the 11-word answer.
 
 - Layout is incomplete on this revision's RTL, so the block is not signed
   off at 384 MHz after routing. kd_mem_collar 4,096×72 is laid out only on
