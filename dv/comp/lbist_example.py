@@ -6,8 +6,8 @@
 """Computes the worked example of section 4.6 of the Network Router and Scan
 Endpoint specification from that document alone: the phase-shifter and
 compactor tables are read from the specification's tables, and the
-generator, MISR and segment sequence are typed from sections 3.4, 4.4 and
-4.5. It prints the example's table and signature, checks that the
+generator, MISR and segment sequence are typed from sections 3.4, 4.3 and
+4.4. The primitivity test is that of gen_comp_tables.py. It prints the example's table and signature, checks that the
 specification holds the same figures, and checks that the MISR polynomial
 is primitive. Run from the repository root or anywhere; exits nonzero on
 any mismatch."""
@@ -16,6 +16,8 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from gen_comp_tables import poly_primitive  # noqa: E402
 SPEC = ROOT / "doc" / "interface" / "router_endpoint.rst"
 
 GEN_W = 32
@@ -24,7 +26,6 @@ GEN_TAPS = ((3, 30), (4, 21), (19, 16), (25, 19))   # section 3.4, destination, 
 MISR_POLY = (1 << 32) | (1 << 22) | (1 << 2) | (1 << 1) | 1   # section 4.4
 MISR_IN_CELL = tuple(4 * j for j in range(CO))                  # section 4.4
 ORDER = (1 << 32) - 1
-ORDER_PRIMES = (3, 5, 17, 257, 65537)
 
 # The example: seed, chains E, length L, patterns P, stuck-at with D = 0,
 # and a core whose every flop captures the inverse of its own value.
@@ -62,43 +63,6 @@ def misr_step(m, d):
 
 def parity(x):
     return bin(x).count("1") & 1
-
-
-def poly_mulmod(a, b, f):
-    deg = f.bit_length() - 1
-    out = 0
-    while b:
-        if b & 1:
-            out ^= a
-        b >>= 1
-        a <<= 1
-        if (a >> deg) & 1:
-            a ^= f
-    return out
-
-
-def poly_powmod(base, exp, f):
-    out = 1
-    while exp:
-        if exp & 1:
-            out = poly_mulmod(out, base, f)
-        base = poly_mulmod(base, base, f)
-        exp >>= 1
-    return out
-
-
-def poly_gcd(a, b):
-    while b:
-        while a and a.bit_length() >= b.bit_length():
-            a ^= b << (a.bit_length() - b.bit_length())
-        a, b = b, a
-    return a
-
-
-def primitive(f):
-    irreducible = poly_powmod(2, 1 << 32, f) == 2 and \
-        poly_gcd(poly_powmod(2, 1 << 16, f) ^ 2, f) == 1
-    return irreducible and all(poly_powmod(2, ORDER // q, f) != 1 for q in ORDER_PRIMES)
 
 
 def main():
@@ -144,7 +108,7 @@ def main():
     for _ in range(P * L):
         saved = gen_step(saved)
     print(f"saved PRPG state 0x{saved:08X}, signature 0x{m:08X}")
-    ok = primitive(MISR_POLY)
+    ok = poly_primitive(MISR_POLY)
     print(("PASS" if ok else "FAIL") + " lbist-misr-primitive")
     spec_ok = f"0x{m:08X}" in text and f"0x{saved:08X}" in text
     for load, k, g, ins, outs, d, mv in rows:
