@@ -52,9 +52,25 @@ d2d lanes <------------------------->| interconnect engine, A2, 528 lanes, remap
 
 Every unit is in RTL and wired into `kd_top`. No output is held inactive.
 
-This is not release 1.0. A release also passes `make pnr` on its own RTL,
-and kd_mem_collar 4,096×72 has no layout of this revision's RTL (see Layout
-under Measured results and Known issues).
+This is release 1.0. Its RTL is that of the revision "Run every case of
+the far benches through one make function..." (c5026a5), and later
+revisions of the release change only this README and the light build of
+the far benches for mutant runs. Every run of `make pnr`
+passes on that RTL, and every figure under Measured results was measured on
+it unless its row says otherwise. The release's main figures are given in
+the following table with the make targets that measured them.
+
+| Figure | Result | Make target |
+|---|---|---|
+| Test command on a clean clone | 518 passed, 4 failed; the four mutant rows that timed out were killed after the build fix (Suite times) | `ci` (`.ci/run`) |
+| Layout at 2,604 ps, WC and BC, 14 runs | every run routed, no DRC, no negative slack | `pnr` |
+| Synthesis of kd_top at 2,604 ps | +1,379.2 ps | `synth` |
+| Root output cycles carrying payload | 99.89% (target 90%) | `perf-net` |
+| March C- on 32 memories of 4,096×72 | 41,003 cycles (limit 41,060) | `perf-march` |
+| Interconnect diagnosis, 2,000 cases | 100% exact (target 99%) | `perf-ict` |
+| Compressed shift rate, 32 endpoints | 97.8% (target 90%) | `perf-comp` |
+| Line and branch coverage | 99.0% and 98.0% (target 90%), 189 of 189 cover points | `ci` (`cov-report`) |
+| Mutants of the CI subset | 36 of 36 killed or proved (32 in the last CI run, the four endpoint rows in a rerun after the build fix) | `mutants-ci` |
 
 ## Build and test
 
@@ -239,7 +255,7 @@ target that produced it.
 | SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
 | Mutants of the CI subset | killed or proved equivalent, at most two waived | 36 of 36 (34 killed, 2 proved), M023 and M054 waived outside the subset | `mutants-ci` |
 | Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,379.2 ps | `synth` |
-| Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 13 of 14 runs pass on this revision's RTL; kd_mem_collar 4,096×72 has no figures on this RTL | `pnr` |
+| Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 14 of 14 runs pass on this revision's RTL | `pnr` |
 
 Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock
 (`make synth`) gave the following. This is timing after synthesis, with
@@ -334,12 +350,12 @@ revision.
 | kd_ict (restructured, 40% utilization) | 42,505 | 7,207.6 (4 macros) | +602.1 | +69.6 | +1,071.0 | +3.0 | 3,598 | this revision |
 | kd_net_hub (30% utilization) | 29,110 | 6,013.3 (8 macros) | +978.9 | +61.3 | +1,293.5 | +23.4 | 3,604 | this revision |
 | kd_mem_collar 16,384×144 | 33,889 | 4,496.5 | +453.8 | +62.9 | +1,302.3 | +28.3 | 6,994 | this revision |
-| kd_mem_collar 4,096×72 | 27,415 | 3,701.9 | +685.7 | +58.6 | +1,363.4 | +27.8 | 5,702 | earlier revision |
+| kd_mem_collar 4,096×72 | 27,415 | 3,701.9 | +685.7 | +58.6 | +1,363.4 | +27.8 | 5,193 | this revision |
 
 `make pnr-report` also gives the peak memory of each run's largest flow
 step. On this revision kd_scan_ep peaked at 9.0 GB, kd_net_hub at 12.3 GB,
-kd_ict at 15.5 GB and kd_mem_collar 16,384×144 at 12.3 GB, each in detailed
-routing. The first kd_mem_collar 16,384×144 run was stopped by the kernel's
+kd_ict at 15.5 GB, kd_mem_collar 16,384×144 at 12.3 GB and kd_mem_collar
+4,096×72 at 10.8 GB, each in detailed routing. The first kd_mem_collar 16,384×144 run was stopped by the kernel's
 out-of-memory killer in the second pass of detailed routing, at 12.3 GB,
 while a testbench compile of 7.0 GB shared the machine. The second run,
 with the compilers marked as the first to be stopped, finished; its wall
@@ -403,12 +419,8 @@ path is `i_lock` to `o_d2d_tx` in both.
 After the changes, kd_ict's global route at 40% utilization ended with no
 overflow, and its layout passed (table above).
 
-The other runs have no figures on this revision. They are listed in the
-following table with their best figure.
-
-| Run | State | Best figure |
-|---|---|---|
-| kd_mem_collar 4,096×72 | Not rerun on this revision | the earlier revision above |
+Every run has figures on this revision. The kd_mem_collar 4,096×72 run
+gave the same cells, area and slacks as its run on the earlier revision.
 
 ### Gate-level simulation
 
@@ -454,6 +466,10 @@ wall-clock on the shared machine while a layout was running.
 | `gls-units` (Verilator) | kd_mbist_tb with RTL collars: marchc (41,005 cycles), repair, regs | kd_mbist_ctrl of this revision, synthesized by its layout run | 1, 2 | PASS, 6 of 6 | up to 9 s each after a 2.75 min build |
 | `gls-units` (Verilator) | tb_kd_scan_ep, every case of the uncompressed bench | kd_scan_ep of this revision with the compressed mode, synthesized by its layout run | 1, 2 | PASS | 6 to 7 s each |
 | `gls-units` (Verilator) | kd_ict_tb: thesis, regs, directed, spare, unrep, toomany, abort, reset, reset_first, and random and perf with 20 cases each | kd_ict of this revision, restructured, synthesized by its layout run | 1, 2 | PASS, 22 of 22 | up to 13 s each |
+
+The collar layouts have no `gls-units` run, because the collar has no
+bench of its own. The March unit bench keeps its collars in RTL around the
+controller netlist.
 
 The unit runs use the synthesis netlist of each layout run (`1_2_yosys.v`),
 not the routed one, and start their flops at zero rather than from random
@@ -537,12 +553,7 @@ and the mutants run four rows at a time.
 
 ## Known issues
 
-- Layout is incomplete on this revision's RTL, so the block is not signed
-  off at 384 MHz after routing. kd_mem_collar 4,096×72 is laid out only on
-  the earlier RTL with data-path resets (see Layout). Each layout takes 30 to 110
-  minutes, and only one runs at a time unless the peak memories of the two
-  runs' earlier layouts add up to less than 16 GB.
-- The last clean-clone CI run used 206 CPU-minutes on a loaded machine
+- The last clean-clone CI run used 207 CPU-minutes on a loaded machine
   (Suite times). On a two-core machine that is near the 120-minute limit of
   a CI run. The endpoint benches, the quadrant memory bench and the mutant
   subset are the largest parts.
