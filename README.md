@@ -55,7 +55,7 @@ Every unit is in RTL and wired into `kd_top`. No output is held inactive.
 This is release 1.0. Its RTL is that of the revision "Run every case of
 the far benches through one make function..." (c5026a5), and later
 revisions of the release change only this README and the light build of
-the far benches for mutant runs. Every run of `make pnr`
+the far and hub benches for mutant runs. Every run of `make pnr`
 passes on that RTL, and every figure under Measured results was measured on
 it unless its row says otherwise. The release's main figures are given in
 the following table with the make targets that measured them.
