@@ -356,12 +356,13 @@
     // counter kept
     p_read(DEST_BROADCAST, 0);
     p_mode(DEST_BROADCAST, 0, 1'b1, ci, warm);
-    p_nsync(ma);
 
-    // The broadcast answers and the six waits would overflow the response
-    // FIFO, so the bench empties it once the broadcast answers are in
+    // The broadcast answers leave before the next READ, which would replace
+    // a snapshot still waiting for the ring, and the bench empties the
+    // response FIFO, which the six waits would overflow
     void'(a_waiti(2000));
     p_drain();
+    p_nsync(ma);
     p_shift_comp(DEST_BROADCAST, 0, 1, 1, 1, 1, 1, 0, 90, 0, 0);
     p_shift_comp(DEST_BROADCAST, 0, 1, 1, 0, 1, 0, 0, 100, 0, 0);
     p_nsync(mb);

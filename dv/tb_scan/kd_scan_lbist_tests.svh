@@ -2,11 +2,10 @@
 // kd_scan_lbist_tests.svh : logic BIST quadrant tests
 // =============================================================================
 
-  localparam slice_t      LB_MARK      = slice_t'(1) << (MAX_CHAINS - 1);
-  localparam logic [15:0] LB_SYNC_HALT = 16'h00B7;
-  localparam int unsigned LB_SYNC_PIN  = 0;
+  localparam slice_t      LB_MARK        = slice_t'(1) << (MAX_CHAINS - 1);
+  localparam int unsigned LB_SYNC_PIN    = 0;
   // A stop pair has at most the FIFO ahead of it, taken at one flit per cycle
-  localparam int unsigned LB_STOP_SLACK = EP_FIFO_DEPTH + 2;
+  localparam int unsigned LB_STOP_SLACK  = EP_FIFO_DEPTH + 2;
   // A READ meant to be held must enter this long before the segment end
   localparam int unsigned LB_HOLD_MARGIN = EP_FIFO_DEPTH + 8;
 
@@ -719,7 +718,7 @@
     lb_mon_on = 1'b1;
     start_at(MAIN_PC);
     wait_mid_lbist(300, 300 + 300 + $urandom % (300 * (count - 2)));
-    lb_pulse_reset(n1, count, pc2, err);
+    lb_pulse_reset(n1, pc2, err);
     check_eq(err, 1'b0, "START in the first cycle after functional reset");
     wait_stop(status);
     expect_halt(status, MAIN_HALT);
@@ -742,8 +741,7 @@
   // Functional reset at a negative edge in a segment; the reference takes the
   // first n1 ops and the shifts the pins made, and is compared with the
   // chains. An APB START at pc is set up in the release cycle.
-  task automatic lb_pulse_reset(input int n1, input int unsigned count, input int unsigned pc,
-                                output logic err);
+  task automatic lb_pulse_reset(input int n1, input int unsigned pc, output logic err);
     lb_event_t ev;
     @(negedge clk);
     rst_n = 1'b0;
