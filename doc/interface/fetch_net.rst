@@ -337,8 +337,8 @@ changes no summary.
 -----------------
 
 The response FIFO holds 512 words in a ``kd_ram_1r1w`` RAM. A broadcast
-READ to all 32 endpoints brings 288 words (32 packets of a header and 8
-words), so it fits whole with room for 224 more words. A well-formed packet
+READ to all 32 endpoints brings 384 words (32 packets of a header and 11
+words), so it fits whole with room for 128 more words. A well-formed packet
 is stored whole (the
 header flit, then its words) when ``length + 1`` is at most the free space
 when its header arrives. Otherwise it is dropped whole, ``DROP_COUNT`` is
