@@ -114,6 +114,9 @@ COV_COLLAR_BINDS := kd_cov_collar.sv kd_cov_collar_repair.sv kd_cov_ra.sv
 LIGHT       ?= 0
 KD_BUILD_FLAGS = $(if $(filter 1,$(LIGHT)),-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
 KD_VFLAGS      = $(if $(filter 1,$(COVERAGE)),$(COV_VFLAGS)) $(KD_BUILD_FLAGS)
+# For a bench that sets its own C++ optimization: a -CFLAGS level given after
+# KD_VFLAGS overrides the light build's -O0, so such a bench takes this one
+KD_OPT_CFLAGS  = -CFLAGS $(if $(filter 1,$(LIGHT)),-O0,-O1)
 kd_cov_src   = $(if $(filter 1,$(COVERAGE)),$(addprefix dv/cov/,$(1)))
 kd_cov_run   = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(BUILD)/dat/$(1).dat)
 ifeq ($(COVERAGE),1)

@@ -4,11 +4,8 @@
 
 FAR_BUILD   := $(BUILD)/far
 FAR_SEEDS   ?= 1 2
-# A mutant build (LIGHT=1) compiles without optimization. -O1 in CFLAGS
-# would come after the -O0 of KD_VFLAGS and win.
 FAR_VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-               -CFLAGS $(if $(filter 1,$(LIGHT)),-O0,-O1) --x-assign unique --x-initial unique \
-               $(KD_VFLAGS)
+               $(KD_OPT_CFLAGS) --x-assign unique --x-initial unique $(KD_VFLAGS)
 FAR_PKG     := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv
 FAR_COMMON  := rtl/common/kd_sync.sv rtl/common/kd_rst_sync.sv rtl/common/kd_fifo.sv \
                rtl/common/kd_skid.sv rtl/common/kd_link_rx.sv

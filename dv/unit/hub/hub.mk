@@ -30,7 +30,7 @@ $(HUB_BUILD)/obj/Vtb_kd_net_hub: $(HUB_RTL) $(HUB_TB)
 	verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique $(KD_VFLAGS) \
 	  --top-module tb_kd_net_hub --Mdir $(HUB_BUILD)/obj \
-	  -CFLAGS $(if $(filter 1,$(LIGHT)),-O0,-O1) $(HUB_RTL) $(HUB_TB) > $(HUB_BUILD)/build.log 2>&1 \
+	  $(KD_OPT_CFLAGS) $(HUB_RTL) $(HUB_TB) > $(HUB_BUILD)/build.log 2>&1 \
 	  || (tail -40 $(HUB_BUILD)/build.log; exit 1)
 
 hub-build: $(HUB_BUILD)/obj/Vtb_kd_net_hub
