@@ -33,6 +33,7 @@ SUITE_DATA = {
     "test-mbist":   ["mbist-"],
     "test-far":     ["far-router-", "far-ep-"],
     "comp-ci":      ["comp-"],
+    "lbist-ci":     ["far-lbist-ref", "far-ep-lbist_"],
     "test-hub":     ["hub-"],
     "ict-ci":       ["ict-ci", "ict-reset_first", "ict-perf-ci"],
     "perf-ict":     ["perf-ict"],
@@ -48,6 +49,7 @@ SUITE_DATA = {
 UNCOVERED_SUITES = {
     "openocd": "the session is started by its own script with no data-file argument",
     "comp-tables": "it is a Python check of the compression tables and simulates no RTL",
+    "lbist-example": "it is a Python check of the logic BIST worked example and simulates no RTL",
 }
 
 POINT = re.compile(r"^C '(.*)' (\d+)$")
