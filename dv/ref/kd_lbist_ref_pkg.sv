@@ -238,6 +238,16 @@ package kd_lbist_ref_pkg;
     return r;
   endfunction
 
+  // Segment that continues where r ended, with its registers
+  function automatic lb_seg_t lb_next_seg(lb_result_c r);
+    lb_seg_t seg;
+    seg        = r.seg;
+    seg.g0     = r.saved;
+    seg.misr0  = r.signature;
+    seg.total0 = r.total;
+    return seg;
+  endfunction
+
   // ===========================================================================
   // Pin timing
   // ===========================================================================

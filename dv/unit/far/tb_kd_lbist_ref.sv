@@ -123,25 +123,17 @@ module tb_kd_lbist_ref;
     lb_result_c      second;
     lb_result_c      next;
     core  = new;
-    seg   = example_seg();
-    whole = lb_run(seg, core);
-
-    seg.g0     = whole.saved;
-    seg.misr0  = whole.signature;
-    seg.total0 = whole.total;
-    next = lb_run(seg, core);
-    for (int j = 0; j < seg.l; j++) begin
-      check(next.sin[j] == whole.sin[2 * seg.l + j],
+    whole = lb_run(example_seg(), core);
+    next  = lb_run(lb_next_seg(whole), core);
+    for (int j = 0; j < whole.seg.l; j++) begin
+      check(next.sin[j] == whole.sin[2 * whole.seg.l + j],
             $sformatf("continue load 0 shift %0d inputs differ from load 2", j));
     end
 
-    seg   = example_seg();
-    seg.p = 1;
-    first = lb_run(seg, core);
-    seg.g0     = first.saved;
-    seg.misr0  = first.signature;
-    seg.total0 = first.total;
-    second = lb_run(seg, core);
+    seg    = example_seg();
+    seg.p  = 1;
+    first  = lb_run(seg, core);
+    second = lb_run(lb_next_seg(first), core);
     check(second.signature == EX_SIGNATURE,
           $sformatf("two segments of one pattern give %h, want %h", second.signature,
                     EX_SIGNATURE));

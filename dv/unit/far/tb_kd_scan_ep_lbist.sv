@@ -14,6 +14,8 @@ module tb_kd_scan_ep_lbist;
   localparam string       BENCH     = "tb_kd_scan_ep_lbist";
   localparam longint      NEVER     = 64'h3FFF_FFFF_FFFF_FFFF;
   localparam int          XFER_KEEP = 8192;
+  localparam int          GAP_PCT   = 10;
+  localparam int          READY_PCT = 70;
 
 `define FAR_LBIST
   `include "tb_kd_scan_ep_harness.svh"
@@ -304,6 +306,13 @@ module tb_kd_scan_ep_lbist;
     lb_active = 1'b0;
   endfunction
 
+  // Unknown draws of the next segment in the reference capture
+  function automatic void arm_capture();
+    capture_cb.x_en = seg_x_en;
+    capture_cb.id   = seg_id;
+    capture_cb.pol  = seg_pol;
+  endfunction
+
   // Start or continue pair taken while no segment runs
   function automatic void lb_begin(bit [31:0] ctrl);
     lb_seg_t seg;
@@ -317,9 +326,7 @@ module tb_kd_scan_ep_lbist;
     if (ctrl[LB_CTRL_START]) ref_clear_logs();
     lb_push();
     seg_count++;
-    capture_cb.x_en = seg_x_en;
-    capture_cb.id   = seg_id;
-    capture_cb.pol  = seg_pol;
+    arm_capture();
     cur_seg   = seg;
     cur_res   = lb_run(seg, capture_cb);
     lb_active = 1'b1;
@@ -524,13 +531,37 @@ module tb_kd_scan_ep_lbist;
     do @(negedge clk); while (longint'(cycle) < c);
   endtask
 
-  // Start or continue from an idle endpoint. Returns the predicted cycle 0.
-  task automatic lb_go_idle(bit start, bit compare, output longint t0);
+  // Start or continue from an idle endpoint
+  task automatic lb_go_idle(bit start, bit compare);
     wait_quiet();
     start_from_idle = 1'b1;
     lb_go(start, compare);
     start_from_idle = 1'b0;
-    t0 = -1;
+  endtask
+
+  // One segment from an idle endpoint, then its answer
+  task automatic run_segment(bit start, bit compare);
+    lb_go_idle(start, compare);
+    lb_end();
+    sync_read();
+  endtask
+
+  // Stimulus and ring at full rate, for cases timed to the cycle
+  task automatic full_rate();
+    wait_quiet();
+    wait_ring_quiet();
+    ring_ready_pct = 100;
+    in_gap_pct     = 0;
+  endtask
+
+  task automatic normal_rate();
+    ring_ready_pct = READY_PCT;
+    in_gap_pct     = GAP_PCT;
+  endtask
+
+  task automatic set_lock(bit value);
+    lock     <= value;
+    r_locked = value;
   endtask
 
   // Start or continue pair pushed into an idle endpoint in the negedge of
@@ -595,8 +626,7 @@ module tb_kd_scan_ep_lbist;
     finalize_abort(n, caps, with_lock);
     if (with_lock) begin
       at_negedge(x - 1);
-      lock     <= 1'b1;
-      r_locked = 1'b1;
+      set_lock(1'b1);
     end
     while (xfers_seen <= flit) @(posedge clk);
     if (xfer_cycle[flit % XFER_KEEP] != x - lin_cal) begin
@@ -606,8 +636,7 @@ module tb_kd_scan_ep_lbist;
     if (with_lock) begin
       repeat (hold) @(posedge clk);
       @(negedge clk);
-      lock     <= 1'b0;
-      r_locked = 1'b0;
+      set_lock(1'b0);
     end
   endtask
 
@@ -627,12 +656,10 @@ module tb_kd_scan_ep_lbist;
     mon_last = y - t0 + 12;
     finalize_abort(n, caps, 1'b1);
     at_negedge(y);
-    lock     <= 1'b1;
-    r_locked = 1'b1;
+    set_lock(1'b1);
     repeat (hold) @(posedge clk);
     @(negedge clk);
-    lock     <= 1'b0;
-    r_locked = 1'b0;
+    set_lock(1'b0);
     repeat (20) @(posedge clk);
   endtask
 
@@ -661,25 +688,9 @@ module tb_kd_scan_ep_lbist;
     r_known = 1'b0;
   endtask
 
-  function automatic slice_t rand_mask(int e, int pct);
-    slice_t m;
-    m = '0;
-    for (int c = 0; c < 64; c++) begin
-      if ($urandom_range(99) < pct) m[c] = 1'b1;
-    end
-    return m;
-  endfunction
-
-  function automatic bit [31:0] rand_seed();
-    bit [31:0] s;
-    s = $urandom;
-    if (s == 0) s = 32'h1;
-    return s;
-  endfunction
-
-  // Model of a segment with the registers as they stand, without running it
-  function automatic lb_result_c predict(bit [31:0] g0, int p, slice_t mask, bit [31:0] misr0,
-                                         bit [31:0] total0);
+  // Segment record of p patterns under mask with the registers as they stand
+  function automatic lb_seg_t seg_of(int p, slice_t mask, bit [31:0] g0, bit [31:0] misr0,
+                                     bit [31:0] total0);
     lb_seg_t seg;
     seg.e      = r_e;
     seg.l      = r_l;
@@ -691,21 +702,45 @@ module tb_kd_scan_ep_lbist;
     seg.g0     = g0;
     seg.misr0  = misr0;
     seg.total0 = total0;
-    capture_cb.x_en = seg_x_en;
-    capture_cb.id   = seg_id;
-    capture_cb.pol  = seg_pol;
-    return lb_run(seg, capture_cb);
+    return seg;
+  endfunction
+
+  function automatic bit [31:0] rand_seed();
+    bit [31:0] s;
+    s = $urandom;
+    if (s == 0) s = 32'h1;
+    return s;
+  endfunction
+
+  // Chains, length and capture timing, then a random seed, p patterns, no
+  // expected signature and the session mask
+  task automatic lb_setup(int e, int l, bit loc, int gap, int dead, int p, slice_t mask,
+                          output lb_seg_t seg);
+    setup(e, l, loc, gap, dead);
+    lb_regs(rand_seed(), p, 0, mask);
+    seg = seg_of(p, mask, lb.seed, 0, 0);
+  endtask
+
+  function automatic slice_t rand_mask(int e, int pct);
+    slice_t m;
+    m = '0;
+    for (int c = 0; c < 64; c++) begin
+      if ($urandom_range(99) < pct) m[c] = 1'b1;
+    end
+    return m;
+  endfunction
+
+  // Model of a segment with the registers as they stand, without running it
+  function automatic lb_result_c predict(bit [31:0] g0, int p, slice_t mask, bit [31:0] misr0,
+                                         bit [31:0] total0);
+    arm_capture();
+    return lb_run(seg_of(p, mask, g0, misr0, total0), capture_cb);
   endfunction
 
   function automatic void expect_status(string what, bit [6:0] want);
     if (last_answer[RESP_LB_STATUS] != 32'(want)) begin
       fail($sformatf("%s: LB_STATUS %h, want %h", what, last_answer[RESP_LB_STATUS], want));
     end
-  endfunction
-
-  // Cycle 0 of the last segment from the monitor
-  function automatic longint seg_t0();
-    return mon_t0;
   endfunction
 
   // ===========================================================================
@@ -718,12 +753,8 @@ module tb_kd_scan_ep_lbist;
   task automatic calibrate();
     int unsigned flit;
     int          n_hdr;
-    longint      t0;
     setup(1, 1, 1'b0, 0, 0);
-    wait_quiet();
-    wait_ring_quiet();
-    ring_ready_pct = 100;
-    in_gap_pct     = 0;
+    full_rate();
     repeat (4) @(posedge clk);
     flit  = in_pops + in_q.size() + 2;
     n_hdr = hdr_cycles.size();
@@ -732,13 +763,11 @@ module tb_kd_scan_ep_lbist;
     ans_cal = int'(hdr_cycles[n_hdr] - xfer_cycle[flit % XFER_KEEP]);
 
     lb_regs(32'h1234_5678, 1, 0, '0);
-    lb_go_idle(1'b1, 1'b0, t0);
+    lb_go_idle(1'b1, 1'b0);
     lb_end();
     lin_cal = int'(mon_t0 - mon_t_data);
     sync_read();
-    lb_go_idle(1'b1, 1'b0, t0);
-    lb_end();
-    sync_read();
+    run_segment(1'b1, 1'b0);
     $display("LATENCY start data word to cycle 0: %0d, READ tag word to answer header: %0d",
              lin_cal, ans_cal);
     if (lin_cal < 1 || lin_cal > 40 || ans_cal < 1) begin
@@ -746,8 +775,7 @@ module tb_kd_scan_ep_lbist;
                test_name, seed);
       $fatal(1, "calibration");
     end
-    ring_ready_pct = 70;
-    in_gap_pct     = 10;
+    normal_rate();
   endtask
 
   // ===========================================================================
@@ -793,12 +821,11 @@ module tb_kd_scan_ep_lbist;
     foreach (sizes[i]) begin
       bit        compare;
       bit [31:0] expect_sig;
-      longint    t0;
       part       = predict(state, sizes[i], mask, misr, total);
       compare    = 1'($urandom);
       expect_sig = part.signature ^ (($urandom_range(3) == 0) ? (32'd1 << $urandom_range(31)) : 0);
       lb_regs(seed_word, sizes[i], expect_sig, mask);
-      if ($urandom_range(1)) lb_go_idle(i == 0, compare, t0);
+      if ($urandom_range(1)) lb_go_idle(i == 0, compare);
       else lb_go(i == 0, compare);
       lb_end();
       sync_read();
@@ -873,9 +900,22 @@ module tb_kd_scan_ep_lbist;
     refuse_check(what, shifts);
   endtask
 
+  // Each word alone at register idx sets the format error
+  task automatic expect_illegal(string name, bit [31:0] idx, bit [31:0] words [$]);
+    foreach (words[i]) begin
+      clear_logs();
+      cfg1(idx, words[i]);
+      sync_read();
+      if (!last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT]) begin
+        fail($sformatf("%s %h without format error", name, words[i]));
+      end
+    end
+  endtask
+
   task automatic test_config();
     bit [31:0]  bad [$];
     lb_result_c want;
+    lb_seg_t    seg;
     longint     t0;
     longint     k;
 
@@ -909,66 +949,41 @@ module tb_kd_scan_ep_lbist;
     if (last_answer[RESP_LB_STATUS] != 0) fail("stop with no segment changed the status");
 
     // Illegal LB_COUNT and LB_CTRL words: format error, nothing stored or begun
-    want = null;
     lb_regs(rand_seed(), 2, 0, '0);
     for (int b = 16; b < 32; b++) bad.push_back(32'd1 << b | 32'd7);
-    foreach (bad[i]) begin
-      clear_logs();
-      cfg1(LB_REG_COUNT, bad[i]);
-      sync_read();
-      if (!last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT]) begin
-        fail($sformatf("LB_COUNT %h without format error", bad[i]));
-      end
-    end
+    expect_illegal("LB_COUNT", LB_REG_COUNT, bad);
     bad = '{32'h0, 32'h3, 32'h4, 32'h7, 32'h9, 32'hA, 32'hB, 32'hC, 32'hD, 32'hE, 32'hF, 32'h10,
             32'h11, 32'h12, 32'h8000_0001, 32'h0001_0002, 32'h0000_0105};
-    foreach (bad[i]) begin
-      clear_logs();
-      cfg1(LB_REG_CTRL, bad[i]);
-      sync_read();
-      if (!last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT]) begin
-        fail($sformatf("LB_CTRL %h without format error", bad[i]));
-      end
-    end
+    expect_illegal("LB_CTRL", LB_REG_CTRL, bad);
 
     // A completed segment: DONE and CONT, PASS then FAIL by compare
     clear_logs();
     want = predict(lb.seed, 2, '0, 0, 0);
     cfg1(LB_REG_EXPECT, want.signature);
-    lb_go_idle(1'b1, 1'b1, t0);
-    lb_end();
-    sync_read();
+    run_segment(1'b1, 1'b1);
     expect_status("passing segment", 7'b100_0101);
     cfg1(LB_REG_EXPECT, ~want.signature);
-    lb_go_idle(1'b1, 1'b1, t0);
-    lb_end();
-    sync_read();
+    run_segment(1'b1, 1'b1);
     expect_status("failing segment", 7'b100_1001);
     if (!last_answer[RESP_STATUS][RESP_ST_FAIL_BIT]) fail("failing compare without STATUS bit 0");
 
     // Continue is accepted while CONT is set, with its own MISR start
-    lb_go_idle(1'b0, 1'b0, t0);
-    lb_end();
-    sync_read();
+    run_segment(1'b0, 1'b0);
     expect_status("continued segment", 7'b100_0001);
 
     // Start while locked, then a continue after the refusal
     wait_quiet();
-    lock     <= 1'b1;
-    r_locked = 1'b1;
+    set_lock(1'b1);
     repeat (3) @(posedge clk);
     lb_refused("continue while locked", 1'b0, 1'b0);
     lb_refused("start while locked", 1'b1, 1'b0);
     @(negedge clk);
-    lock     <= 1'b0;
-    r_locked = 1'b0;
+    set_lock(1'b0);
     repeat (3) @(posedge clk);
     lb_refused("continue after a refused one", 1'b0, 1'b0);
 
     // A start clears REFUSED; an aborted segment then refuses a continue
-    lb_go_idle(1'b1, 1'b0, t0);
-    lb_end();
-    sync_read();
+    run_segment(1'b1, 1'b0);
     expect_status("start after refusals", 7'b100_0001);
     cfg1(LB_REG_COUNT, 40);
     setup(9, 30, 1'b0, 0, 0);
@@ -1001,8 +1016,7 @@ module tb_kd_scan_ep_lbist;
 
     // A start right behind a SHIFT with a long capture sequence waits for
     // it, and load 0 unloads what that capture took
-    setup(23, 19, 1'b1, 3, 40);
-    lb_regs(rand_seed(), 2, 0, rand_mask(23, 20));
+    lb_setup(23, 19, 1'b1, 3, 40, 2, rand_mask(23, 20), seg);
     wait_quiet();
     begin
       int seqs;
@@ -1030,15 +1044,14 @@ module tb_kd_scan_ep_lbist;
   // ===========================================================================
   task automatic test_busy();
     bit [31:0] p [$];
-    longint    t0;
+    lb_seg_t   seg;
     int        words;
     int        shifts;
-    setup(8, 300, 1'($urandom), $urandom_range(2), $urandom_range(2));
-    lb_regs(rand_seed(), 6, 0, rand_mask(8, 20));
+    lb_setup(8, 300, 1'($urandom), $urandom_range(2), $urandom_range(2), 6, rand_mask(8, 20), seg);
     wait_quiet();
     in_gap_pct  = 0;
     check_ready = 1'b1;
-    lb_go_idle(1'b1, 1'b0, t0);
+    lb_go_idle(1'b1, 1'b0);
     words = 3 * ((r_e * r_l + 31) / 32);
 
     // Addressed SHIFTs of every kind, wrong lengths, an abort, and a CAPTURE
@@ -1075,10 +1088,8 @@ module tb_kd_scan_ep_lbist;
     send_shift(1, 0, 0, 1, rand_slices(r_l), rand_slices(r_l), rand_slices(r_l));
     sync_read();
     if (u_core.shift_count != shifts + r_l) fail("a SHIFT after the busy segment lost");
-    lb_go_idle(1'b0, 1'b0, t0);
-    lb_end();
-    sync_read();
-    in_gap_pct = 10;
+    run_segment(1'b0, 1'b0);
+    in_gap_pct = GAP_PCT;
   endtask
 
   // ===========================================================================
@@ -1091,16 +1102,13 @@ module tb_kd_scan_ep_lbist;
     int         skipped_before;
     bit [31:0]  words_a [RESP_WORDS];
     bit [31:0]  words_b [RESP_WORDS];
-    setup(16, 40, 1'b1, 1, 2);
-    lb_regs(rand_seed(), 3, 0, rand_mask(16, 10));
-    wait_quiet();
-    wait_ring_quiet();
-    ring_ready_pct = 100;
-    in_gap_pct     = 0;
+    lb_seg_t    seg;
+    lb_setup(16, 40, 1'b1, 1, 2, 3, rand_mask(16, 10), seg);
+    full_rate();
 
     // A READ held over the segment and answered at its end
     n_hdr = hdr_cycles.size();
-    lb_go_idle(1'b1, 1'b0, t0);
+    lb_go_idle(1'b1, 1'b0);
     send_read(tag_next++);
     lb_end();
     wait_hdr(n_hdr);
@@ -1116,7 +1124,7 @@ module tb_kd_scan_ep_lbist;
     wait_quiet();
     wait_ring_quiet();
     skipped_before = skipped;
-    lb_go_idle(1'b0, 1'b0, t0);
+    lb_go_idle(1'b0, 1'b0);
     send_read(tag_next++);
     send_read(tag_next++);
     raw_shift(dest_mask, 1, 0, 0, 0, 3);
@@ -1149,8 +1157,17 @@ module tb_kd_scan_ep_lbist;
       end
     end
     if (!words_a[RESP_LB_STATUS][LB_ST_ABORTED]) fail("stopped segment not ABORTED in the answer");
-    ring_ready_pct = 70;
-    in_gap_pct     = 10;
+    normal_rate();
+  endtask
+
+  // Start timed to the cycle from an idle endpoint and ring, with a READ
+  // held from the start when held is set
+  task automatic lb_go_timed(bit held, output longint t0, output int n_hdr);
+    longint k;
+    full_rate();
+    n_hdr = hdr_cycles.size();
+    lb_go_at(1'b1, 1'b0, t0, k);
+    if (held) send_read(tag_next++);
   endtask
 
   // ===========================================================================
@@ -1160,17 +1177,10 @@ module tb_kd_scan_ep_lbist;
   // packets queued right behind it
   task automatic stop_case(string what, longint x, bit held);
     longint t0;
-    longint k;
     int     n_hdr;
     longint bound;
     longint cs;
-    wait_quiet();
-    wait_ring_quiet();
-    ring_ready_pct = 100;
-    in_gap_pct     = 0;
-    n_hdr = hdr_cycles.size();
-    lb_go_at(1'b1, 1'b0, t0, k);
-    if (held) send_read(tag_next++);
+    lb_go_timed(held, t0, n_hdr);
     lb_stop_abs(t0, t0 + x, 1'b0);
 
     // Behind the stop: a load with capture and a READ, which the parser
@@ -1198,8 +1208,7 @@ module tb_kd_scan_ep_lbist;
       send_shift(1, 1, 0, 0, rand_slices(r_l), expv, none);
     end
     lb_refused($sformatf("continue after %s", what), 1'b0, 1'b0);
-    ring_ready_pct = 70;
-    in_gap_pct     = 10;
+    normal_rate();
   endtask
 
   task automatic test_stop();
@@ -1208,15 +1217,7 @@ module tb_kd_scan_ep_lbist;
     int      p;
     l = 50;
     p = 4;
-    setup(10, l, 1'b0, 0, 20);
-    lb_regs(rand_seed(), p, 0, rand_mask(10, 20));
-    wait_quiet();
-    seg = cur_seg;
-    seg.l    = l;
-    seg.p    = p;
-    seg.loc  = 1'b0;
-    seg.dead = 20;
-    seg.gap  = 0;
+    lb_setup(10, l, 1'b0, 0, 20, p, rand_mask(10, 20), seg);
     stop_case("stop in a load", lb_shift_cycle(seg, 2, 17) - 1, 1'b1);
     stop_case("stop in a capture sequence", lb_capture_cycle(seg, 2) + 10, 1'b1);
     stop_case("stop at the first cycle of a capture sequence", lb_capture_cycle(seg, 3) - 1,
@@ -1249,19 +1250,11 @@ module tb_kd_scan_ep_lbist;
           !last_answer[RESP_LB_STATUS][LB_ST_CONT]) begin
         fail("stop in the segment end cycle changed the segment");
       end
-      lb_go_idle(1'b0, 1'b0, t0);
-      lb_end();
-      sync_read();
+      run_segment(1'b0, 1'b0);
     end
 
     // Launch-off-capture, stop between the launch and capture pulses
-    setup(33, 20, 1'b1, 5, 3);
-    lb_regs(rand_seed(), 3, 0, '0);
-    seg.l    = 20;
-    seg.p    = 3;
-    seg.loc  = 1'b1;
-    seg.dead = 3;
-    seg.gap  = 5;
+    lb_setup(33, 20, 1'b1, 5, 3, 3, '0, seg);
     stop_case("stop between launch and capture", lb_capture_cycle(seg, 1) + 5, 1'b1);
 
     // Stop while idle does nothing
@@ -1277,43 +1270,33 @@ module tb_kd_scan_ep_lbist;
   // ===========================================================================
   // lbist_lock
   // ===========================================================================
+  function automatic void expect_lock_abort(string what);
+    if (!last_answer[RESP_LB_STATUS][LB_ST_ABORTED] || !last_answer[RESP_STATUS][RESP_ST_ABORT_BIT]) begin
+      fail($sformatf("%s: not aborted with the abort error", what));
+    end
+  endfunction
+
   task automatic lock_case(string what, longint y, bit held);
     longint t0;
-    longint k;
     int     n_hdr;
-    wait_quiet();
-    wait_ring_quiet();
-    ring_ready_pct = 100;
-    in_gap_pct     = 0;
     clear_logs();
-    n_hdr = hdr_cycles.size();
-    lb_go_at(1'b1, 1'b0, t0, k);
-    if (held) send_read(tag_next++);
+    lb_go_timed(held, t0, n_hdr);
     lb_lock_abs(t0, t0 + y, 25);
     lb_end();
     sync_read();
     if (held && hdr_cycles[n_hdr] > t0 + y + 1 + 4 + (ans_cal - lin_cal)) begin
       fail($sformatf("%s: segment end more than 4 cycles after the registered lock", what));
     end
-    if (!last_answer[RESP_LB_STATUS][LB_ST_ABORTED] || !last_answer[RESP_STATUS][RESP_ST_ABORT_BIT]) begin
-      fail($sformatf("%s: not aborted with the abort error", what));
-    end
+    expect_lock_abort(what);
     lb_refused($sformatf("continue after %s", what), 1'b0, 1'b0);
-    ring_ready_pct = 70;
-    in_gap_pct     = 10;
+    normal_rate();
   endtask
 
   task automatic test_lock();
     lb_seg_t seg;
     longint  t0;
     longint  k;
-    setup(20, 40, 1'b0, 0, 12);
-    lb_regs(rand_seed(), 3, 0, rand_mask(20, 15));
-    seg.l    = 40;
-    seg.p    = 3;
-    seg.loc  = 1'b0;
-    seg.dead = 12;
-    seg.gap  = 0;
+    lb_setup(20, 40, 1'b0, 0, 12, 3, rand_mask(20, 15), seg);
     lock_case("lock in a load", lb_shift_cycle(seg, 1, 13), 1'b1);
     lock_case("lock in load 0", lb_shift_cycle(seg, 0, 3), 1'b0);
     lock_case("lock before a capture pulse", lb_capture_cycle(seg, 2) + 5, 1'b1);
@@ -1322,13 +1305,7 @@ module tb_kd_scan_ep_lbist;
     lock_case("lock in the cycle the start is taken", 0, 1'b1);
 
     // Between the launch and capture pulses
-    setup(64, 25, 1'b1, 6, 4);
-    lb_regs(rand_seed(), 2, 0, '0);
-    seg.l    = 25;
-    seg.p    = 2;
-    seg.loc  = 1'b1;
-    seg.dead = 4;
-    seg.gap  = 6;
+    lb_setup(64, 25, 1'b1, 6, 4, 2, '0, seg);
     lock_case("lock between launch and capture", lb_capture_cycle(seg, 2) + 7, 1'b1);
 
     // Stop and registered lock in the same cycle
@@ -1340,9 +1317,7 @@ module tb_kd_scan_ep_lbist;
     send_shift(1, 0, 0, 1, rand_slices(r_l), rand_slices(r_l), rand_slices(r_l));
     lb_end();
     sync_read();
-    if (!last_answer[RESP_LB_STATUS][LB_ST_ABORTED] || !last_answer[RESP_STATUS][RESP_ST_ABORT_BIT]) begin
-      fail("stop with the lock: not aborted with the abort error");
-    end
+    expect_lock_abort("stop with the lock");
 
     // Start pair taken in the cycle the registered lock rises: refused
     wait_quiet();
@@ -1351,29 +1326,25 @@ module tb_kd_scan_ep_lbist;
     lb_go_at(1'b1, 1'b0, t0, k);
     lb_force_locked = 1'b0;
     at_negedge(k + 4 + lin_cal - 1);
-    lock     <= 1'b1;
-    r_locked = 1'b1;
+    set_lock(1'b1);
     repeat (20) @(posedge clk);
     @(negedge clk);
-    lock     <= 1'b0;
-    r_locked = 1'b0;
+    set_lock(1'b0);
     refuse_check("start as the registered lock rises");
-    in_gap_pct = 10;
+    in_gap_pct = GAP_PCT;
   endtask
 
   // ===========================================================================
   // lbist_reset
   // ===========================================================================
   task automatic test_reset();
-    longint     t0;
-    lb_result_c want;
+    lb_seg_t    seg;
     bit [31:0]  seed_word;
     bit [31:0]  p [$];
 
     // Reset in a segment, then a start as the first packet
-    setup(64, 200, 1'b0, 0, 1);
-    lb_regs(rand_seed(), 5, 0, '0);
-    lb_go_idle(1'b1, 1'b0, t0);
+    lb_setup(64, 200, 1'b0, 0, 1, 5, '0, seg);
+    lb_go_idle(1'b1, 1'b0);
     while (mon_t0 < 0 || cycle < mon_t0 + 500) @(posedge clk);
     lb_reset();
     seed_word = rand_seed();
@@ -1388,9 +1359,8 @@ module tb_kd_scan_ep_lbist;
     end
 
     // Reset in a segment, then a continue as the first packet
-    setup(7, 60, 1'b1, 1, 1);
-    lb_regs(rand_seed(), 4, 0, '0);
-    lb_go_idle(1'b1, 1'b0, t0);
+    lb_setup(7, 60, 1'b1, 1, 1, 4, '0, seg);
+    lb_go_idle(1'b1, 1'b0);
     while (mon_t0 < 0 || cycle < mon_t0 + 150) @(posedge clk);
     lb_reset();
     p = '{LB_REG_COUNT, 32'd3, LB_REG_CTRL, lb_ctrl_word(0, 1, 0, 0)};
@@ -1401,9 +1371,8 @@ module tb_kd_scan_ep_lbist;
     end
 
     // Reset in a capture sequence, then a SHIFT as the first packet
-    setup(3, 10, 1'b0, 0, 100);
-    lb_regs(rand_seed(), 2, 0, '0);
-    lb_go_idle(1'b1, 1'b0, t0);
+    lb_setup(3, 10, 1'b0, 0, 100, 2, '0, seg);
+    lb_go_idle(1'b1, 1'b0);
     while (!u_core.in_seq) @(posedge clk);
     repeat (30) @(posedge clk);
     lb_reset();
@@ -1416,8 +1385,6 @@ module tb_kd_scan_ep_lbist;
   // lbist_logs
   // ===========================================================================
   task automatic test_logs();
-    longint       t0;
-    lb_result_c   first;
     lb_result_c   whole;
     comp_chains_a expv;
     comp_chains_a none;
@@ -1446,9 +1413,7 @@ module tb_kd_scan_ep_lbist;
     seed_word = rand_seed();
     mask      = rand_mask(12, 30);
     lb_regs(seed_word, 3, 32'hDEAD_BEEF, mask);
-    lb_go_idle(1'b1, 1'b1, t0);
-    lb_end();
-    sync_read();
+    run_segment(1'b1, 1'b1);
     if (last_answer[RESP_STATUS][2:1] != 0 || last_answer[RESP_FAIL_COUNT] != 0 ||
         last_answer[RESP_CHAIN_LO] != 0 || last_answer[RESP_FIRST_LOC] != 0) begin
       fail("start did not clear the scan logs");
@@ -1463,18 +1428,14 @@ module tb_kd_scan_ep_lbist;
     sync_read();
     expect_status("after CTRL clear", 7'b100_0000);
     if (last_answer[RESP_STATUS][RESP_ST_FAIL_BIT]) fail("CTRL clear left STATUS bit 0");
-    lb_go_idle(1'b0, 1'b1, t0);
-    lb_end();
-    sync_read();
+    run_segment(1'b0, 1'b1);
 
     // A mode change clears the verdict as well, and LBIST runs compressed
     set_mode(1'b1, 4, 2);
     sync_read();
     expect_status("after a mode change", 7'b100_0000);
     cfg1(32'h4, 32'h2);
-    lb_go_idle(1'b0, 1'b0, t0);
-    lb_end();
-    sync_read();
+    run_segment(1'b0, 1'b0);
     if (!last_answer[RESP_STATUS][3]) fail("compressed mode lost in the answer");
 
     // Continue after a compressed SHIFT between segments gives one segment
@@ -1487,7 +1448,7 @@ module tb_kd_scan_ep_lbist;
     p2        = $urandom_range(1, 4);
     whole     = predict(seed_word, p1 + p2, mask, 0, 0);
     lb_regs(seed_word, p1, 0, mask);
-    lb_go_idle(1'b1, 1'b0, t0);
+    lb_go_idle(1'b1, 1'b0);
     lb_end();
     begin
       comp_field_a ex;
@@ -1498,9 +1459,7 @@ module tb_kd_scan_ep_lbist;
     send_capture();
     send_read(tag_next++);
     lb_regs(seed_word, p2, whole.signature, mask);
-    lb_go_idle(1'b0, 1'b1, t0);
-    lb_end();
-    sync_read();
+    run_segment(1'b0, 1'b1);
     expect_status("continue after a compressed SHIFT", 7'b100_0101);
     if (last_answer[RESP_LB_MISR] != whole.signature) begin
       fail("continue after a compressed SHIFT does not give one segment's signature");
@@ -1529,7 +1488,6 @@ module tb_kd_scan_ep_lbist;
       int         kind;
       int         p;
       bit         differs;
-      longint     t0;
       if (f % per == 0) begin
         setup($urandom_range(1, 64), $urandom_range(1, 32), 1'($urandom), $urandom_range(2),
               $urandom_range(2));
@@ -1591,7 +1549,6 @@ module tb_kd_scan_ep_lbist;
       lb_result_c want;
       int         p;
       int         nunk;
-      longint     t0;
       setup($urandom_range(2, 64), $urandom_range(1, 40), 1'($urandom), $urandom_range(2),
             $urandom_range(2));
       mask = rand_mask(r_e, 30);
