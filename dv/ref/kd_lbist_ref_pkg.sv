@@ -1,15 +1,6 @@
 // =============================================================================
 // kd_lbist_ref_pkg.sv : reference model of endpoint logic BIST
 // =============================================================================
-// Use. Fill an lb_seg_t (E, L, P, capture timing, session mask, the PRPG
-// state loaded in cycle 0 and the MISR and pattern total it starts from),
-// extend lb_core_c with the core's capture function, and call lb_run. The
-// returned lb_result_c holds the PRPG state, chain inputs, unload, compacted
-// byte and MISR of every shift, and the saved state, pattern total and
-// signature. lb_pins gives the core pins of any cycle of the segment, with
-// cycle 0 the cycle in which the start or continue pair is taken. lb_ep_c
-// keeps the registers, status, MISR, pattern total, saved state and CONT of
-// one endpoint across segments and decides refusals.
 
 package kd_lbist_ref_pkg;
 

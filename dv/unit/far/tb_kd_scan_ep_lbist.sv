@@ -422,30 +422,56 @@ module tb_kd_scan_ep_lbist;
     return mask[EP_ID];
   endfunction
 
-  // A SHIFT that a running segment consumes whole: header length len, the
-  // payload words sent, an abort flit at word abort_at (or none)
+  // A SHIFT that a running segment consumes whole: header length len, sent
+  // payload words (len unless given, so that the packet can end early or run
+  // past its length), an abort flit at word abort_at (or none)
   task automatic raw_shift(bit [31:0] mask, bit ks, bit ke, bit km, bit cap, int len,
-                           int abort_at = -1);
-    push_hdr(mk_hdr(PKT_SHIFT, ks, ke, km, cap, len), mask, len == 0);
-    for (int i = 0; i < len; i++) begin
+                           int abort_at = -1, int sent = -1);
+    if (sent < 0) sent = len;
+    push_hdr(mk_hdr(PKT_SHIFT, ks, ke, km, cap, len), mask, sent == 0);
+    for (int i = 0; i < sent; i++) begin
       bit ab;
       ab = (i == abort_at);
-      in_q.push_back(mk_flit($urandom, (i == len - 1) || ab, ab));
+      in_q.push_back(mk_flit($urandom, (i == sent - 1) || ab, ab));
       if (ab) break;
     end
     if (addressed(mask) && lb_active) begin
       r_lb_status[LB_ST_BUSY] = 1'b1;
-      if (abort_at >= 0 && abort_at < len) r_abort = 1'b1;
+      if (abort_at >= 0 && abort_at < sent) r_abort = 1'b1;
     end else if (addressed(mask)) begin
       fail("test bug: raw SHIFT outside a segment");
     end
   endtask
 
-  task automatic raw_capture(bit [31:0] mask);
-    push_hdr(mk_hdr(PKT_CAPTURE, 0, 0, 0, 0, 0), mask, 1'b1);
+  // CAPTURE, with len payload words that a running segment consumes
+  task automatic raw_capture(bit [31:0] mask, int len = 0);
+    push_hdr(mk_hdr(PKT_CAPTURE, 0, 0, 0, 0, len), mask, len == 0);
+    for (int i = 0; i < len; i++) in_q.push_back(mk_flit($urandom, i == len - 1));
     if (addressed(mask)) begin
       if (!lb_active) fail("test bug: raw CAPTURE outside a segment");
       r_lb_status[LB_ST_BUSY] = 1'b1;
+    end
+  endtask
+
+  // CONFIG of an odd length, which fails its check and is ignored whole
+  task automatic raw_config_odd(bit [31:0] words [$]);
+    push_hdr(mk_hdr(PKT_CONFIG, 0, 0, 0, 0, words.size()), dest_mask, words.size() == 0);
+    foreach (words[i]) in_q.push_back(mk_flit(words[i], i == words.size() - 1));
+    if (words.size() % 2 == 0) fail("test bug: CONFIG of an even length");
+    r_fmt = 1'b1;
+  endtask
+
+  // READ that is never answered: an abort flit on its tag word, or a tag
+  // word without last followed by one word too many
+  task automatic raw_read_cut(bit by_abort);
+    push_hdr(mk_hdr(PKT_READ, 0, 0, 0, 0, 1), dest_mask, 1'b0);
+    if (by_abort) begin
+      in_q.push_back(mk_flit(tag_next++, 1'b0, 1'b1));
+      r_abort = 1'b1;
+    end else begin
+      in_q.push_back(mk_flit(tag_next++, 1'b0));
+      in_q.push_back(mk_flit($urandom, 1'b1));
+      r_fmt = 1'b1;
     end
   endtask
 
@@ -516,11 +542,34 @@ module tb_kd_scan_ep_lbist;
   endtask
 
   task automatic wait_ring_quiet();
+    int unsigned since;
+    since = cycle;
     while (ans_words.size() != 0 || ring_q.size() != 0 || pass_q.size() != 0 || mon_in_pkt ||
            ring_in_valid || ring_out_valid) begin
       @(posedge clk);
+      stuck("a quiet ring", since);
     end
     repeat (4) @(posedge clk);
+  endtask
+
+  // Transfer of input flit number flit at the port
+  task automatic wait_xfer(int unsigned flit);
+    int unsigned since;
+    since = cycle;
+    while (xfers_seen <= flit) begin
+      @(posedge clk);
+      stuck("an input transfer", since);
+    end
+  endtask
+
+  // Relative cycle t of the running segment, once the monitor has found it
+  task automatic wait_seg_cycle(longint t);
+    int unsigned since;
+    since = cycle;
+    while (mon_t0 < 0 || cycle < mon_t0 + t) begin
+      @(posedge clk);
+      stuck("a cycle of the segment", since);
+    end
   endtask
 
   task automatic at_negedge(longint c);
@@ -628,7 +677,7 @@ module tb_kd_scan_ep_lbist;
       at_negedge(x - 1);
       set_lock(1'b1);
     end
-    while (xfers_seen <= flit) @(posedge clk);
+    wait_xfer(flit);
     if (xfer_cycle[flit % XFER_KEEP] != x - lin_cal) begin
       fail($sformatf("test bug: stop data word at the port in cycle %0d, planned %0d",
                      xfer_cycle[flit % XFER_KEEP], x - lin_cal));
@@ -641,8 +690,11 @@ module tb_kd_scan_ep_lbist;
   endtask
 
   // i_lock high from absolute cycle y for hold cycles, inside a segment
-  // begun at t0
-  task automatic lb_lock_abs(longint t0, longint y, int hold);
+  // begun at t0, with a READ pushed as it rises when read_at_lock is set.
+  // Nothing follows until the lock has been low for 20 cycles, so the pins
+  // are watched over the whole lock.
+  task automatic lb_lock_abs(longint t0, longint y, int hold, bit read_at_lock,
+                             output int unsigned read_flit);
     int caps;
     int n;
     if (!lb_active) fail("test bug: lock planned after the segment end");
@@ -653,10 +705,12 @@ module tb_kd_scan_ep_lbist;
       if (lb_capture_cycle(cur_seg, p) + cur_seg.dead < y - t0) caps++;
     end
     mon_lock = y - t0;
-    mon_last = y - t0 + 12;
+    mon_last = y - t0 + hold + 15;
     finalize_abort(n, caps, 1'b1);
     at_negedge(y);
     set_lock(1'b1);
+    read_flit = in_pops + in_q.size() + 2;
+    if (read_at_lock) send_read(tag_next++);
     repeat (hold) @(posedge clk);
     @(negedge clk);
     set_lock(1'b0);
@@ -666,6 +720,10 @@ module tb_kd_scan_ep_lbist;
   // Reset in the middle of traffic, with the bench's own state
   task automatic lb_reset();
     reset_in_traffic();
+    if (scan_en !== 1'b0 || shift_en !== 1'b0 || cap_en !== 1'b0 || scan_in !== '0) begin
+      fail($sformatf("core outputs in reset: scan_en %b shift_en %b cap_en %b chain inputs %h",
+                     scan_en, shift_en, cap_en, scan_in));
+    end
     lb.reset();
     lb_active = 1'b0;
     held_tags.delete();
@@ -768,6 +826,10 @@ module tb_kd_scan_ep_lbist;
     lin_cal = int'(mon_t0 - mon_t_data);
     sync_read();
     run_segment(1'b1, 1'b0);
+    if (mon_t0 - mon_t_data != lin_cal) begin
+      fail($sformatf("second start into an idle endpoint: cycle 0 %0d cycles after its data word, first %0d",
+                     mon_t0 - mon_t_data, lin_cal));
+    end
     $display("LATENCY start data word to cycle 0: %0d, READ tag word to answer header: %0d",
              lin_cal, ans_cal);
     if (lin_cal < 1 || lin_cal > 40 || ans_cal < 1) begin
@@ -784,8 +846,10 @@ module tb_kd_scan_ep_lbist;
   int sig_segments = 0;
   int sig_runs = 0;
 
-  // One test of total p patterns split into parts segments
-  task automatic sig_run(int e, int l, int p, int parts, bit big_timing);
+  // One test of total p patterns split into parts segments. Bit 0 of
+  // variant selects launch-off-capture and bit 1 a session mask, so that
+  // consecutive runs take all four.
+  task automatic sig_run(int e, int l, int p, int parts, bit big_timing, int variant);
     bit          loc;
     int          gap;
     int          dead;
@@ -798,12 +862,16 @@ module tb_kd_scan_ep_lbist;
     bit [31:0]   misr;
     bit [31:0]   total;
     bit [31:0]   state;
-    loc  = 1'($urandom);
+    loc  = variant[0];
     gap  = big_timing ? 255 : $urandom_range(3);
     dead = big_timing ? 255 : $urandom_range(3);
     setup(e, l, loc, gap, dead);
     if ($urandom_range(3) == 0) set_mode(1'($urandom), $urandom_range(1, 8), $urandom_range(63));
-    mask      = $urandom_range(1) ? rand_mask(e, 25) : '0;
+    mask      = variant[1] ? rand_mask(e, 25) : '0;
+    if (variant[1] && e >= 2) begin
+      if ((mask & emask(e)) == '0) mask[$urandom_range(e - 1)] = 1'b1;
+      if ((mask & emask(e)) == emask(e)) mask[$urandom_range(e - 1)] = 1'b0;
+    end
     seed_word = rand_seed();
     seg_x_en  = 1'b0;
     if (parts > p) parts = p;
@@ -854,11 +922,13 @@ module tb_kd_scan_ep_lbist;
   task automatic test_sig(int quick);
     int e_list [7] = '{1, 2, 31, 32, 33, 63, 64};
     int l_list [6] = '{1, 2, 31, 32, 33, 1000};
+    int variant;
+    variant = 0;
     foreach (e_list[ie]) begin
       foreach (l_list[il]) begin
         for (int p = 1; p <= 3; p++) begin
           if (quick && (ie + il + p) % 4 != 0) continue;
-          sig_run(e_list[ie], l_list[il], p, $urandom_range(1, 3), 1'b0);
+          sig_run(e_list[ie], l_list[il], p, $urandom_range(1, 3), 1'b0, variant++);
         end
       end
     end
@@ -868,13 +938,13 @@ module tb_kd_scan_ep_lbist;
       foreach (l_list[il]) begin
         if (!(ie inside {0, 3, 6}) || !(il inside {0, 4, 5})) continue;
         if (quick && !(ie == 6 && il == 4)) continue;
-        sig_run(e_list[ie], l_list[il], 100, $urandom_range(1, 3), 1'b0);
+        sig_run(e_list[ie], l_list[il], 100, $urandom_range(1, 3), 1'b0, variant++);
       end
     end
 
     // Longest capture sequence, and the largest P on one-bit chains
-    sig_run(33, 31, 3, 2, 1'b1);
-    if (!quick) sig_run(64, 1, 65535, 1, 1'b0);
+    sig_run(33, 31, 3, 2, 1'b1, 3);
+    if (!quick) sig_run(64, 1, 65535, 1, 1'b0, $urandom_range(3));
     $display("SIG %0d tests in %0d segments equal the model bit for bit, split and whole",
              sig_runs, sig_segments);
   endtask
@@ -985,6 +1055,21 @@ module tb_kd_scan_ep_lbist;
     // A start clears REFUSED; an aborted segment then refuses a continue
     run_segment(1'b1, 1'b0);
     expect_status("start after refusals", 7'b100_0001);
+
+    // Seed zero refuses only a start. The refused start clears CONT, keeps
+    // DONE, the MISR, the pattern total and the format error of an illegal
+    // pair before it.
+    cfg1(LB_REG_SEED, 32'h0);
+    run_segment(1'b0, 1'b0);
+    expect_status("continue with seed zero", 7'b100_0001);
+    cfg1(32'h0, 32'd0);
+    lb_refused("start with seed zero after a segment", 1'b1, 1'b0);
+    expect_status("start with seed zero after a segment", 7'b001_0001);
+    if (!last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT] || last_answer[RESP_LB_MISR] == 0 ||
+        last_answer[RESP_LB_PATTERNS] == 0) begin
+      fail("refused start cleared the logs, the MISR or the pattern total");
+    end
+    cfg1(LB_REG_SEED, rand_seed());
     cfg1(LB_REG_COUNT, 40);
     setup(9, 30, 1'b0, 0, 0);
     wait_quiet();
@@ -1019,10 +1104,15 @@ module tb_kd_scan_ep_lbist;
     lb_setup(23, 19, 1'b1, 3, 40, 2, rand_mask(23, 20), seg);
     wait_quiet();
     begin
-      int seqs;
+      int          seqs;
+      int unsigned since;
       seqs = u_core.seq_count;
       send_shift(1, 0, 0, 1, rand_slices(r_l), rand_slices(r_l), rand_slices(r_l));
-      while (sin_q.size() != 0) @(posedge clk);
+      since = cycle;
+      while (sin_q.size() != 0) begin
+        @(posedge clk);
+        stuck("the last shift of the SHIFT", since);
+      end
       lb_go(1'b1, 1'b0);
       if (u_core.seq_count != seqs) fail("test bug: capture sequence over before the start");
     end
@@ -1054,21 +1144,16 @@ module tb_kd_scan_ep_lbist;
     lb_go_idle(1'b1, 1'b0);
     words = 3 * ((r_e * r_l + 31) / 32);
 
-    // Addressed SHIFTs of every kind, wrong lengths, an abort, and a CAPTURE
+    // Addressed SHIFTs of every kind, wrong lengths, framing errors, an
+    // abort, and CAPTUREs. None is checked, so the format error stays clear.
     raw_shift(dest_mask, 1, 1, 1, 1, words);
     raw_shift(dest_mask, 1, 0, 0, 0, 5);
     raw_shift(dest_mask, 0, 1, 1, 1, 0);
     raw_shift(dest_mask, 1, 1, 0, 1, 40, 17);
+    raw_shift(dest_mask, 1, 1, 1, 0, words, -1, words - 9);
+    raw_shift(dest_mask, 0, 1, 0, 1, 12, -1, 20);
     raw_capture(dest_mask);
-
-    // CONFIG pairs of every register, legal and illegal
-    p = '{32'h0, 32'd5, 32'h1, 32'd7, 32'h2, 32'h0000_0301, 32'h3, 32'd4, 32'h4, 32'd3,
-          32'h5, comp_config_word(!r_mode, 2, 3), LB_REG_SEED, 32'h1111, LB_REG_COUNT, 32'd9,
-          LB_REG_EXPECT, 32'hABCD, LB_REG_MASK_LO, 32'hFF, LB_REG_MASK_HI, 32'hFF,
-          LB_REG_CTRL, lb_ctrl_word(1, 0, 0, 0), LB_REG_CTRL, lb_ctrl_word(0, 1, 1, 0)};
-    send_config(p);
-    p = '{32'h0, 32'd0, LB_REG_COUNT, 32'h0001_0000, LB_REG_CTRL, 32'h3, 32'hC, 32'd1};
-    send_config(p);
+    raw_capture(dest_mask, 3);
 
     // Other endpoints' packets and a broadcast
     raw_shift(~dest_mask, 1, 1, 1, 0, words);
@@ -1076,11 +1161,39 @@ module tb_kd_scan_ep_lbist;
     raw_config_other('{LB_REG_CTRL, lb_ctrl_word(0, 0, 0, 1), 32'h4, 32'h1});
     raw_shift('1, 1, 1, 1, 1, words);
     lb_end();
+    sync_read();
+    if (!last_answer[RESP_LB_STATUS][LB_ST_BUSY] || last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT] ||
+        !last_answer[RESP_STATUS][RESP_ST_ABORT_BIT]) begin
+      fail("SHIFTs and CAPTUREs in a segment: want the busy and abort errors, no format error");
+    end
+
+    // A CONFIG of odd length holding a stop and a CHAINS pair is ignored
+    // whole, with the format error and no busy error
+    clear_logs();
+    lb_go_idle(1'b0, 1'b0);
+    raw_config_odd('{32'h0, 32'd3, LB_REG_CTRL, lb_ctrl_word(0, 0, 0, 1), LB_REG_CTRL});
+    lb_end();
+    sync_read();
+    if (last_answer[RESP_LB_STATUS][LB_ST_BUSY] || !last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT] ||
+        !last_answer[RESP_LB_STATUS][LB_ST_DONE]) begin
+      fail("CONFIG of odd length in a segment: want the format error only and a complete segment");
+    end
+
+    // CONFIG pairs of every register, legal and illegal
+    clear_logs();
+    lb_go_idle(1'b0, 1'b0);
+    p = '{32'h0, 32'd5, 32'h1, 32'd7, 32'h2, 32'h0000_0301, 32'h3, 32'd4, 32'h4, 32'd3,
+          32'h5, comp_config_word(!r_mode, 2, 3), LB_REG_SEED, 32'h1111, LB_REG_COUNT, 32'd9,
+          LB_REG_EXPECT, 32'hABCD, LB_REG_MASK_LO, 32'hFF, LB_REG_MASK_HI, 32'hFF,
+          LB_REG_CTRL, lb_ctrl_word(1, 0, 0, 0), LB_REG_CTRL, lb_ctrl_word(0, 1, 1, 0)};
+    send_config(p);
+    p = '{32'h0, 32'd0, LB_REG_COUNT, 32'h0001_0000, LB_REG_CTRL, 32'h3, 32'hC, 32'd1};
+    send_config(p);
+    lb_end();
     check_ready = 1'b0;
     sync_read();
-    if (!last_answer[RESP_LB_STATUS][LB_ST_BUSY] || !last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT] ||
-        !last_answer[RESP_STATUS][RESP_ST_ABORT_BIT]) begin
-      fail("busy, format and abort errors of packets in a segment not all logged");
+    if (!last_answer[RESP_LB_STATUS][LB_ST_BUSY] || !last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT]) begin
+      fail("CONFIG pairs in a segment: want the busy and format errors");
     end
 
     // Nothing took effect: the old E and L, and the old LBIST registers
@@ -1118,8 +1231,29 @@ module tb_kd_scan_ep_lbist;
     end
     sync_read();
 
+    // A READ whose tag word is taken in the end cycle itself is answered
+    // with that cycle's snapshot
+    begin
+      longint e;
+      full_rate();
+      lb_go_at(1'b1, 1'b0, t0, k);
+      e = t0 + lb_end_cycle(cur_seg);
+      at_negedge(e - lin_cal - 3);
+      if (lb_active) fail("test bug: segment not complete in the reference before its end");
+      n_hdr = hdr_cycles.size();
+      send_read(tag_next++);
+      lb_end();
+      wait_hdr(n_hdr);
+      if (hdr_cycles[n_hdr] != e + (ans_cal - lin_cal)) begin
+        fail($sformatf("READ taken in the end cycle answered %0d cycles after it, want %0d",
+                       hdr_cycles[n_hdr] - e, ans_cal - lin_cal));
+      end
+      sync_read();
+    end
+
     // A newer READ replaces it and counts the merge; the snapshot shows
-    // the busy error of a later SHIFT
+    // the busy error of a later SHIFT. READs cut by an abort or a framing
+    // error are not held and replace nothing.
     clear_logs();
     wait_quiet();
     wait_ring_quiet();
@@ -1127,12 +1261,17 @@ module tb_kd_scan_ep_lbist;
     lb_go_idle(1'b0, 1'b0);
     send_read(tag_next++);
     send_read(tag_next++);
+    raw_read_cut(1'b1);
+    raw_read_cut(1'b0);
     raw_shift(dest_mask, 1, 0, 0, 0, 3);
     lb_end();
     wait_answers();
     if (skipped != skipped_before + 1) fail("newer held READ did not replace the older one");
     if (last_answer[RESP_STATUS][15:8] != 1 || !last_answer[RESP_LB_STATUS][LB_ST_BUSY]) begin
       fail("held snapshot without the merge count or the busy error");
+    end
+    if (!last_answer[RESP_STATUS][RESP_ST_ABORT_BIT] || !last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT]) begin
+      fail("held snapshot without the abort and format errors of the cut READs");
     end
 
     // READ then stop, and stop then READ: the same words
@@ -1176,12 +1315,20 @@ module tb_kd_scan_ep_lbist;
   // Stop with its data word in relative cycle x, a READ held before it and
   // packets queued right behind it
   task automatic stop_case(string what, longint x, bit held);
-    longint t0;
-    int     n_hdr;
-    longint bound;
-    longint cs;
+    longint      t0;
+    int          n_hdr;
+    longint      bound;
+    longint      cs;
+    int unsigned read_flit;
+    longint      last_end;
     lb_go_timed(held, t0, n_hdr);
     lb_stop_abs(t0, t0 + x, 1'b0);
+
+    // Without a held READ, one right behind the stop bounds the segment end
+    // instead. The parser takes nothing until the cycle after the end, and
+    // then its header, mask and tag words in turn.
+    read_flit = in_pops + in_q.size() + 2;
+    if (!held) send_read(tag_next++);
 
     // Behind the stop: a load with capture and a READ, which the parser
     // starts only after the segment end
@@ -1189,12 +1336,12 @@ module tb_kd_scan_ep_lbist;
     send_read(tag_next++);
     lb_end();
     sync_read();
-    if (held) begin
-      cs    = capture_start(cur_seg, x + 1);
-      bound = lmax(x + 1, (cs >= 0) ? cs + lb_seg_cap_len(cur_seg) - 1 : 0) + 4;
-      if (hdr_cycles[n_hdr] > t0 + bound + (ans_cal - lin_cal)) begin
-        fail($sformatf("%s: segment end after cycle %0d", what, bound));
-      end
+    cs       = capture_start(cur_seg, x + 1);
+    bound    = lmax(x + 1, (cs >= 0) ? cs + lb_seg_cap_len(cur_seg) - 1 : 0) + 4;
+    last_end = t0 + bound;
+    if (!held) last_end = lmax(last_end + 3, xfer_cycle[read_flit % XFER_KEEP] + lin_cal);
+    if (hdr_cycles[n_hdr] > last_end + (ans_cal - lin_cal)) begin
+      fail($sformatf("%s: segment end after cycle %0d", what, bound));
     end
     if (!last_answer[RESP_LB_STATUS][LB_ST_ABORTED] || last_answer[RESP_LB_STATUS][LB_ST_DONE]) begin
       fail($sformatf("%s: not aborted", what));
@@ -1276,15 +1423,22 @@ module tb_kd_scan_ep_lbist;
     end
   endfunction
 
+  // Without a held READ, a READ whose tag word reaches the parser after the
+  // lock bounds the segment end instead: held, it is answered at the end,
+  // and otherwise at once
   task automatic lock_case(string what, longint y, bit held);
-    longint t0;
-    int     n_hdr;
+    longint      t0;
+    int          n_hdr;
+    int unsigned read_flit;
+    longint      last_end;
     clear_logs();
     lb_go_timed(held, t0, n_hdr);
-    lb_lock_abs(t0, t0 + y, 25);
+    lb_lock_abs(t0, t0 + y, 25, !held, read_flit);
     lb_end();
     sync_read();
-    if (held && hdr_cycles[n_hdr] > t0 + y + 1 + 4 + (ans_cal - lin_cal)) begin
+    last_end = t0 + y + 1 + 4;
+    if (!held) last_end = lmax(last_end, xfer_cycle[read_flit % XFER_KEEP] + lin_cal);
+    if (hdr_cycles[n_hdr] > last_end + (ans_cal - lin_cal)) begin
       fail($sformatf("%s: segment end more than 4 cycles after the registered lock", what));
     end
     expect_lock_abort(what);
@@ -1345,7 +1499,7 @@ module tb_kd_scan_ep_lbist;
     // Reset in a segment, then a start as the first packet
     lb_setup(64, 200, 1'b0, 0, 1, 5, '0, seg);
     lb_go_idle(1'b1, 1'b0);
-    while (mon_t0 < 0 || cycle < mon_t0 + 500) @(posedge clk);
+    wait_seg_cycle(500);
     lb_reset();
     seed_word = rand_seed();
     p = '{LB_REG_SEED, seed_word, LB_REG_COUNT, 32'd3, LB_REG_CTRL, lb_ctrl_word(1, 0, 1, 0)};
@@ -1361,7 +1515,7 @@ module tb_kd_scan_ep_lbist;
     // Reset in a segment, then a continue as the first packet
     lb_setup(7, 60, 1'b1, 1, 1, 4, '0, seg);
     lb_go_idle(1'b1, 1'b0);
-    while (mon_t0 < 0 || cycle < mon_t0 + 150) @(posedge clk);
+    wait_seg_cycle(150);
     lb_reset();
     p = '{LB_REG_COUNT, 32'd3, LB_REG_CTRL, lb_ctrl_word(0, 1, 0, 0)};
     send_config(p);
@@ -1373,8 +1527,8 @@ module tb_kd_scan_ep_lbist;
     // Reset in a capture sequence, then a SHIFT as the first packet
     lb_setup(3, 10, 1'b0, 0, 100, 2, '0, seg);
     lb_go_idle(1'b1, 1'b0);
-    while (!u_core.in_seq) @(posedge clk);
-    repeat (30) @(posedge clk);
+    wait_seg_cycle(lb_capture_cycle(seg, 1) + 30);
+    if (!u_core.in_seq) fail("test bug: reset planned in a capture sequence falls outside it");
     lb_reset();
     send_shift(1, 0, 0, 1, rand_slices(r_l), rand_slices(r_l), rand_slices(r_l));
     sync_read();
@@ -1541,7 +1695,9 @@ module tb_kd_scan_ep_lbist;
   // ===========================================================================
   task automatic test_unknown(int cases);
     int clean;
-    clean = 0;
+    int unloaded;
+    clean    = 0;
+    unloaded = 0;
     for (int i = 0; i < cases; i++) begin
       slice_t     mask;
       bit [31:0]  seed_word;
@@ -1549,14 +1705,24 @@ module tb_kd_scan_ep_lbist;
       lb_result_c want;
       int         p;
       int         nunk;
+      int         blocked [$];
+      int         xbits;
       setup($urandom_range(2, 64), $urandom_range(1, 40), 1'($urandom), $urandom_range(2),
             $urandom_range(2));
       mask = rand_mask(r_e, 30);
       if ((mask & emask(r_e)) == '0) mask[$urandom_range(r_e - 1)] = 1'b1;
+      blocked.delete();
+      for (int c = 0; c < r_e; c++) begin
+        if (mask[c]) blocked.push_back(c);
+      end
+
+      // The first unknown and most others in blocked chains below E, the
+      // rest anywhere outside the compared chains
       nunk = $urandom_range(1, 8);
       for (int u = 0; u < nunk; u++) begin
         int c;
-        do c = $urandom_range(63); while (!mask[c] && c < r_e);
+        if (u == 0 || $urandom_range(3) != 0) c = blocked[$urandom_range(blocked.size() - 1)];
+        else do c = $urandom_range(63); while (!mask[c] && c < r_e);
         u_core.add_unknown(c, $urandom_range(r_l - 1));
       end
       seed_word = rand_seed();
@@ -1565,6 +1731,12 @@ module tb_kd_scan_ep_lbist;
       seg_id    = 5000 + 100 * i;
       seg_pol   = 1'b0;
       want      = predict(seed_word, p, mask, 0, 0);
+      xbits     = 0;
+      for (int sh = r_l; sh < want.shifts(); sh++) begin
+        xbits += $countones(want.unload_x[sh] & emask(r_e));
+      end
+      if (xbits == 0) fail("test bug: no unknown bit reaches the unload");
+      unloaded += xbits;
       lb_regs(seed_word, p, want.signature, mask);
       for (int run = 0; run < 2; run++) begin
         seg_pol = 1'(run);
@@ -1579,8 +1751,8 @@ module tb_kd_scan_ep_lbist;
                           sig[1], want.signature));
       u_core.clear_unknowns();
     end
-    $display("UNKNOWN %0d/%0d cases with unknowns in blocked chains give the model's signature under both draws",
-             clean, cases);
+    $display("UNKNOWN %0d/%0d cases with unknowns in blocked chains give the model's signature under both draws (%0d unknown unload bits)",
+             clean, cases, unloaded);
   endtask
 
   // ===========================================================================
