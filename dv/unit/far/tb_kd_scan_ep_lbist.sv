@@ -14,6 +14,8 @@ module tb_kd_scan_ep_lbist;
   localparam string       BENCH     = "tb_kd_scan_ep_lbist";
   localparam longint      NEVER     = 64'h3FFF_FFFF_FFFF_FFFF;
   localparam int          XFER_KEEP = 8192;
+  localparam int          GAP_PCT   = 10;
+  localparam int          READY_PCT = 70;
 
 `define FAR_LBIST
   `include "tb_kd_scan_ep_harness.svh"
@@ -304,6 +306,13 @@ module tb_kd_scan_ep_lbist;
     lb_active = 1'b0;
   endfunction
 
+  // Unknown draws of the next segment in the reference capture
+  function automatic void arm_capture();
+    capture_cb.x_en = seg_x_en;
+    capture_cb.id   = seg_id;
+    capture_cb.pol  = seg_pol;
+  endfunction
+
   // Start or continue pair taken while no segment runs
   function automatic void lb_begin(bit [31:0] ctrl);
     lb_seg_t seg;
@@ -317,9 +326,7 @@ module tb_kd_scan_ep_lbist;
     if (ctrl[LB_CTRL_START]) ref_clear_logs();
     lb_push();
     seg_count++;
-    capture_cb.x_en = seg_x_en;
-    capture_cb.id   = seg_id;
-    capture_cb.pol  = seg_pol;
+    arm_capture();
     cur_seg   = seg;
     cur_res   = lb_run(seg, capture_cb);
     lb_active = 1'b1;
@@ -415,30 +422,56 @@ module tb_kd_scan_ep_lbist;
     return mask[EP_ID];
   endfunction
 
-  // A SHIFT that a running segment consumes whole: header length len, the
-  // payload words sent, an abort flit at word abort_at (or none)
+  // A SHIFT that a running segment consumes whole: header length len, sent
+  // payload words (len unless given, so that the packet can end early or run
+  // past its length), an abort flit at word abort_at (or none)
   task automatic raw_shift(bit [31:0] mask, bit ks, bit ke, bit km, bit cap, int len,
-                           int abort_at = -1);
-    push_hdr(mk_hdr(PKT_SHIFT, ks, ke, km, cap, len), mask, len == 0);
-    for (int i = 0; i < len; i++) begin
+                           int abort_at = -1, int sent = -1);
+    if (sent < 0) sent = len;
+    push_hdr(mk_hdr(PKT_SHIFT, ks, ke, km, cap, len), mask, sent == 0);
+    for (int i = 0; i < sent; i++) begin
       bit ab;
       ab = (i == abort_at);
-      in_q.push_back(mk_flit($urandom, (i == len - 1) || ab, ab));
+      in_q.push_back(mk_flit($urandom, (i == sent - 1) || ab, ab));
       if (ab) break;
     end
     if (addressed(mask) && lb_active) begin
       r_lb_status[LB_ST_BUSY] = 1'b1;
-      if (abort_at >= 0 && abort_at < len) r_abort = 1'b1;
+      if (abort_at >= 0 && abort_at < sent) r_abort = 1'b1;
     end else if (addressed(mask)) begin
       fail("test bug: raw SHIFT outside a segment");
     end
   endtask
 
-  task automatic raw_capture(bit [31:0] mask);
-    push_hdr(mk_hdr(PKT_CAPTURE, 0, 0, 0, 0, 0), mask, 1'b1);
+  // CAPTURE, with len payload words that a running segment consumes
+  task automatic raw_capture(bit [31:0] mask, int len = 0);
+    push_hdr(mk_hdr(PKT_CAPTURE, 0, 0, 0, 0, len), mask, len == 0);
+    for (int i = 0; i < len; i++) in_q.push_back(mk_flit($urandom, i == len - 1));
     if (addressed(mask)) begin
       if (!lb_active) fail("test bug: raw CAPTURE outside a segment");
       r_lb_status[LB_ST_BUSY] = 1'b1;
+    end
+  endtask
+
+  // CONFIG of an odd length, which fails its check and is ignored whole
+  task automatic raw_config_odd(bit [31:0] words [$]);
+    push_hdr(mk_hdr(PKT_CONFIG, 0, 0, 0, 0, words.size()), dest_mask, words.size() == 0);
+    foreach (words[i]) in_q.push_back(mk_flit(words[i], i == words.size() - 1));
+    if (words.size() % 2 == 0) fail("test bug: CONFIG of an even length");
+    r_fmt = 1'b1;
+  endtask
+
+  // READ that is never answered: an abort flit on its tag word, or a tag
+  // word without last followed by one word too many
+  task automatic raw_read_cut(bit by_abort);
+    push_hdr(mk_hdr(PKT_READ, 0, 0, 0, 0, 1), dest_mask, 1'b0);
+    if (by_abort) begin
+      in_q.push_back(mk_flit(tag_next++, 1'b0, 1'b1));
+      r_abort = 1'b1;
+    end else begin
+      in_q.push_back(mk_flit(tag_next++, 1'b0));
+      in_q.push_back(mk_flit($urandom, 1'b1));
+      r_fmt = 1'b1;
     end
   endtask
 
@@ -509,11 +542,34 @@ module tb_kd_scan_ep_lbist;
   endtask
 
   task automatic wait_ring_quiet();
+    int unsigned since;
+    since = cycle;
     while (ans_words.size() != 0 || ring_q.size() != 0 || pass_q.size() != 0 || mon_in_pkt ||
            ring_in_valid || ring_out_valid) begin
       @(posedge clk);
+      stuck("a quiet ring", since);
     end
     repeat (4) @(posedge clk);
+  endtask
+
+  // Transfer of input flit number flit at the port
+  task automatic wait_xfer(int unsigned flit);
+    int unsigned since;
+    since = cycle;
+    while (xfers_seen <= flit) begin
+      @(posedge clk);
+      stuck("an input transfer", since);
+    end
+  endtask
+
+  // Relative cycle t of the running segment, once the monitor has found it
+  task automatic wait_seg_cycle(longint t);
+    int unsigned since;
+    since = cycle;
+    while (mon_t0 < 0 || cycle < mon_t0 + t) begin
+      @(posedge clk);
+      stuck("a cycle of the segment", since);
+    end
   endtask
 
   task automatic at_negedge(longint c);
@@ -524,13 +580,37 @@ module tb_kd_scan_ep_lbist;
     do @(negedge clk); while (longint'(cycle) < c);
   endtask
 
-  // Start or continue from an idle endpoint. Returns the predicted cycle 0.
-  task automatic lb_go_idle(bit start, bit compare, output longint t0);
+  // Start or continue from an idle endpoint
+  task automatic lb_go_idle(bit start, bit compare);
     wait_quiet();
     start_from_idle = 1'b1;
     lb_go(start, compare);
     start_from_idle = 1'b0;
-    t0 = -1;
+  endtask
+
+  // One segment from an idle endpoint, then its answer
+  task automatic run_segment(bit start, bit compare);
+    lb_go_idle(start, compare);
+    lb_end();
+    sync_read();
+  endtask
+
+  // Stimulus and ring at full rate, for cases timed to the cycle
+  task automatic full_rate();
+    wait_quiet();
+    wait_ring_quiet();
+    ring_ready_pct = 100;
+    in_gap_pct     = 0;
+  endtask
+
+  task automatic normal_rate();
+    ring_ready_pct = READY_PCT;
+    in_gap_pct     = GAP_PCT;
+  endtask
+
+  task automatic set_lock(bit value);
+    lock     <= value;
+    r_locked = value;
   endtask
 
   // Start or continue pair pushed into an idle endpoint in the negedge of
@@ -595,10 +675,9 @@ module tb_kd_scan_ep_lbist;
     finalize_abort(n, caps, with_lock);
     if (with_lock) begin
       at_negedge(x - 1);
-      lock     <= 1'b1;
-      r_locked = 1'b1;
+      set_lock(1'b1);
     end
-    while (xfers_seen <= flit) @(posedge clk);
+    wait_xfer(flit);
     if (xfer_cycle[flit % XFER_KEEP] != x - lin_cal) begin
       fail($sformatf("test bug: stop data word at the port in cycle %0d, planned %0d",
                      xfer_cycle[flit % XFER_KEEP], x - lin_cal));
@@ -606,14 +685,16 @@ module tb_kd_scan_ep_lbist;
     if (with_lock) begin
       repeat (hold) @(posedge clk);
       @(negedge clk);
-      lock     <= 1'b0;
-      r_locked = 1'b0;
+      set_lock(1'b0);
     end
   endtask
 
   // i_lock high from absolute cycle y for hold cycles, inside a segment
-  // begun at t0
-  task automatic lb_lock_abs(longint t0, longint y, int hold);
+  // begun at t0, with a READ pushed as it rises when read_at_lock is set.
+  // Nothing follows until the lock has been low for 20 cycles, so the pins
+  // are watched over the whole lock.
+  task automatic lb_lock_abs(longint t0, longint y, int hold, bit read_at_lock,
+                             output int unsigned read_flit);
     int caps;
     int n;
     if (!lb_active) fail("test bug: lock planned after the segment end");
@@ -624,21 +705,25 @@ module tb_kd_scan_ep_lbist;
       if (lb_capture_cycle(cur_seg, p) + cur_seg.dead < y - t0) caps++;
     end
     mon_lock = y - t0;
-    mon_last = y - t0 + 12;
+    mon_last = y - t0 + hold + 15;
     finalize_abort(n, caps, 1'b1);
     at_negedge(y);
-    lock     <= 1'b1;
-    r_locked = 1'b1;
+    set_lock(1'b1);
+    read_flit = in_pops + in_q.size() + 2;
+    if (read_at_lock) send_read(tag_next++);
     repeat (hold) @(posedge clk);
     @(negedge clk);
-    lock     <= 1'b0;
-    r_locked = 1'b0;
+    set_lock(1'b0);
     repeat (20) @(posedge clk);
   endtask
 
   // Reset in the middle of traffic, with the bench's own state
   task automatic lb_reset();
     reset_in_traffic();
+    if (scan_en !== 1'b0 || shift_en !== 1'b0 || cap_en !== 1'b0 || scan_in !== '0) begin
+      fail($sformatf("core outputs in reset: scan_en %b shift_en %b cap_en %b chain inputs %h",
+                     scan_en, shift_en, cap_en, scan_in));
+    end
     lb.reset();
     lb_active = 1'b0;
     held_tags.delete();
@@ -661,25 +746,9 @@ module tb_kd_scan_ep_lbist;
     r_known = 1'b0;
   endtask
 
-  function automatic slice_t rand_mask(int e, int pct);
-    slice_t m;
-    m = '0;
-    for (int c = 0; c < 64; c++) begin
-      if ($urandom_range(99) < pct) m[c] = 1'b1;
-    end
-    return m;
-  endfunction
-
-  function automatic bit [31:0] rand_seed();
-    bit [31:0] s;
-    s = $urandom;
-    if (s == 0) s = 32'h1;
-    return s;
-  endfunction
-
-  // Model of a segment with the registers as they stand, without running it
-  function automatic lb_result_c predict(bit [31:0] g0, int p, slice_t mask, bit [31:0] misr0,
-                                         bit [31:0] total0);
+  // Segment record of p patterns under mask with the registers as they stand
+  function automatic lb_seg_t seg_of(int p, slice_t mask, bit [31:0] g0, bit [31:0] misr0,
+                                     bit [31:0] total0);
     lb_seg_t seg;
     seg.e      = r_e;
     seg.l      = r_l;
@@ -691,21 +760,45 @@ module tb_kd_scan_ep_lbist;
     seg.g0     = g0;
     seg.misr0  = misr0;
     seg.total0 = total0;
-    capture_cb.x_en = seg_x_en;
-    capture_cb.id   = seg_id;
-    capture_cb.pol  = seg_pol;
-    return lb_run(seg, capture_cb);
+    return seg;
+  endfunction
+
+  function automatic bit [31:0] rand_seed();
+    bit [31:0] s;
+    s = $urandom;
+    if (s == 0) s = 32'h1;
+    return s;
+  endfunction
+
+  // Chains, length and capture timing, then a random seed, p patterns, no
+  // expected signature and the session mask
+  task automatic lb_setup(int e, int l, bit loc, int gap, int dead, int p, slice_t mask,
+                          output lb_seg_t seg);
+    setup(e, l, loc, gap, dead);
+    lb_regs(rand_seed(), p, 0, mask);
+    seg = seg_of(p, mask, lb.seed, 0, 0);
+  endtask
+
+  function automatic slice_t rand_mask(int e, int pct);
+    slice_t m;
+    m = '0;
+    for (int c = 0; c < 64; c++) begin
+      if ($urandom_range(99) < pct) m[c] = 1'b1;
+    end
+    return m;
+  endfunction
+
+  // Model of a segment with the registers as they stand, without running it
+  function automatic lb_result_c predict(bit [31:0] g0, int p, slice_t mask, bit [31:0] misr0,
+                                         bit [31:0] total0);
+    arm_capture();
+    return lb_run(seg_of(p, mask, g0, misr0, total0), capture_cb);
   endfunction
 
   function automatic void expect_status(string what, bit [6:0] want);
     if (last_answer[RESP_LB_STATUS] != 32'(want)) begin
       fail($sformatf("%s: LB_STATUS %h, want %h", what, last_answer[RESP_LB_STATUS], want));
     end
-  endfunction
-
-  // Cycle 0 of the last segment from the monitor
-  function automatic longint seg_t0();
-    return mon_t0;
   endfunction
 
   // ===========================================================================
@@ -718,12 +811,8 @@ module tb_kd_scan_ep_lbist;
   task automatic calibrate();
     int unsigned flit;
     int          n_hdr;
-    longint      t0;
     setup(1, 1, 1'b0, 0, 0);
-    wait_quiet();
-    wait_ring_quiet();
-    ring_ready_pct = 100;
-    in_gap_pct     = 0;
+    full_rate();
     repeat (4) @(posedge clk);
     flit  = in_pops + in_q.size() + 2;
     n_hdr = hdr_cycles.size();
@@ -732,13 +821,15 @@ module tb_kd_scan_ep_lbist;
     ans_cal = int'(hdr_cycles[n_hdr] - xfer_cycle[flit % XFER_KEEP]);
 
     lb_regs(32'h1234_5678, 1, 0, '0);
-    lb_go_idle(1'b1, 1'b0, t0);
+    lb_go_idle(1'b1, 1'b0);
     lb_end();
     lin_cal = int'(mon_t0 - mon_t_data);
     sync_read();
-    lb_go_idle(1'b1, 1'b0, t0);
-    lb_end();
-    sync_read();
+    run_segment(1'b1, 1'b0);
+    if (mon_t0 - mon_t_data != lin_cal) begin
+      fail($sformatf("second start into an idle endpoint: cycle 0 %0d cycles after its data word, first %0d",
+                     mon_t0 - mon_t_data, lin_cal));
+    end
     $display("LATENCY start data word to cycle 0: %0d, READ tag word to answer header: %0d",
              lin_cal, ans_cal);
     if (lin_cal < 1 || lin_cal > 40 || ans_cal < 1) begin
@@ -746,8 +837,7 @@ module tb_kd_scan_ep_lbist;
                test_name, seed);
       $fatal(1, "calibration");
     end
-    ring_ready_pct = 70;
-    in_gap_pct     = 10;
+    normal_rate();
   endtask
 
   // ===========================================================================
@@ -756,8 +846,10 @@ module tb_kd_scan_ep_lbist;
   int sig_segments = 0;
   int sig_runs = 0;
 
-  // One test of total p patterns split into parts segments
-  task automatic sig_run(int e, int l, int p, int parts, bit big_timing);
+  // One test of total p patterns split into parts segments. Bit 0 of
+  // variant selects launch-off-capture and bit 1 a session mask, so that
+  // consecutive runs take all four.
+  task automatic sig_run(int e, int l, int p, int parts, bit big_timing, int variant);
     bit          loc;
     int          gap;
     int          dead;
@@ -770,12 +862,16 @@ module tb_kd_scan_ep_lbist;
     bit [31:0]   misr;
     bit [31:0]   total;
     bit [31:0]   state;
-    loc  = 1'($urandom);
+    loc  = variant[0];
     gap  = big_timing ? 255 : $urandom_range(3);
     dead = big_timing ? 255 : $urandom_range(3);
     setup(e, l, loc, gap, dead);
     if ($urandom_range(3) == 0) set_mode(1'($urandom), $urandom_range(1, 8), $urandom_range(63));
-    mask      = $urandom_range(1) ? rand_mask(e, 25) : '0;
+    mask      = variant[1] ? rand_mask(e, 25) : '0;
+    if (variant[1] && e >= 2) begin
+      if ((mask & emask(e)) == '0) mask[$urandom_range(e - 1)] = 1'b1;
+      if ((mask & emask(e)) == emask(e)) mask[$urandom_range(e - 1)] = 1'b0;
+    end
     seed_word = rand_seed();
     seg_x_en  = 1'b0;
     if (parts > p) parts = p;
@@ -793,12 +889,11 @@ module tb_kd_scan_ep_lbist;
     foreach (sizes[i]) begin
       bit        compare;
       bit [31:0] expect_sig;
-      longint    t0;
       part       = predict(state, sizes[i], mask, misr, total);
       compare    = 1'($urandom);
       expect_sig = part.signature ^ (($urandom_range(3) == 0) ? (32'd1 << $urandom_range(31)) : 0);
       lb_regs(seed_word, sizes[i], expect_sig, mask);
-      if ($urandom_range(1)) lb_go_idle(i == 0, compare, t0);
+      if ($urandom_range(1)) lb_go_idle(i == 0, compare);
       else lb_go(i == 0, compare);
       lb_end();
       sync_read();
@@ -827,11 +922,13 @@ module tb_kd_scan_ep_lbist;
   task automatic test_sig(int quick);
     int e_list [7] = '{1, 2, 31, 32, 33, 63, 64};
     int l_list [6] = '{1, 2, 31, 32, 33, 1000};
+    int variant;
+    variant = 0;
     foreach (e_list[ie]) begin
       foreach (l_list[il]) begin
         for (int p = 1; p <= 3; p++) begin
           if (quick && (ie + il + p) % 4 != 0) continue;
-          sig_run(e_list[ie], l_list[il], p, $urandom_range(1, 3), 1'b0);
+          sig_run(e_list[ie], l_list[il], p, $urandom_range(1, 3), 1'b0, variant++);
         end
       end
     end
@@ -841,13 +938,13 @@ module tb_kd_scan_ep_lbist;
       foreach (l_list[il]) begin
         if (!(ie inside {0, 3, 6}) || !(il inside {0, 4, 5})) continue;
         if (quick && !(ie == 6 && il == 4)) continue;
-        sig_run(e_list[ie], l_list[il], 100, $urandom_range(1, 3), 1'b0);
+        sig_run(e_list[ie], l_list[il], 100, $urandom_range(1, 3), 1'b0, variant++);
       end
     end
 
     // Longest capture sequence, and the largest P on one-bit chains
-    sig_run(33, 31, 3, 2, 1'b1);
-    if (!quick) sig_run(64, 1, 65535, 1, 1'b0);
+    sig_run(33, 31, 3, 2, 1'b1, 3);
+    if (!quick) sig_run(64, 1, 65535, 1, 1'b0, $urandom_range(3));
     $display("SIG %0d tests in %0d segments equal the model bit for bit, split and whole",
              sig_runs, sig_segments);
   endtask
@@ -873,9 +970,22 @@ module tb_kd_scan_ep_lbist;
     refuse_check(what, shifts);
   endtask
 
+  // Each word alone at register idx sets the format error
+  task automatic expect_illegal(string name, bit [31:0] idx, bit [31:0] words [$]);
+    foreach (words[i]) begin
+      clear_logs();
+      cfg1(idx, words[i]);
+      sync_read();
+      if (!last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT]) begin
+        fail($sformatf("%s %h without format error", name, words[i]));
+      end
+    end
+  endtask
+
   task automatic test_config();
     bit [31:0]  bad [$];
     lb_result_c want;
+    lb_seg_t    seg;
     longint     t0;
     longint     k;
 
@@ -909,67 +1019,57 @@ module tb_kd_scan_ep_lbist;
     if (last_answer[RESP_LB_STATUS] != 0) fail("stop with no segment changed the status");
 
     // Illegal LB_COUNT and LB_CTRL words: format error, nothing stored or begun
-    want = null;
     lb_regs(rand_seed(), 2, 0, '0);
     for (int b = 16; b < 32; b++) bad.push_back(32'd1 << b | 32'd7);
-    foreach (bad[i]) begin
-      clear_logs();
-      cfg1(LB_REG_COUNT, bad[i]);
-      sync_read();
-      if (!last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT]) begin
-        fail($sformatf("LB_COUNT %h without format error", bad[i]));
-      end
-    end
+    expect_illegal("LB_COUNT", LB_REG_COUNT, bad);
     bad = '{32'h0, 32'h3, 32'h4, 32'h7, 32'h9, 32'hA, 32'hB, 32'hC, 32'hD, 32'hE, 32'hF, 32'h10,
             32'h11, 32'h12, 32'h8000_0001, 32'h0001_0002, 32'h0000_0105};
-    foreach (bad[i]) begin
-      clear_logs();
-      cfg1(LB_REG_CTRL, bad[i]);
-      sync_read();
-      if (!last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT]) begin
-        fail($sformatf("LB_CTRL %h without format error", bad[i]));
-      end
-    end
+    expect_illegal("LB_CTRL", LB_REG_CTRL, bad);
 
     // A completed segment: DONE and CONT, PASS then FAIL by compare
     clear_logs();
     want = predict(lb.seed, 2, '0, 0, 0);
     cfg1(LB_REG_EXPECT, want.signature);
-    lb_go_idle(1'b1, 1'b1, t0);
-    lb_end();
-    sync_read();
+    run_segment(1'b1, 1'b1);
     expect_status("passing segment", 7'b100_0101);
     cfg1(LB_REG_EXPECT, ~want.signature);
-    lb_go_idle(1'b1, 1'b1, t0);
-    lb_end();
-    sync_read();
+    run_segment(1'b1, 1'b1);
     expect_status("failing segment", 7'b100_1001);
     if (!last_answer[RESP_STATUS][RESP_ST_FAIL_BIT]) fail("failing compare without STATUS bit 0");
 
     // Continue is accepted while CONT is set, with its own MISR start
-    lb_go_idle(1'b0, 1'b0, t0);
-    lb_end();
-    sync_read();
+    run_segment(1'b0, 1'b0);
     expect_status("continued segment", 7'b100_0001);
 
     // Start while locked, then a continue after the refusal
     wait_quiet();
-    lock     <= 1'b1;
-    r_locked = 1'b1;
+    set_lock(1'b1);
     repeat (3) @(posedge clk);
     lb_refused("continue while locked", 1'b0, 1'b0);
     lb_refused("start while locked", 1'b1, 1'b0);
     @(negedge clk);
-    lock     <= 1'b0;
-    r_locked = 1'b0;
+    set_lock(1'b0);
     repeat (3) @(posedge clk);
     lb_refused("continue after a refused one", 1'b0, 1'b0);
 
     // A start clears REFUSED; an aborted segment then refuses a continue
-    lb_go_idle(1'b1, 1'b0, t0);
-    lb_end();
-    sync_read();
+    run_segment(1'b1, 1'b0);
     expect_status("start after refusals", 7'b100_0001);
+
+    // Seed zero refuses only a start. The refused start clears CONT, keeps
+    // DONE, the MISR, the pattern total and the format error of an illegal
+    // pair before it.
+    cfg1(LB_REG_SEED, 32'h0);
+    run_segment(1'b0, 1'b0);
+    expect_status("continue with seed zero", 7'b100_0001);
+    cfg1(32'h0, 32'd0);
+    lb_refused("start with seed zero after a segment", 1'b1, 1'b0);
+    expect_status("start with seed zero after a segment", 7'b001_0001);
+    if (!last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT] || last_answer[RESP_LB_MISR] == 0 ||
+        last_answer[RESP_LB_PATTERNS] == 0) begin
+      fail("refused start cleared the logs, the MISR or the pattern total");
+    end
+    cfg1(LB_REG_SEED, rand_seed());
     cfg1(LB_REG_COUNT, 40);
     setup(9, 30, 1'b0, 0, 0);
     wait_quiet();
@@ -1001,14 +1101,18 @@ module tb_kd_scan_ep_lbist;
 
     // A start right behind a SHIFT with a long capture sequence waits for
     // it, and load 0 unloads what that capture took
-    setup(23, 19, 1'b1, 3, 40);
-    lb_regs(rand_seed(), 2, 0, rand_mask(23, 20));
+    lb_setup(23, 19, 1'b1, 3, 40, 2, rand_mask(23, 20), seg);
     wait_quiet();
     begin
-      int seqs;
+      int          seqs;
+      int unsigned since;
       seqs = u_core.seq_count;
       send_shift(1, 0, 0, 1, rand_slices(r_l), rand_slices(r_l), rand_slices(r_l));
-      while (sin_q.size() != 0) @(posedge clk);
+      since = cycle;
+      while (sin_q.size() != 0) begin
+        @(posedge clk);
+        stuck("the last shift of the SHIFT", since);
+      end
       lb_go(1'b1, 1'b0);
       if (u_core.seq_count != seqs) fail("test bug: capture sequence over before the start");
     end
@@ -1030,32 +1134,26 @@ module tb_kd_scan_ep_lbist;
   // ===========================================================================
   task automatic test_busy();
     bit [31:0] p [$];
-    longint    t0;
+    lb_seg_t   seg;
     int        words;
     int        shifts;
-    setup(8, 300, 1'($urandom), $urandom_range(2), $urandom_range(2));
-    lb_regs(rand_seed(), 6, 0, rand_mask(8, 20));
+    lb_setup(8, 300, 1'($urandom), $urandom_range(2), $urandom_range(2), 6, rand_mask(8, 20), seg);
     wait_quiet();
     in_gap_pct  = 0;
     check_ready = 1'b1;
-    lb_go_idle(1'b1, 1'b0, t0);
+    lb_go_idle(1'b1, 1'b0);
     words = 3 * ((r_e * r_l + 31) / 32);
 
-    // Addressed SHIFTs of every kind, wrong lengths, an abort, and a CAPTURE
+    // Addressed SHIFTs of every kind, wrong lengths, framing errors, an
+    // abort, and CAPTUREs. None is checked, so the format error stays clear.
     raw_shift(dest_mask, 1, 1, 1, 1, words);
     raw_shift(dest_mask, 1, 0, 0, 0, 5);
     raw_shift(dest_mask, 0, 1, 1, 1, 0);
     raw_shift(dest_mask, 1, 1, 0, 1, 40, 17);
+    raw_shift(dest_mask, 1, 1, 1, 0, words, -1, words - 9);
+    raw_shift(dest_mask, 0, 1, 0, 1, 12, -1, 20);
     raw_capture(dest_mask);
-
-    // CONFIG pairs of every register, legal and illegal
-    p = '{32'h0, 32'd5, 32'h1, 32'd7, 32'h2, 32'h0000_0301, 32'h3, 32'd4, 32'h4, 32'd3,
-          32'h5, comp_config_word(!r_mode, 2, 3), LB_REG_SEED, 32'h1111, LB_REG_COUNT, 32'd9,
-          LB_REG_EXPECT, 32'hABCD, LB_REG_MASK_LO, 32'hFF, LB_REG_MASK_HI, 32'hFF,
-          LB_REG_CTRL, lb_ctrl_word(1, 0, 0, 0), LB_REG_CTRL, lb_ctrl_word(0, 1, 1, 0)};
-    send_config(p);
-    p = '{32'h0, 32'd0, LB_REG_COUNT, 32'h0001_0000, LB_REG_CTRL, 32'h3, 32'hC, 32'd1};
-    send_config(p);
+    raw_capture(dest_mask, 3);
 
     // Other endpoints' packets and a broadcast
     raw_shift(~dest_mask, 1, 1, 1, 0, words);
@@ -1063,11 +1161,39 @@ module tb_kd_scan_ep_lbist;
     raw_config_other('{LB_REG_CTRL, lb_ctrl_word(0, 0, 0, 1), 32'h4, 32'h1});
     raw_shift('1, 1, 1, 1, 1, words);
     lb_end();
+    sync_read();
+    if (!last_answer[RESP_LB_STATUS][LB_ST_BUSY] || last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT] ||
+        !last_answer[RESP_STATUS][RESP_ST_ABORT_BIT]) begin
+      fail("SHIFTs and CAPTUREs in a segment: want the busy and abort errors, no format error");
+    end
+
+    // A CONFIG of odd length holding a stop and a CHAINS pair is ignored
+    // whole, with the format error and no busy error
+    clear_logs();
+    lb_go_idle(1'b0, 1'b0);
+    raw_config_odd('{32'h0, 32'd3, LB_REG_CTRL, lb_ctrl_word(0, 0, 0, 1), LB_REG_CTRL});
+    lb_end();
+    sync_read();
+    if (last_answer[RESP_LB_STATUS][LB_ST_BUSY] || !last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT] ||
+        !last_answer[RESP_LB_STATUS][LB_ST_DONE]) begin
+      fail("CONFIG of odd length in a segment: want the format error only and a complete segment");
+    end
+
+    // CONFIG pairs of every register, legal and illegal
+    clear_logs();
+    lb_go_idle(1'b0, 1'b0);
+    p = '{32'h0, 32'd5, 32'h1, 32'd7, 32'h2, 32'h0000_0301, 32'h3, 32'd4, 32'h4, 32'd3,
+          32'h5, comp_config_word(!r_mode, 2, 3), LB_REG_SEED, 32'h1111, LB_REG_COUNT, 32'd9,
+          LB_REG_EXPECT, 32'hABCD, LB_REG_MASK_LO, 32'hFF, LB_REG_MASK_HI, 32'hFF,
+          LB_REG_CTRL, lb_ctrl_word(1, 0, 0, 0), LB_REG_CTRL, lb_ctrl_word(0, 1, 1, 0)};
+    send_config(p);
+    p = '{32'h0, 32'd0, LB_REG_COUNT, 32'h0001_0000, LB_REG_CTRL, 32'h3, 32'hC, 32'd1};
+    send_config(p);
+    lb_end();
     check_ready = 1'b0;
     sync_read();
-    if (!last_answer[RESP_LB_STATUS][LB_ST_BUSY] || !last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT] ||
-        !last_answer[RESP_STATUS][RESP_ST_ABORT_BIT]) begin
-      fail("busy, format and abort errors of packets in a segment not all logged");
+    if (!last_answer[RESP_LB_STATUS][LB_ST_BUSY] || !last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT]) begin
+      fail("CONFIG pairs in a segment: want the busy and format errors");
     end
 
     // Nothing took effect: the old E and L, and the old LBIST registers
@@ -1075,10 +1201,8 @@ module tb_kd_scan_ep_lbist;
     send_shift(1, 0, 0, 1, rand_slices(r_l), rand_slices(r_l), rand_slices(r_l));
     sync_read();
     if (u_core.shift_count != shifts + r_l) fail("a SHIFT after the busy segment lost");
-    lb_go_idle(1'b0, 1'b0, t0);
-    lb_end();
-    sync_read();
-    in_gap_pct = 10;
+    run_segment(1'b0, 1'b0);
+    in_gap_pct = GAP_PCT;
   endtask
 
   // ===========================================================================
@@ -1091,16 +1215,13 @@ module tb_kd_scan_ep_lbist;
     int         skipped_before;
     bit [31:0]  words_a [RESP_WORDS];
     bit [31:0]  words_b [RESP_WORDS];
-    setup(16, 40, 1'b1, 1, 2);
-    lb_regs(rand_seed(), 3, 0, rand_mask(16, 10));
-    wait_quiet();
-    wait_ring_quiet();
-    ring_ready_pct = 100;
-    in_gap_pct     = 0;
+    lb_seg_t    seg;
+    lb_setup(16, 40, 1'b1, 1, 2, 3, rand_mask(16, 10), seg);
+    full_rate();
 
     // A READ held over the segment and answered at its end
     n_hdr = hdr_cycles.size();
-    lb_go_idle(1'b1, 1'b0, t0);
+    lb_go_idle(1'b1, 1'b0);
     send_read(tag_next++);
     lb_end();
     wait_hdr(n_hdr);
@@ -1110,21 +1231,47 @@ module tb_kd_scan_ep_lbist;
     end
     sync_read();
 
+    // A READ whose tag word is taken in the end cycle itself is answered
+    // with that cycle's snapshot
+    begin
+      longint e;
+      full_rate();
+      lb_go_at(1'b1, 1'b0, t0, k);
+      e = t0 + lb_end_cycle(cur_seg);
+      at_negedge(e - lin_cal - 3);
+      if (lb_active) fail("test bug: segment not complete in the reference before its end");
+      n_hdr = hdr_cycles.size();
+      send_read(tag_next++);
+      lb_end();
+      wait_hdr(n_hdr);
+      if (hdr_cycles[n_hdr] != e + (ans_cal - lin_cal)) begin
+        fail($sformatf("READ taken in the end cycle answered %0d cycles after it, want %0d",
+                       hdr_cycles[n_hdr] - e, ans_cal - lin_cal));
+      end
+      sync_read();
+    end
+
     // A newer READ replaces it and counts the merge; the snapshot shows
-    // the busy error of a later SHIFT
+    // the busy error of a later SHIFT. READs cut by an abort or a framing
+    // error are not held and replace nothing.
     clear_logs();
     wait_quiet();
     wait_ring_quiet();
     skipped_before = skipped;
-    lb_go_idle(1'b0, 1'b0, t0);
+    lb_go_idle(1'b0, 1'b0);
     send_read(tag_next++);
     send_read(tag_next++);
+    raw_read_cut(1'b1);
+    raw_read_cut(1'b0);
     raw_shift(dest_mask, 1, 0, 0, 0, 3);
     lb_end();
     wait_answers();
     if (skipped != skipped_before + 1) fail("newer held READ did not replace the older one");
     if (last_answer[RESP_STATUS][15:8] != 1 || !last_answer[RESP_LB_STATUS][LB_ST_BUSY]) begin
       fail("held snapshot without the merge count or the busy error");
+    end
+    if (!last_answer[RESP_STATUS][RESP_ST_ABORT_BIT] || !last_answer[RESP_STATUS][RESP_ST_FORMAT_BIT]) begin
+      fail("held snapshot without the abort and format errors of the cut READs");
     end
 
     // READ then stop, and stop then READ: the same words
@@ -1149,8 +1296,17 @@ module tb_kd_scan_ep_lbist;
       end
     end
     if (!words_a[RESP_LB_STATUS][LB_ST_ABORTED]) fail("stopped segment not ABORTED in the answer");
-    ring_ready_pct = 70;
-    in_gap_pct     = 10;
+    normal_rate();
+  endtask
+
+  // Start timed to the cycle from an idle endpoint and ring, with a READ
+  // held from the start when held is set
+  task automatic lb_go_timed(bit held, output longint t0, output int n_hdr);
+    longint k;
+    full_rate();
+    n_hdr = hdr_cycles.size();
+    lb_go_at(1'b1, 1'b0, t0, k);
+    if (held) send_read(tag_next++);
   endtask
 
   // ===========================================================================
@@ -1159,19 +1315,20 @@ module tb_kd_scan_ep_lbist;
   // Stop with its data word in relative cycle x, a READ held before it and
   // packets queued right behind it
   task automatic stop_case(string what, longint x, bit held);
-    longint t0;
-    longint k;
-    int     n_hdr;
-    longint bound;
-    longint cs;
-    wait_quiet();
-    wait_ring_quiet();
-    ring_ready_pct = 100;
-    in_gap_pct     = 0;
-    n_hdr = hdr_cycles.size();
-    lb_go_at(1'b1, 1'b0, t0, k);
-    if (held) send_read(tag_next++);
+    longint      t0;
+    int          n_hdr;
+    longint      bound;
+    longint      cs;
+    int unsigned read_flit;
+    longint      last_end;
+    lb_go_timed(held, t0, n_hdr);
     lb_stop_abs(t0, t0 + x, 1'b0);
+
+    // Without a held READ, one right behind the stop bounds the segment end
+    // instead. The parser takes nothing until the cycle after the end, and
+    // then its header, mask and tag words in turn.
+    read_flit = in_pops + in_q.size() + 2;
+    if (!held) send_read(tag_next++);
 
     // Behind the stop: a load with capture and a READ, which the parser
     // starts only after the segment end
@@ -1179,12 +1336,12 @@ module tb_kd_scan_ep_lbist;
     send_read(tag_next++);
     lb_end();
     sync_read();
-    if (held) begin
-      cs    = capture_start(cur_seg, x + 1);
-      bound = lmax(x + 1, (cs >= 0) ? cs + lb_seg_cap_len(cur_seg) - 1 : 0) + 4;
-      if (hdr_cycles[n_hdr] > t0 + bound + (ans_cal - lin_cal)) begin
-        fail($sformatf("%s: segment end after cycle %0d", what, bound));
-      end
+    cs       = capture_start(cur_seg, x + 1);
+    bound    = lmax(x + 1, (cs >= 0) ? cs + lb_seg_cap_len(cur_seg) - 1 : 0) + 4;
+    last_end = t0 + bound;
+    if (!held) last_end = lmax(last_end + 3, xfer_cycle[read_flit % XFER_KEEP] + lin_cal);
+    if (hdr_cycles[n_hdr] > last_end + (ans_cal - lin_cal)) begin
+      fail($sformatf("%s: segment end after cycle %0d", what, bound));
     end
     if (!last_answer[RESP_LB_STATUS][LB_ST_ABORTED] || last_answer[RESP_LB_STATUS][LB_ST_DONE]) begin
       fail($sformatf("%s: not aborted", what));
@@ -1198,8 +1355,7 @@ module tb_kd_scan_ep_lbist;
       send_shift(1, 1, 0, 0, rand_slices(r_l), expv, none);
     end
     lb_refused($sformatf("continue after %s", what), 1'b0, 1'b0);
-    ring_ready_pct = 70;
-    in_gap_pct     = 10;
+    normal_rate();
   endtask
 
   task automatic test_stop();
@@ -1208,15 +1364,7 @@ module tb_kd_scan_ep_lbist;
     int      p;
     l = 50;
     p = 4;
-    setup(10, l, 1'b0, 0, 20);
-    lb_regs(rand_seed(), p, 0, rand_mask(10, 20));
-    wait_quiet();
-    seg = cur_seg;
-    seg.l    = l;
-    seg.p    = p;
-    seg.loc  = 1'b0;
-    seg.dead = 20;
-    seg.gap  = 0;
+    lb_setup(10, l, 1'b0, 0, 20, p, rand_mask(10, 20), seg);
     stop_case("stop in a load", lb_shift_cycle(seg, 2, 17) - 1, 1'b1);
     stop_case("stop in a capture sequence", lb_capture_cycle(seg, 2) + 10, 1'b1);
     stop_case("stop at the first cycle of a capture sequence", lb_capture_cycle(seg, 3) - 1,
@@ -1249,19 +1397,11 @@ module tb_kd_scan_ep_lbist;
           !last_answer[RESP_LB_STATUS][LB_ST_CONT]) begin
         fail("stop in the segment end cycle changed the segment");
       end
-      lb_go_idle(1'b0, 1'b0, t0);
-      lb_end();
-      sync_read();
+      run_segment(1'b0, 1'b0);
     end
 
     // Launch-off-capture, stop between the launch and capture pulses
-    setup(33, 20, 1'b1, 5, 3);
-    lb_regs(rand_seed(), 3, 0, '0);
-    seg.l    = 20;
-    seg.p    = 3;
-    seg.loc  = 1'b1;
-    seg.dead = 3;
-    seg.gap  = 5;
+    lb_setup(33, 20, 1'b1, 5, 3, 3, '0, seg);
     stop_case("stop between launch and capture", lb_capture_cycle(seg, 1) + 5, 1'b1);
 
     // Stop while idle does nothing
@@ -1277,43 +1417,40 @@ module tb_kd_scan_ep_lbist;
   // ===========================================================================
   // lbist_lock
   // ===========================================================================
-  task automatic lock_case(string what, longint y, bit held);
-    longint t0;
-    longint k;
-    int     n_hdr;
-    wait_quiet();
-    wait_ring_quiet();
-    ring_ready_pct = 100;
-    in_gap_pct     = 0;
-    clear_logs();
-    n_hdr = hdr_cycles.size();
-    lb_go_at(1'b1, 1'b0, t0, k);
-    if (held) send_read(tag_next++);
-    lb_lock_abs(t0, t0 + y, 25);
-    lb_end();
-    sync_read();
-    if (held && hdr_cycles[n_hdr] > t0 + y + 1 + 4 + (ans_cal - lin_cal)) begin
-      fail($sformatf("%s: segment end more than 4 cycles after the registered lock", what));
-    end
+  function automatic void expect_lock_abort(string what);
     if (!last_answer[RESP_LB_STATUS][LB_ST_ABORTED] || !last_answer[RESP_STATUS][RESP_ST_ABORT_BIT]) begin
       fail($sformatf("%s: not aborted with the abort error", what));
     end
+  endfunction
+
+  // Without a held READ, a READ whose tag word reaches the parser after the
+  // lock bounds the segment end instead: held, it is answered at the end,
+  // and otherwise at once
+  task automatic lock_case(string what, longint y, bit held);
+    longint      t0;
+    int          n_hdr;
+    int unsigned read_flit;
+    longint      last_end;
+    clear_logs();
+    lb_go_timed(held, t0, n_hdr);
+    lb_lock_abs(t0, t0 + y, 25, !held, read_flit);
+    lb_end();
+    sync_read();
+    last_end = t0 + y + 1 + 4;
+    if (!held) last_end = lmax(last_end, xfer_cycle[read_flit % XFER_KEEP] + lin_cal);
+    if (hdr_cycles[n_hdr] > last_end + (ans_cal - lin_cal)) begin
+      fail($sformatf("%s: segment end more than 4 cycles after the registered lock", what));
+    end
+    expect_lock_abort(what);
     lb_refused($sformatf("continue after %s", what), 1'b0, 1'b0);
-    ring_ready_pct = 70;
-    in_gap_pct     = 10;
+    normal_rate();
   endtask
 
   task automatic test_lock();
     lb_seg_t seg;
     longint  t0;
     longint  k;
-    setup(20, 40, 1'b0, 0, 12);
-    lb_regs(rand_seed(), 3, 0, rand_mask(20, 15));
-    seg.l    = 40;
-    seg.p    = 3;
-    seg.loc  = 1'b0;
-    seg.dead = 12;
-    seg.gap  = 0;
+    lb_setup(20, 40, 1'b0, 0, 12, 3, rand_mask(20, 15), seg);
     lock_case("lock in a load", lb_shift_cycle(seg, 1, 13), 1'b1);
     lock_case("lock in load 0", lb_shift_cycle(seg, 0, 3), 1'b0);
     lock_case("lock before a capture pulse", lb_capture_cycle(seg, 2) + 5, 1'b1);
@@ -1322,13 +1459,7 @@ module tb_kd_scan_ep_lbist;
     lock_case("lock in the cycle the start is taken", 0, 1'b1);
 
     // Between the launch and capture pulses
-    setup(64, 25, 1'b1, 6, 4);
-    lb_regs(rand_seed(), 2, 0, '0);
-    seg.l    = 25;
-    seg.p    = 2;
-    seg.loc  = 1'b1;
-    seg.dead = 4;
-    seg.gap  = 6;
+    lb_setup(64, 25, 1'b1, 6, 4, 2, '0, seg);
     lock_case("lock between launch and capture", lb_capture_cycle(seg, 2) + 7, 1'b1);
 
     // Stop and registered lock in the same cycle
@@ -1340,9 +1471,7 @@ module tb_kd_scan_ep_lbist;
     send_shift(1, 0, 0, 1, rand_slices(r_l), rand_slices(r_l), rand_slices(r_l));
     lb_end();
     sync_read();
-    if (!last_answer[RESP_LB_STATUS][LB_ST_ABORTED] || !last_answer[RESP_STATUS][RESP_ST_ABORT_BIT]) begin
-      fail("stop with the lock: not aborted with the abort error");
-    end
+    expect_lock_abort("stop with the lock");
 
     // Start pair taken in the cycle the registered lock rises: refused
     wait_quiet();
@@ -1351,30 +1480,26 @@ module tb_kd_scan_ep_lbist;
     lb_go_at(1'b1, 1'b0, t0, k);
     lb_force_locked = 1'b0;
     at_negedge(k + 4 + lin_cal - 1);
-    lock     <= 1'b1;
-    r_locked = 1'b1;
+    set_lock(1'b1);
     repeat (20) @(posedge clk);
     @(negedge clk);
-    lock     <= 1'b0;
-    r_locked = 1'b0;
+    set_lock(1'b0);
     refuse_check("start as the registered lock rises");
-    in_gap_pct = 10;
+    in_gap_pct = GAP_PCT;
   endtask
 
   // ===========================================================================
   // lbist_reset
   // ===========================================================================
   task automatic test_reset();
-    longint     t0;
-    lb_result_c want;
+    lb_seg_t    seg;
     bit [31:0]  seed_word;
     bit [31:0]  p [$];
 
     // Reset in a segment, then a start as the first packet
-    setup(64, 200, 1'b0, 0, 1);
-    lb_regs(rand_seed(), 5, 0, '0);
-    lb_go_idle(1'b1, 1'b0, t0);
-    while (mon_t0 < 0 || cycle < mon_t0 + 500) @(posedge clk);
+    lb_setup(64, 200, 1'b0, 0, 1, 5, '0, seg);
+    lb_go_idle(1'b1, 1'b0);
+    wait_seg_cycle(500);
     lb_reset();
     seed_word = rand_seed();
     p = '{LB_REG_SEED, seed_word, LB_REG_COUNT, 32'd3, LB_REG_CTRL, lb_ctrl_word(1, 0, 1, 0)};
@@ -1388,10 +1513,9 @@ module tb_kd_scan_ep_lbist;
     end
 
     // Reset in a segment, then a continue as the first packet
-    setup(7, 60, 1'b1, 1, 1);
-    lb_regs(rand_seed(), 4, 0, '0);
-    lb_go_idle(1'b1, 1'b0, t0);
-    while (mon_t0 < 0 || cycle < mon_t0 + 150) @(posedge clk);
+    lb_setup(7, 60, 1'b1, 1, 1, 4, '0, seg);
+    lb_go_idle(1'b1, 1'b0);
+    wait_seg_cycle(150);
     lb_reset();
     p = '{LB_REG_COUNT, 32'd3, LB_REG_CTRL, lb_ctrl_word(0, 1, 0, 0)};
     send_config(p);
@@ -1401,11 +1525,10 @@ module tb_kd_scan_ep_lbist;
     end
 
     // Reset in a capture sequence, then a SHIFT as the first packet
-    setup(3, 10, 1'b0, 0, 100);
-    lb_regs(rand_seed(), 2, 0, '0);
-    lb_go_idle(1'b1, 1'b0, t0);
-    while (!u_core.in_seq) @(posedge clk);
-    repeat (30) @(posedge clk);
+    lb_setup(3, 10, 1'b0, 0, 100, 2, '0, seg);
+    lb_go_idle(1'b1, 1'b0);
+    wait_seg_cycle(lb_capture_cycle(seg, 1) + 30);
+    if (!u_core.in_seq) fail("test bug: reset planned in a capture sequence falls outside it");
     lb_reset();
     send_shift(1, 0, 0, 1, rand_slices(r_l), rand_slices(r_l), rand_slices(r_l));
     sync_read();
@@ -1416,8 +1539,6 @@ module tb_kd_scan_ep_lbist;
   // lbist_logs
   // ===========================================================================
   task automatic test_logs();
-    longint       t0;
-    lb_result_c   first;
     lb_result_c   whole;
     comp_chains_a expv;
     comp_chains_a none;
@@ -1446,9 +1567,7 @@ module tb_kd_scan_ep_lbist;
     seed_word = rand_seed();
     mask      = rand_mask(12, 30);
     lb_regs(seed_word, 3, 32'hDEAD_BEEF, mask);
-    lb_go_idle(1'b1, 1'b1, t0);
-    lb_end();
-    sync_read();
+    run_segment(1'b1, 1'b1);
     if (last_answer[RESP_STATUS][2:1] != 0 || last_answer[RESP_FAIL_COUNT] != 0 ||
         last_answer[RESP_CHAIN_LO] != 0 || last_answer[RESP_FIRST_LOC] != 0) begin
       fail("start did not clear the scan logs");
@@ -1463,18 +1582,14 @@ module tb_kd_scan_ep_lbist;
     sync_read();
     expect_status("after CTRL clear", 7'b100_0000);
     if (last_answer[RESP_STATUS][RESP_ST_FAIL_BIT]) fail("CTRL clear left STATUS bit 0");
-    lb_go_idle(1'b0, 1'b1, t0);
-    lb_end();
-    sync_read();
+    run_segment(1'b0, 1'b1);
 
     // A mode change clears the verdict as well, and LBIST runs compressed
     set_mode(1'b1, 4, 2);
     sync_read();
     expect_status("after a mode change", 7'b100_0000);
     cfg1(32'h4, 32'h2);
-    lb_go_idle(1'b0, 1'b0, t0);
-    lb_end();
-    sync_read();
+    run_segment(1'b0, 1'b0);
     if (!last_answer[RESP_STATUS][3]) fail("compressed mode lost in the answer");
 
     // Continue after a compressed SHIFT between segments gives one segment
@@ -1487,7 +1602,7 @@ module tb_kd_scan_ep_lbist;
     p2        = $urandom_range(1, 4);
     whole     = predict(seed_word, p1 + p2, mask, 0, 0);
     lb_regs(seed_word, p1, 0, mask);
-    lb_go_idle(1'b1, 1'b0, t0);
+    lb_go_idle(1'b1, 1'b0);
     lb_end();
     begin
       comp_field_a ex;
@@ -1498,9 +1613,7 @@ module tb_kd_scan_ep_lbist;
     send_capture();
     send_read(tag_next++);
     lb_regs(seed_word, p2, whole.signature, mask);
-    lb_go_idle(1'b0, 1'b1, t0);
-    lb_end();
-    sync_read();
+    run_segment(1'b0, 1'b1);
     expect_status("continue after a compressed SHIFT", 7'b100_0101);
     if (last_answer[RESP_LB_MISR] != whole.signature) begin
       fail("continue after a compressed SHIFT does not give one segment's signature");
@@ -1529,7 +1642,6 @@ module tb_kd_scan_ep_lbist;
       int         kind;
       int         p;
       bit         differs;
-      longint     t0;
       if (f % per == 0) begin
         setup($urandom_range(1, 64), $urandom_range(1, 32), 1'($urandom), $urandom_range(2),
               $urandom_range(2));
@@ -1583,7 +1695,9 @@ module tb_kd_scan_ep_lbist;
   // ===========================================================================
   task automatic test_unknown(int cases);
     int clean;
-    clean = 0;
+    int unloaded;
+    clean    = 0;
+    unloaded = 0;
     for (int i = 0; i < cases; i++) begin
       slice_t     mask;
       bit [31:0]  seed_word;
@@ -1591,15 +1705,24 @@ module tb_kd_scan_ep_lbist;
       lb_result_c want;
       int         p;
       int         nunk;
-      longint     t0;
+      int         blocked [$];
+      int         xbits;
       setup($urandom_range(2, 64), $urandom_range(1, 40), 1'($urandom), $urandom_range(2),
             $urandom_range(2));
       mask = rand_mask(r_e, 30);
       if ((mask & emask(r_e)) == '0) mask[$urandom_range(r_e - 1)] = 1'b1;
+      blocked.delete();
+      for (int c = 0; c < r_e; c++) begin
+        if (mask[c]) blocked.push_back(c);
+      end
+
+      // The first unknown and most others in blocked chains below E, the
+      // rest anywhere outside the compared chains
       nunk = $urandom_range(1, 8);
       for (int u = 0; u < nunk; u++) begin
         int c;
-        do c = $urandom_range(63); while (!mask[c] && c < r_e);
+        if (u == 0 || $urandom_range(3) != 0) c = blocked[$urandom_range(blocked.size() - 1)];
+        else do c = $urandom_range(63); while (!mask[c] && c < r_e);
         u_core.add_unknown(c, $urandom_range(r_l - 1));
       end
       seed_word = rand_seed();
@@ -1608,6 +1731,12 @@ module tb_kd_scan_ep_lbist;
       seg_id    = 5000 + 100 * i;
       seg_pol   = 1'b0;
       want      = predict(seed_word, p, mask, 0, 0);
+      xbits     = 0;
+      for (int sh = r_l; sh < want.shifts(); sh++) begin
+        xbits += $countones(want.unload_x[sh] & emask(r_e));
+      end
+      if (xbits == 0) fail("test bug: no unknown bit reaches the unload");
+      unloaded += xbits;
       lb_regs(seed_word, p, want.signature, mask);
       for (int run = 0; run < 2; run++) begin
         seg_pol = 1'(run);
@@ -1622,8 +1751,8 @@ module tb_kd_scan_ep_lbist;
                           sig[1], want.signature));
       u_core.clear_unknowns();
     end
-    $display("UNKNOWN %0d/%0d cases with unknowns in blocked chains give the model's signature under both draws",
-             clean, cases);
+    $display("UNKNOWN %0d/%0d cases with unknowns in blocked chains give the model's signature under both draws (%0d unknown unload bits)",
+             clean, cases, unloaded);
   endtask
 
   // ===========================================================================
