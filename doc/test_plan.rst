@@ -369,7 +369,8 @@ The endpoint bench checks ``o_shift_en``, ``o_scan_en``, ``o_cap_en`` and
 ``o_scan_in`` in every cycle of every segment, and every word of every
 answer. The delay from the input port to the parser is not visible at the
 ports, so each segment's cycle 0 is placed two cycles before its first
-shift. The core model checks the whole chain state at every capture.
+shift, and a second start into an idle endpoint must find cycle 0 in the
+same place. The core model checks the whole chain state at every capture.
 
 3.2 Tests
 ---------
@@ -384,33 +385,49 @@ lbist_config    Reset values, legal and illegal LB_COUNT and LB_CTRL words,
                 every refusal of 4.7 (locked, seed zero, P zero, continue
                 after reset, after an abort and after a refusal), a start as
                 the registered lock rises, PASS, FAIL, CONT and REFUSED,
-                CHAINS and LENGTH written in the start's packet, and a
-                continue with other CHAINS and LENGTH.
+                CHAINS and LENGTH written in the start's packet, a
+                continue with other CHAINS and LENGTH, a refused start after
+                a completed segment (CONT cleared, DONE, MISR, pattern total
+                and an earlier format error kept) and a continue with
+                LB_SEED zero.
 lbist_sig       Signatures and pins over every E in {1, 2, 31, 32, 33, 63,
                 64} with every L in {1, 2, 31, 32, 33, 1000} at P of 1 to 3,
-                P = 100 on a subset and P = 65,535 once, both capture modes
-                with random D and G, with and without a session mask, and
-                runs of one to three segments that must equal one segment
-                of the same total P.
-lbist_busy      Pairs of every register, SHIFTs (one of a wrong length and
-                one with an abort), CAPTUREs and illegal pairs during a
-                segment, with ``o_ready`` high throughout and no effect;
-                packets to other endpoints and a broadcast SHIFT.
+                P = 100 on a subset and P = 65,535 once, random D and G,
+                and runs of one to three segments that must equal one
+                segment of the same total P. Capture mode and session mask
+                take turns over consecutive runs, so every E, L and P of 1
+                to 3 meets all four pairs.
+lbist_busy      Three segments. In the first, SHIFTs of a wrong length,
+                with framing errors and with an abort, and CAPTUREs with
+                and without payload, set the busy and abort errors and no
+                format error. In the second, a CONFIG of odd length holding
+                a stop is ignored whole with the format error only. In the
+                third, pairs of every register and illegal pairs set the
+                busy and format errors. ``o_ready`` stays high throughout,
+                nothing takes effect, and packets to other endpoints and a
+                broadcast SHIFT are included.
 lbist_read      A held READ answered at the segment end, a newer READ
                 replacing it with the merge count, busy errors of later
-                packets in the snapshot, and a READ before and after a stop.
+                packets in the snapshot, a READ before and after a stop, a
+                READ taken in the end cycle and answered in its place, and
+                READs cut by an abort or a framing error, which are not
+                held.
 lbist_stop      Stops in a load, in a capture sequence and at its first
                 cycle, just before a capture, at and after the last shift,
                 one cycle before the segment end, in the end cycle, between
                 the two launch-off-capture pulses and while idle. The
-                parser's wait, the end-time bound, the MISR and pattern
+                parser's wait, the end-time bound in every case (from a held
+                READ or a READ right behind the stop), the MISR and pattern
                 total, and the refused continue.
 lbist_lock      The lock in a load, around a capture pulse, at the last
                 shift and in cycle 0, and a stop and the lock in one cycle.
-                Pins gated in the cycle the lock rises, the abort error, and
-                the segment end within four cycles.
+                Pins gated in the cycle the lock rises and over the whole
+                lock, the abort error, and the segment end within four
+                cycles in every case (from a held READ or a READ as the lock
+                rises).
 lbist_reset     A functional reset in a load and in a capture sequence, then
-                a start, a continue (refused) or a SHIFT first.
+                a start, a continue (refused) or a SHIFT first. The core
+                outputs must be low in reset.
 lbist_logs      Start clears the logs and keeps the pattern counter; a
                 failing compare sets STATUS bit 0 and FAIL; CTRL clear and a
                 mode change clear them; CONT survives; a continue after a
@@ -419,8 +436,10 @@ lbist_detect    1,000 single capture faults a seed (stuck at 0 or 1, or
                 inverted) in chains that are not blocked. Every fault that
                 the model shows changes the compacted unload stream must
                 change the signature.
-lbist_unknown   Unknown capture bits only in blocked chains. Two runs with
-                opposite draws must give the model's signature.
+lbist_unknown   Unknown capture bits only in blocked chains, the first of
+                a case in a blocked chain below E. Two runs with opposite
+                draws must give the model's signature, and a case in which
+                no unknown bit reaches the unload fails.
 ==============  ===============================================================
 
 The quadrant tests are given in the following table.
