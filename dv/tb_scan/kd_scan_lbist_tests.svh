@@ -8,6 +8,13 @@
   localparam int unsigned LB_STOP_SLACK  = EP_FIFO_DEPTH + 2;
   // A READ meant to be held must enter this long before the segment end
   localparam int unsigned LB_HOLD_MARGIN = EP_FIFO_DEPTH + 8;
+  localparam longint unsigned LB_NONE    = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  // Each whole segment checked at the pins: the cycle its start pair entered,
+  // its segment end and the departure of its held answer
+  longint unsigned lb_win_start [NUM_EPS][$];
+  longint unsigned lb_win_end [NUM_EPS][$];
+  longint unsigned lb_win_depart [NUM_EPS][$];
 
   // ===========================================================================
   // Segment packets
@@ -117,6 +124,34 @@
       end
     end
     return 0;
+  endfunction
+
+  // Last shift and number of capture pulses that the segment sequence places
+  // in cycles up to t
+  function automatic void lb_scheduled(input longint unsigned x0, input lb_event_t ev,
+                                       input longint unsigned t, output longint unsigned last,
+                                       output int unsigned pulses);
+    longint unsigned period;
+    longint unsigned first;
+    longint unsigned cs;
+    period = longint'(ev.len) + lb_cap_len(ev) + 1;
+    last   = 0;
+    pulses = 0;
+    for (int unsigned q = 0; q <= ev.count; q++) begin
+      first = x0 + 2 + longint'(q) * period;
+      if (first > t) break;
+      last = (first + ev.len - 1 <= t) ? first + ev.len - 1 : t;
+    end
+    for (int unsigned p = 1; p <= ev.count; p++) begin
+      cs = x0 + 2 + ev.len + longint'(p - 1) * period;
+      if (cs + ev.dead <= t) pulses++;
+      if (ev.loc && cs + ev.dead + ev.gap + 1 <= t) pulses++;
+    end
+  endfunction
+
+  function automatic longint unsigned lb_depart_after(input int e, input longint unsigned t);
+    foreach (lb_departs[e][i]) if (lb_departs[e][i] > t) return lb_departs[e][i];
+    return LB_NONE;
   endfunction
 
   // How far a segment ran: whole, stopped (the last load may be short, a
@@ -244,12 +279,17 @@
                                 output longint unsigned starts [NUM_EPS]);
     longint unsigned shifts;
     longint unsigned x0;
+    longint unsigned depart;
     int unsigned     pulses;
     int unsigned     segs;
+    bit              found;
     segs = 0;
     for (int e = 0; e < NUM_EPS; e++) begin
       ends[e]   = 0;
       starts[e] = 0;
+      lb_win_start[e].delete();
+      lb_win_end[e].delete();
+      lb_win_depart[e].delete();
       if (!mask[e]) continue;
       check_eq(lb_ctrl_seen[e].size(), refs[e].lb_events.size(),
                $sformatf("endpoint %0d LB_CTRL pairs at the port", e));
@@ -262,35 +302,59 @@
         ends[e]   = lb_check_pins(e, starts[e], ev, LB_WHOLE, 0, shifts, pulses, x0);
         check_eq(shifts, ev.shifts, $sformatf("endpoint %0d segment %0d shifts", e, i));
         segs++;
+        depart = LB_NONE;
         if (ev.held) begin
+          found = 1'b0;
           foreach (lb_pkts[e][k]) begin
             pkt_hdr_t h;
             h = pkt_hdr_t'(lb_pkts[e][k].hdr);
             if (h.ptype == PKT_READ && lb_pkts[e][k].mask[e] && lb_pkts[e][k].word0 == ev.held_tag)
             begin
+              found = 1'b1;
               check(lb_pkts[e][k].last + LB_HOLD_MARGIN < ends[e],
                     $sformatf({"endpoint %0d: the READ with tag 0x%08h entered at cycle %0d, ",
                                "too close to the segment end at %0d to be held"}, e,
                               ev.held_tag, lb_pkts[e][k].last, ends[e]));
             end
           end
+          check(found, $sformatf("endpoint %0d: the held READ with tag 0x%08h not seen at the port",
+                                 e, ev.held_tag));
+
+          // The held answer leaves only after the segment end
+          depart = lb_depart_after(e, x0 + 2);
+          check(depart != LB_NONE && depart > ends[e],
+                $sformatf("endpoint %0d: held answer left its ring output at cycle %0d, segment end %0d",
+                          e, depart, ends[e]));
         end
+        lb_win_start[e].push_back(starts[e]);
+        lb_win_end[e].push_back(ends[e]);
+        lb_win_depart[e].push_back(depart);
       end
     end
+    check(mask == '0 || segs != 0, "no whole segment to check at the core pins");
     $display("INFO %s: %0d whole segments checked at the core pins", test_name, segs);
   endtask
 
   // Shifts and capture sequences of the aborted segment whose pair entered
-  // endpoint e at t_enter, up to cycle t_cut, for the reference. Returns the
-  // cycle of the last shift.
+  // endpoint e at t_enter, up to cycle t_cut, for the reference. The segment
+  // must have kept to its sequence up to cycle t_live. Returns the cycle of
+  // the last shift.
   function automatic longint unsigned lb_observe(input int e, input longint unsigned t_enter,
                                                  input lb_event_t ev, input lb_span_e span,
-                                                 input longint unsigned t_cut);
+                                                 input longint unsigned t_cut,
+                                                 input longint unsigned t_live);
     longint unsigned shifts;
     longint unsigned x0;
     longint unsigned last;
+    longint unsigned due_last;
     int unsigned     pulses;
+    int unsigned     due_pulses;
     last = lb_check_pins(e, t_enter, ev, span, t_cut, shifts, pulses, x0);
+    lb_scheduled(x0, ev, t_live, due_last, due_pulses);
+    check(last >= due_last && pulses >= due_pulses,
+          $sformatf({"endpoint %0d: segment ended early, last shift at cycle %0d after %0d ",
+                     "capture pulses, where the sequence has a shift at %0d and %0d pulses ",
+                     "by cycle %0d"}, e, last, pulses, due_last, due_pulses, t_live));
     refs[e].lb_obs_shifts.push_back(shifts);
     refs[e].lb_obs_caps.push_back(pulses / (ev.loc ? 2 : 1));
     if (e == 0) begin
@@ -389,9 +453,13 @@
     finish_run(status);
     lb_check_whole('1, ends, starts);
     fails = '0;
-    for (int e = 0; e < NUM_EPS; e++) fails[e] = refs[e].lb_fail;
+    for (int e = 0; e < NUM_EPS; e++) begin
+      fails[e] = refs[e].lb_fail;
+      if (refs[e].defects.size() == 0) begin
+        check(!refs[e].lb_fail, $sformatf("endpoint %0d: reference fails a defect-free core", e));
+      end
+    end
     $display("INFO %s: endpoints failing the compare 0x%08h", test_name, fails);
-    check(fails != '1, "the defect-free cores pass the compare");
   endtask
 
   // A segment on a group of endpoints while SHIFT packets serve the others;
@@ -540,11 +608,22 @@
       t_mark = lb_first_marked(e, t_stop);
       check(t_mark != 64'hFFFF_FFFF_FFFF_FFFF,
             $sformatf("endpoint %0d: no SHIFT after the stop", e));
-      last = lb_observe(e, lb_ctrl_seen[e][0].cycle, ev, LB_STOP, t_mark);
+      // The parser takes the stop pair after it enters, so the sequence runs
+      // at least to the cycle after that
+      last = lb_observe(e, lb_ctrl_seen[e][0].cycle, ev, LB_STOP, t_mark, t_stop + 1);
       check(last <= t_stop + LB_STOP_SLACK,
             $sformatf("endpoint %0d: shift at cycle %0d, %0d cycles after the stop entered",
                       e, last, last - t_stop));
       if (last > t_stop && last - t_stop > worst) worst = last - t_stop;
+
+      // No capture sequence begins after the stop has been taken
+      foreach (lb_low_runs[e][i]) begin
+        if (lb_low_runs[e][i].first > t_stop + LB_STOP_SLACK && lb_low_runs[e][i].first < t_mark)
+        begin
+          check(1'b0, $sformatf("endpoint %0d: capture sequence at cycle %0d, %0d cycles after the stop entered",
+                                e, lb_low_runs[e][i].first, lb_low_runs[e][i].first - t_stop));
+        end
+      end
     end
     $display("INFO %s: last segment shift at most %0d cycles after the stop pair entered",
              test_name, worst);
@@ -570,6 +649,33 @@
     sync_all();
     core_compare();
   endtask
+
+  // Answers that reached the hub's ring input after cycle t, against the
+  // reference, which must have given exactly these
+  function automatic void lb_ring_answers(input longint unsigned t, input string what);
+    resp_t       exp_r;
+    int unsigned ep;
+    foreach (lb_answers[i]) begin
+      ep = lb_answers[i].ep;
+      check(lb_answers[i].cycle > t,
+            $sformatf("endpoint %0d: answer at the hub at cycle %0d, before cycle %0d %s", ep,
+                      lb_answers[i].cycle, t, what));
+      if (ep >= NUM_EPS || refs[ep].answers.size() == 0) begin
+        check(1'b0, $sformatf("unexpected answer from endpoint %0d %s", ep, what));
+        continue;
+      end
+      exp_r = refs[ep].answers[0];
+      refs[ep].answers.delete(0);
+      for (int w = 0; w < RESP_WORDS; w++) begin
+        check_eq(lb_answers[i].words[w], exp_r[w],
+                 $sformatf("endpoint %0d answer %s %s", ep, resp_name(w), what));
+      end
+    end
+    for (int e = 0; e < NUM_EPS; e++) begin
+      check_eq(refs[e].answers.size(), 0, $sformatf("endpoint %0d answers missing %s", e, what));
+      refs[e].answers.delete();
+    end
+  endfunction
 
   // The software lock in the middle of a segment gates the core pins in the
   // cycle it rises and aborts the segment; power-on reset unlocks, a
@@ -603,7 +709,13 @@
     start_at(MAIN_PC);
     wait_mid_lbist(300, 300 + 300 + $urandom % (300 * (count - 2)));
     apb_wr(ra(BLOCK_GLOBAL, GLB_LOCK), 32'h2);
-    while (lock !== 1'b1) @(negedge clk);
+    for (int n = 0; lock !== 1'b1; n++) begin
+      @(negedge clk);
+      if (n > 1000) begin
+        fail("o_lock never rises after the software lock");
+        finish_test();
+      end
+    end
     wait_cycles(3000);
     t_lock = lb_lock_cycle;
     $display("INFO %s: lock high at cycle %0d, endpoint 0 at shift %0d", test_name, t_lock,
@@ -619,14 +731,18 @@
       check_eq(lb_ctrl_seen[e].size(), 1, $sformatf("endpoint %0d LB_CTRL pairs at the port", e));
       if (lb_ctrl_seen[e].size() != 1) continue;
       ev = lb_planned(e, count);
-      void'(lb_observe(e, lb_ctrl_seen[e][0].cycle, ev, LB_CUT, t_lock));
+      void'(lb_observe(e, lb_ctrl_seen[e][0].cycle, ev, LB_CUT, t_lock, t_lock - 1));
     end
     lb_mon_on = 1'b0;
+
+    // The READ behind the start is held, and the lock abort answers it
     apply_ops(n1, -1);
     for (int e = 0; e < NUM_EPS; e++) begin
+      refs[e].do_read(ops[n1].mask, ops[n1].tag);
       refs[e].lb_lock_abort();
-      refs[e].answers.delete();
     end
+    $display("INFO %s: %0d answers at the hub after the lock abort", test_name, lb_answers.size());
+    lb_ring_answers(t_lock, "after the lock abort");
     core_compare();
 
     // Power-on reset, then a refused continue and a new segment
@@ -742,18 +858,21 @@
   // first n1 ops and the shifts the pins made, and is compared with the
   // chains. An APB START at pc is set up in the release cycle.
   task automatic lb_pulse_reset(input int n1, input int unsigned pc, output logic err);
-    lb_event_t ev;
+    lb_event_t       ev;
+    longint unsigned t_reset;
     @(negedge clk);
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
+    t_reset = cycle;
     $display("INFO %s: functional reset at cycle %0d, endpoint 0 at shift %0d", test_name,
              cycle, core_shifts[0]);
+    check_eq(lb_answers.size(), 0, "answers at the hub before the reset, with the READ held");
     wait_cycles(3);
     apply_ops(n1, -1);
     for (int e = 0; e < NUM_EPS; e++) begin
       check_eq(lb_ctrl_seen[e].size(), 1, $sformatf("endpoint %0d LB_CTRL pairs at the port", e));
       if (lb_ctrl_seen[e].size() != 1) continue;
       ev = refs[e].lb_events[0];
-      void'(lb_observe(e, lb_ctrl_seen[e][0].cycle, ev, LB_CUT, cycle));
+      void'(lb_observe(e, lb_ctrl_seen[e][0].cycle, ev, LB_CUT, cycle, t_reset - 1));
       refs[e].lb_abort();
       refs[e].answers.delete();
     end
@@ -841,12 +960,14 @@
     longint unsigned limit_seg;
     longint unsigned limit_ans;
     longint unsigned worst_seg;
+    longint unsigned worst_dep;
     longint unsigned last_end;
     longint unsigned last_ans;
     int              worst_ep;
     int unsigned     c_len;
     int unsigned     dead;
     int unsigned     seen;
+    logic [NUM_EPS-1:0] answered;
     word_q_t         pairs;
     stall_pct = 0;
     axi_knobs(200, 50, 50, 60);
@@ -877,32 +998,48 @@
     apply_ops(ops.size(), -1);
     lb_check_whole('1, ends, starts);
 
-    // Segment time against its own start pair
+    // Segment time against its own start pair. The snapshot of the held READ
+    // is not visible at the ports, so the end is bounded by the departure of
+    // the answer header from the endpoint's ring output, which is later.
     c_len     = 2 * dead + 1;
     limit_seg = longint'(count + 1) * len + longint'(count) * (c_len + 4) + 64;
     worst_seg = 0;
     worst_ep  = 0;
+    worst_dep = 0;
     last_end  = 0;
     for (int e = 0; e < NUM_EPS; e++) begin
-      if (ends[e] - starts[e] > worst_seg) begin
-        worst_seg = ends[e] - starts[e];
+      longint unsigned depart;
+      if (lb_win_depart[e].size() != 1 || ends[e] == 0) begin
+        check(1'b0, $sformatf("endpoint %0d: no measured segment end", e));
+        continue;
+      end
+      depart = lb_win_depart[e][0];
+      if (depart == LB_NONE) continue;
+      if (depart - starts[e] > worst_seg) begin
+        worst_seg = depart - starts[e];
         worst_ep  = e;
       end
+      if (depart - ends[e] > worst_dep) worst_dep = depart - ends[e];
       if (ends[e] > last_end) last_end = ends[e];
     end
-    $display("PERF_LBIST segment: worst endpoint %0d ends %0d cycles after its start pair entered (cycle %0d), limit (P+1)L + P(C+4) + 64 = %0d",
+    $display("PERF_LBIST segment: worst endpoint %0d answers %0d cycles after its start pair entered (cycle %0d), limit (P+1)L + P(C+4) + 64 = %0d",
              worst_ep, worst_seg, starts[worst_ep], limit_seg);
+    $display("PERF_LBIST segment: sequence end to answer departure at most %0d cycles, endpoint 0 %0d cycles",
+             worst_dep, (lb_win_depart[0].size() == 1) ? lb_win_depart[0][0] - ends[0] : 0);
     check(worst_seg <= limit_seg, $sformatf("segment time %0d above the limit %0d", worst_seg,
                                             limit_seg));
 
     // Answers, each counted in the cycle its last flit enters the hub
     seen     = 0;
     last_ans = 0;
+    answered = '0;
     foreach (lb_answers[i]) begin
       seen++;
+      if (lb_answers[i].ep < NUM_EPS) answered[lb_answers[i].ep] = 1'b1;
       if (lb_answers[i].cycle > last_ans) last_ans = lb_answers[i].cycle;
     end
     check_eq(seen, NUM_EPS, "answers at the hub ring input");
+    check(&answered, $sformatf("endpoints answered at the hub ring input 0x%08h", answered));
     limit_ans = NUM_EPS * (RESP_WORDS + 1) + 128;
     $display("PERF_LBIST answers: all %0d in the response FIFO %0d cycles after the last segment end (cycle %0d), limit 32 x 12 + 128 = %0d",
              seen, (last_ans >= last_end) ? last_ans - last_end : 0, last_end, limit_ans);
@@ -1025,6 +1162,32 @@
       end
     end
     lb_expect_status(rest, 7'(1) << LB_ST_REFUSED_BIT, '1, "outside the LBIST set");
+
+    // The endpoints outside the set shift while the segments run
+    if (lb_win_start[in_set].size() == 3) begin
+      for (int k = 0; k < 3; k++) begin
+        longint unsigned during = 0;
+        longint unsigned from;
+        longint unsigned upto;
+        for (int e = 0; e < NUM_EPS; e++) begin
+          if (!rest[e]) continue;
+          foreach (lb_shift_runs[e][i]) begin
+            from = lb_shift_runs[e][i].first;
+            upto = from + lb_shift_runs[e][i].len - 1;
+            if (from < lb_win_start[in_set][k]) from = lb_win_start[in_set][k];
+            if (upto > lb_win_end[in_set][k]) upto = lb_win_end[in_set][k];
+            if (upto >= from) during += upto - from + 1;
+          end
+        end
+        $display("INFO %s: slot %0d, %0d shifts outside the LBIST set during the segment of endpoint %0d",
+                 test_name, k, during, in_set);
+        check(during != 0, $sformatf("slot %0d: no shift outside the LBIST set during the segment",
+                                     k));
+      end
+    end else begin
+      check(1'b0, $sformatf("endpoint %0d: %0d whole segments, expected 3", in_set,
+                            lb_win_start[in_set].size()));
+    end
   endtask
 
   task automatic wait_sync_out(input logic level);

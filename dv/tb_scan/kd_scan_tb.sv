@@ -528,6 +528,7 @@ module kd_scan_tb;
     int unsigned     ep;
     word_t           tag;
     longint unsigned cycle;
+    word_t           words [RESP_WORDS];
   } lb_ans_t;
 
   bit              lb_mon_on = 1'b0;
@@ -540,6 +541,8 @@ module kd_scan_tb;
   longint unsigned lb_lock_cycle = 0;
   bit              lb_lock_seen = 1'b0;
   int unsigned     lb_locked_active [NUM_EPS];
+  // Cycles in which an endpoint's own answer header left its ring output
+  longint unsigned lb_departs [NUM_EPS][$];
 
   for (genvar e = 0; e < NUM_EPS; e++) begin : g_lbmon
     bit              open;
@@ -631,6 +634,9 @@ module kd_scan_tb;
           lb_ans_cur.ep = rh.ep_id;
         end
         if (lb_ans_idx == 1) lb_ans_cur.tag = hub_ring_flit.data;
+        if (lb_ans_idx >= 1 && lb_ans_idx <= RESP_WORDS) begin
+          lb_ans_cur.words[lb_ans_idx-1] = hub_ring_flit.data;
+        end
         lb_ans_idx++;
         if (hub_ring_flit.last || hub_ring_flit.abort) begin
           lb_ans_cur.cycle = cycle;
@@ -641,9 +647,27 @@ module kd_scan_tb;
     end
   end
 
+  // Own answers leaving each endpoint
+  for (genvar e = 0; e < NUM_EPS; e++) begin : g_lbring
+    bit in_packet;
+    always @(negedge clk) begin
+      resp_hdr_t rh;
+      if (!lb_mon_on || !net_rst_n) begin
+        in_packet = 1'b0;
+      end else if (ring_valid[e] && ring_ready[e]) begin
+        rh = resp_hdr_t'(ring_flit[e].data);
+        if (!in_packet && rh.ptype == PKT_RESP && rh.ep_id == 5'(e)) begin
+          lb_departs[e].push_back(cycle);
+        end
+        in_packet = !(ring_flit[e].last || ring_flit[e].abort);
+      end
+    end
+  end
+
   function automatic void lb_mon_clear();
     for (int e = 0; e < NUM_EPS; e++) begin
       lb_ctrl_seen[e].delete();
+      lb_departs[e].delete();
       lb_shift_runs[e].delete();
       lb_low_runs[e].delete();
       lb_cap_cycles[e].delete();

@@ -6,7 +6,8 @@
 #   make -f dv/tb_scan/scan.mk scan-long
 #   make -f dv/tb_scan/scan.mk perf-net
 #   make -f dv/tb_scan/scan.mk perf-comp
-#   make -f dv/tb_scan/scan.mk scan-lbist | perf-lbist | lbist-field [LBIST_FIELD_SEEDS="1 2 3"]
+#   make -f dv/tb_scan/scan.mk scan-lbist | lbist-field [LBIST_FIELD_SEEDS="1 2 3"]
+#   make -f dv/tb_scan/scan.mk perf-lbist [PERF_LBIST_SEEDS=1]
 
 BUILD      ?= build
 VERILATOR  ?= verilator
@@ -20,6 +21,7 @@ SCAN_COMP_TESTS := comp_bcast comp_mode comp_mixed comp_sizes comp_axi_err comp_
 SCAN_LBIST_TESTS := lbist_bcast lbist_subset lbist_stop lbist_lock lbist_reset lbist_continue \
               lbist_field perf_lbist_short
 LBIST_FIELD_SEEDS ?= 1 2 3
+PERF_LBIST_SEEDS  ?= 1
 
 SCAN_BIN   := $(SCAN_DIR)/obj/Vkd_scan_tb
 SCAN_ENC   := $(SCAN_DIR)/comp_encode.txt
@@ -76,9 +78,11 @@ scan-lbist: $(SCAN_BIN)
 	done; done
 
 perf-lbist: $(SCAN_BIN)
-	@echo "command: $(SCAN_BIN) +test=perf_lbist +seed=1 +verilator+seed+1"
-	@$(call scan_run,perf_lbist,1)
-	@grep '^PERF_LBIST' $(SCAN_DIR)/perf_lbist.1.log
+	@for s in $(PERF_LBIST_SEEDS); do \
+	  echo "command: $(SCAN_BIN) +test=perf_lbist +seed=$$s +verilator+seed+$$s"; \
+	  $(call scan_run,perf_lbist,$$s); \
+	  grep '^PERF_LBIST' $(SCAN_DIR)/perf_lbist.$$s.log; \
+	done
 
 lbist-field: $(SCAN_BIN)
 	@for s in $(LBIST_FIELD_SEEDS); do $(call scan_run,lbist_field,$$s); done
