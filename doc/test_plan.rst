@@ -341,7 +341,9 @@ Endpoint shift cycles, twelve patterns     at least    97.8%       perf-comp
   the encoding target.
 * A lock abort sets the endpoint's abort error, but only power-on reset
   unlocks a quadrant and it clears the logs, so the bit cannot be read at
-  the top level. The test checks the chain state instead.
+  the top level by a READ after the lock. The compressed-mode test checks
+  the chain state instead. The logic BIST lock test reads the bit in the
+  answer of a READ held over the segment, which the abort sends.
 
 3. Logic BIST
 =============
@@ -442,7 +444,10 @@ lbist_unknown   Unknown capture bits only in blocked chains, the first of
                 no unknown bit reaches the unload fails.
 ==============  ===============================================================
 
-The quadrant tests are given in the following table.
+The quadrant bench records every answer word at the hub's ring input and
+the cycle in which each endpoint's own answer header leaves its ring
+output. Every held answer must leave after its segment end. The quadrant
+tests are given in the following table.
 
 ================  =============================================================
 Test              Checks
@@ -457,21 +462,35 @@ lbist_subset      A segment on a group of endpoints while SHIFT packets serve
                   others only.
 lbist_stop        A stop in a segment, in a packet that also writes CHAINS,
                   which takes effect after the segment end, with SHIFTs right
-                  behind it taking full effect.
+                  behind it taking full effect. The segment keeps its
+                  sequence until the cycle after the stop enters, no shift
+                  comes more than 34 cycles after that, and no capture
+                  sequence begins after the stop is taken.
 lbist_lock        The software lock in a segment gates the pins in the cycle
-                  it rises; after power-on reset a continue is refused and a
+                  it rises, and the sequence is kept up to the lock. The held
+                  READ is answered at the abort with ABORTED and the abort
+                  error, compared at the hub's ring input because power-on
+                  reset clears the response FIFO. After power-on reset a
+                  continue is refused and a new segment passes.
+lbist_reset       A functional reset in a segment, with the sequence kept
+                  until the reset and no answer at the hub before it, then a
+                  program whose continue is refused, whose READ shows
+                  REFUSED alone with LB_PATTERNS and LB_MISR zero, and whose
                   new segment passes.
-lbist_reset       A functional reset in a segment, then a program whose
-                  continue is refused, whose READ finds the LBIST words
-                  cleared and whose new segment passes.
 lbist_continue    A compressed SHIFT between two segments, and a continue
                   that gives the one-segment signature.
 lbist_field       The field-use program: three idle slots signalled on a sync
                   input, one segment in each by broadcast CONFIG (a start and
                   two continues), a wait for the 32 answers after each, the
                   final signatures against the model, and SHIFTs to the
-                  endpoints outside the LBIST set with their compares.
-perf_lbist        The time target below.
+                  endpoints outside the LBIST set with their compares, which
+                  must shift during every segment.
+perf_lbist        32 endpoints started by one broadcast CONFIG, 64 chains of
+                  1,000, P = 100, D = 2. Each segment end, bounded by the
+                  departure of its held answer, must come within
+                  (P+1)L + P(C+4) + 64 = 101,964 cycles of its start pair,
+                  and all 32 answers must reach the response FIFO within
+                  512 cycles of the last end.
 ================  =============================================================
 
 3.3 Running
@@ -481,5 +500,8 @@ perf_lbist        The time target below.
 ``make lbist-sig``, ``lbist-detect`` and ``lbist-unknown`` run one case
 each. ``make lbist-ci``, run by ``make ci``, runs the model check and every
 endpoint case on seed 3. ``make -f dv/tb_scan/scan.mk scan-lbist`` runs
-the quadrant tests, ``perf-lbist`` the time target and ``lbist-field`` the
-field-use program on three seeds. ``test-scan`` runs short forms of each.
+the quadrant tests and ``lbist-field`` the field-use program on three
+seeds, and ``perf-lbist`` the time target on ``PERF_LBIST_SEEDS`` (seed 1
+unless set). ``test-scan`` runs short forms of each. Power-on reset and TAP
+reset in the middle of a running segment are not tested at quadrant level,
+and the parser's wait after a stop is bounded only on the endpoint bench.
