@@ -151,7 +151,7 @@ include formal/equiv_mbist.mk
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py
 
-# Two control and two data rows of every unit's share, 32 in all, and the
+# Two control and two data rows of every unit's share, 36 in all, and the
 # four rows of the compressed-mode generator and compactor
 mutants-ci:
 	@$(PYTHON) dv/mutants/run_mutants.py --ci
