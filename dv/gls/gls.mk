@@ -17,7 +17,7 @@ GLS_VFLAGS   := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -
                 -Wno-style -Wno-SPECIFYIGN -Wno-MULTIDRIVEN --x-assign unique --x-initial unique
 
 # Unit runs: bench top, bench files, tests, plusargs per test ($$t) and seed ($$s)
-GLS_UNITS ?= kd_net_router kd_scan_ep kd_proc_top kd_mbist_ctrl kd_ict
+GLS_UNITS ?= kd_net_router kd_scan_ep kd_scan_ep-lbist kd_proc_top kd_mbist_ctrl kd_ict
 GLS_BENCH_kd_net_router := tb_kd_net_router
 GLS_FILES_kd_net_router := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv dv/unit/far/tb_far_pkg.sv \
                            dv/unit/far/tb_kd_net_router.sv
@@ -27,6 +27,16 @@ GLS_FILES_kd_scan_ep    := -Idv/unit/far rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv 
                            dv/unit/far/tb_far_pkg.sv dv/ref/kd_comp_ref_pkg.sv \
                            dv/unit/far/tb_far_core.sv dv/unit/far/tb_kd_scan_ep.sv
 GLS_ARGS_kd_scan_ep     :=
+# The logic BIST bench on the same netlist
+GLS_RUN_kd_scan_ep-lbist   := kd_scan_ep
+GLS_BENCH_kd_scan_ep-lbist := tb_kd_scan_ep_lbist
+GLS_FILES_kd_scan_ep-lbist := -Idv/unit/far rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv \
+                              dv/unit/far/tb_far_pkg.sv dv/ref/kd_comp_ref_pkg.sv \
+                              dv/ref/kd_lbist_ref_pkg.sv dv/unit/far/tb_far_core.sv \
+                              dv/unit/far/tb_kd_scan_ep_lbist.sv
+GLS_TESTS_kd_scan_ep-lbist := lbist_config lbist_sig lbist_busy lbist_read lbist_stop lbist_lock \
+                              lbist_reset lbist_logs lbist_detect lbist_unknown
+GLS_ARGS_kd_scan_ep-lbist  := +test=$$t +quick=1
 GLS_BENCH_kd_proc_top   := kd_proc_tb
 GLS_FILES_kd_proc_top   := -Idv/unit/proc rtl/pkg/kd_pkg.sv rtl/pkg/kd_proc_pkg.sv \
                            dv/unit/proc/kd_proc_asm_pkg.sv dv/unit/proc/kd_proc_tb_tapdev.sv \
@@ -125,8 +135,8 @@ gls-units:
 	@mkdir -p $(GLS_DIR)
 	@status=0; \
 	$(foreach u,$(GLS_UNITS), \
-	  net=$(GLS_PNR_RES)/$(u)/base/1_2_yosys.v; \
-	  if [ ! -f $$net ]; then echo "FAIL gls_$(u): no netlist, run make pnr PNR_RUNS=$(u)"; status=1; \
+	  net=$(GLS_PNR_RES)/$(or $(GLS_RUN_$(u)),$(u))/base/1_2_yosys.v; \
+	  if [ ! -f $$net ]; then echo "FAIL gls_$(u): no netlist, run make pnr PNR_RUNS=$(or $(GLS_RUN_$(u)),$(u))"; status=1; \
 	  elif ! $(VERILATOR) $(GLS_VFLAGS) $(GLS_OPT_$(u)) --top-module $(GLS_BENCH_$(u)) \
 	       -Mdir $(GLS_DIR)/$(u) $(GLS_FILES_$(u)) $$net $(GLS_MACROS) $(GLS_VCELLS) \
 	       > $(GLS_DIR)/$(u)_build.log 2>&1; then \
