@@ -128,9 +128,9 @@ lbist-detect: $(FAR_LBIST_BIN)
 lbist-unknown: $(FAR_LBIST_BIN)
 	@$(call far_lbist_runs,lbist_unknown,)
 
-# The model on the worked example and every case on one seed, about 15 s
+# The model on the worked example and every case on one seed, about 8 s
 # of simulation after the build. +quick=1 in FAR_LBIST_ARGS shortens each
-# case further for local runs.
+# case further for local runs and leaves out the longest segments.
 lbist-ci: $(FAR_LBIST_REF) $(FAR_LBIST_BIN)
 	@$(call far_case,$(FAR_LBIST_REF) +seed=1 +verilator+seed+1,lbist_ref,lbist-ref,far-lbist-ref)
 	@$(MAKE) --no-print-directory test-ep-lbist FAR_SEEDS=3

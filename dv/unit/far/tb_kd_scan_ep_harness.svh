@@ -1,8 +1,8 @@
 // =============================================================================
 // tb_kd_scan_ep_harness.svh : endpoint bench harness, reference and packets
 // =============================================================================
-// Included in tb_kd_scan_ep and tb_kd_scan_ep_comp after EP_ID, WATCHDOG and
-// BENCH.
+// Included in tb_kd_scan_ep, tb_kd_scan_ep_comp and tb_kd_scan_ep_lbist after
+// EP_ID, WATCHDOG and BENCH.
 
   // ===========================================================================
   // Clock, reset, DUT
@@ -906,19 +906,43 @@
   // ===========================================================================
   int tag_next = 32'h100;
 
-  task automatic wait_idle();
-    while (in_q.size() != 0 || in_valid) begin
-      @(posedge clk);
+  // Harness wait bound
+  // A harness wait longer than WAIT_LIMIT cycles ends the run with the name
+  // of the task, well before the bench watchdog. The longest legal wait of
+  // the endpoint benches is printed at the end of every run.
+  localparam int unsigned WAIT_LIMIT = 1_000_000;
+
+  int unsigned wait_longest = 0;
+  string       wait_longest_in = "none";
+
+  task automatic wait_step(string name, int unsigned since);
+    @(posedge clk);
+    if (cycle - since > wait_longest) begin
+      wait_longest    = cycle - since;
+      wait_longest_in = name;
     end
+    if (cycle - since > WAIT_LIMIT) begin
+      $display("FAIL %s %s seed %0d: %s waited more than %0d cycles, from cycle %0d to %0d",
+               BENCH, test_name, seed, name, WAIT_LIMIT, since, cycle);
+      $display("  queued %0d valid %0d ready %0d answers due %0d ring queued %0d passing %0d",
+               in_q.size(), in_valid, in_ready, ans_words.size(), ring_q.size(), pass_q.size());
+      $fatal(1, name);
+    end
+  endtask
+
+  task automatic wait_idle();
+    int unsigned since;
+    since = cycle;
+    while (in_q.size() != 0 || in_valid) wait_step("wait_idle", since);
     repeat (60) @(posedge clk);
   endtask
 
   // Send a READ and wait for every expected answer
   task automatic sync_read();
+    int unsigned since;
     send_read(tag_next++);
-    while (ans_words.size() != 0) begin
-      @(posedge clk);
-    end
+    since = cycle;
+    while (ans_words.size() != 0) wait_step("sync_read", since);
     repeat (4) @(posedge clk);
   endtask
 
@@ -980,8 +1004,10 @@
   endtask
 
   task automatic finish_test();
+    int unsigned since;
     sync_read();
-    while (ring_q.size() != 0 || pass_q.size() != 0) @(posedge clk);
+    since = cycle;
+    while (ring_q.size() != 0 || pass_q.size() != 0) wait_step("finish_test", since);
     repeat (20) @(posedge clk);
 
     errors += u_core.errors;
@@ -990,6 +1016,8 @@
     if (sout_q.size() != 0) fail("unload checks left over");
     $display("answers %0d merged %0d captures %0d shifts %0d checked %0d unloads %0d", answers,
              skipped, u_core.seq_count, u_core.shift_count, sin_checked, sout_checked);
+    $display("WAIT longest harness wait %0d cycles in %s, limit %0d", wait_longest,
+             wait_longest_in, WAIT_LIMIT);
     if (errors == 0 && answers > 0) begin
       $display("PASS %s %s seed %0d", BENCH, test_name, seed);
     end else begin

@@ -919,6 +919,63 @@ module tb_kd_scan_ep_lbist;
     sig_runs++;
   endtask
 
+  // One pattern on two chains of the largest L, with compare and a READ
+  // held from the start. The answer and its cycle are checked against the
+  // segment sequence as well as against the model.
+  task automatic sig_long_chains();
+    localparam int L = 65535;
+    localparam int P = 1;
+    localparam int C = 1;
+    lb_result_c want;
+    bit [31:0]  seed_word;
+    int         n_hdr;
+    int         shifts;
+    longint     t0;
+    longint     k;
+    longint     e;
+    setup(2, L, 1'b0, 0, 0);
+    seed_word = rand_seed();
+    seg_x_en  = 1'b0;
+    want      = predict(seed_word, P, '0, 0, 0);
+    lb_regs(seed_word, P, want.signature, '0);
+    full_rate();
+    shifts = u_core.shift_count;
+    n_hdr  = hdr_cycles.size();
+    lb_go_at(1'b1, 1'b1, t0, k);
+    if (!lb_active) fail("start of two chains of 65535 refused in the reference");
+    send_read(tag_next++);
+    e = P * (L + C + 1) + L + 5;
+    if (lb_end_cycle(cur_seg) != e) begin
+      fail($sformatf("reference: end cycle %0d, want %0d", lb_end_cycle(cur_seg), e));
+    end
+    lb_end();
+    wait_hdr(n_hdr);
+    wait_answers();
+
+    // End cycle and answer words
+    if (mon_t0 != t0) fail($sformatf("L %0d: cycle 0 at %0d, planned %0d", L, mon_t0, t0));
+    if (hdr_cycles[n_hdr] != t0 + e + (ans_cal - lin_cal)) begin
+      fail($sformatf("L %0d: held READ answered in cycle %0d of the segment, want the end %0d plus %0d",
+                     L, hdr_cycles[n_hdr] - t0, e, ans_cal - lin_cal));
+    end
+    if (last_answer[RESP_TAG] != 32'(tag_next - 1)) begin
+      fail($sformatf("L %0d: answer tag %h, want the held READ %h", L, last_answer[RESP_TAG],
+                     tag_next - 1));
+    end
+    expect_status("two chains of 65535", 7'b100_0101);
+    if (last_answer[RESP_LB_PATTERNS] != P || last_answer[RESP_LB_MISR] != want.signature) begin
+      fail($sformatf("L %0d: LB_PATTERNS %0d LB_MISR %h, want %0d and %h", L,
+                     last_answer[RESP_LB_PATTERNS], last_answer[RESP_LB_MISR], P, want.signature));
+    end
+    if (u_core.shift_count != shifts + (P + 1) * L) begin
+      fail($sformatf("L %0d: %0d shifts reached the core, want %0d", L,
+                     u_core.shift_count - shifts, (P + 1) * L));
+    end
+    normal_rate();
+    sig_runs++;
+    sig_segments++;
+  endtask
+
   task automatic test_sig(int quick);
     int e_list [7] = '{1, 2, 31, 32, 33, 63, 64};
     int l_list [6] = '{1, 2, 31, 32, 33, 1000};
@@ -942,9 +999,11 @@ module tb_kd_scan_ep_lbist;
       end
     end
 
-    // Longest capture sequence, and the largest P on one-bit chains
+    // Longest capture sequence, the largest P on one-bit chains and the
+    // largest L on two chains
     sig_run(33, 31, 3, 2, 1'b1, 3);
     if (!quick) sig_run(64, 1, 65535, 1, 1'b0, $urandom_range(3));
+    if (!quick) sig_long_chains();
     $display("SIG %0d tests in %0d segments equal the model bit for bit, split and whole",
              sig_runs, sig_segments);
   endtask
