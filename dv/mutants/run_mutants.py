@@ -275,7 +275,7 @@ def main(argv):
     args = argv[1:]
     if args and args[0] == "--ci":
         # CI runs each unit's first two control rows and first two data rows,
-        # 32 in all and half in control logic, and the extra rows above
+        # 36 in all and half in control logic, and the extra rows above
         per_class = int(os.environ.get("MUTANT_CI_PER_CLASS", "2"))
         seen = {}
         picked = []
