@@ -23,8 +23,8 @@ SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
 # Suites run by `make test` and `make coverage`, one PASS or FAIL line per case,
 # longest first so that four side by side end close together
 TEST_SUITES ?= test-mem+perf-march test-ict-top test-top-ctl ict-ci test-mbist test-scan+perf-net \
-               test-proc ctl-test test-ra test-lock test-hub test-far+comp-ci test-fuse openocd \
-               comp-tables
+               test-proc ctl-test test-ra test-lock test-hub test-far+comp-ci+lbist-ci test-fuse openocd \
+               comp-tables+lbist-example
 
 .PHONY: all lint elab test coverage cov-report ci mutants mutants-ci formal synth clean
 all: lint elab test
@@ -151,7 +151,7 @@ include formal/equiv_mbist.mk
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py
 
-# Two control and two data rows of every unit's share, 32 in all, and the
+# Two control and two data rows of every unit's share, 36 in all, and the
 # four rows of the compressed-mode generator and compactor
 mutants-ci:
 	@$(PYTHON) dv/mutants/run_mutants.py --ci

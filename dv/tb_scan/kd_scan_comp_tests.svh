@@ -276,7 +276,7 @@
 
   function automatic logic [NUM_EPS-1:0] failing_eps();
     logic [NUM_EPS-1:0] f = '0;
-    for (int e = 0; e < NUM_EPS; e++) f[e] = refs[e].chain_fail != 0;
+    for (int e = 0; e < NUM_EPS; e++) f[e] = refs[e].any_fail();
     return f;
   endfunction
 
@@ -356,6 +356,12 @@
     // counter kept
     p_read(DEST_BROADCAST, 0);
     p_mode(DEST_BROADCAST, 0, 1'b1, ci, warm);
+
+    // The broadcast answers leave before the next READ, which would replace
+    // a snapshot still waiting for the ring, and the bench empties the
+    // response FIFO, which the six waits would overflow
+    void'(a_waiti(2000));
+    p_drain();
     p_nsync(ma);
     p_shift_comp(DEST_BROADCAST, 0, 1, 1, 1, 1, 1, 0, 90, 0, 0);
     p_shift_comp(DEST_BROADCAST, 0, 1, 1, 0, 1, 0, 0, 100, 0, 0);

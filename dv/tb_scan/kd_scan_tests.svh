@@ -8,6 +8,7 @@
   localparam logic [15:0] MAIN_HALT   = 16'h00A1;
   localparam int unsigned SYNC_WAIT   = 200_000;
   localparam logic [1:0]  AXI_SLVERR  = 2'b10;
+  localparam int unsigned DRAIN_PIN   = 1;
 
   // ===========================================================================
   // Boot
@@ -145,7 +146,7 @@
         SOP_SHIFT:   good[e].do_shift(op.mask, op.s, op.e, op.m, op.cap, op.length, op.payload,
                                       op.flags);
         SOP_CAPTURE: good[e].do_capture(op.mask);
-        default: ;
+        default:     if (op.waits) good[e].do_read(op.mask, op.tag, 1'b1);
       endcase
     end
   endfunction
@@ -216,11 +217,13 @@
   endfunction
 
   // A SHIFT whose expected values are the defect-free response of the lowest
-  // addressed endpoint; length_delta makes a deliberate format error
+  // addressed endpoint, or of endpoint rep_ep; length_delta makes a
+  // deliberate format error, and s_force sets stimulus bits in every slice
   function automatic void p_shift(input dest_mode_e dm, input int unsigned id, input bit s,
                                   input bit e, input bit m, input bit cap,
                                   input int unsigned mask_pct, input int length_delta = 0,
-                                  input bit fetched = 1);
+                                  input bit fetched = 1, input int rep_ep = -1,
+                                  input slice_t s_force = '0);
     scan_op      op = new();
     pkt_spec_t   sp = mkspec(dm, id, PSEL_SHIFT, s, e, m, cap);
     int unsigned rep;
@@ -243,6 +246,7 @@
     op.cap  = cap;
     rep     = 0;
     for (int i = NUM_EPS - 1; i >= 0; i--) if (op.mask[i]) rep = i;
+    if (rep_ep >= 0) rep = rep_ep;
     chains = good[rep].chains;
     len    = good[rep].len;
     cm     = chain_mask(chains);
@@ -250,7 +254,7 @@
     sl_e   = new[len];
     sl_m   = new[len];
     for (int unsigned k = 0; k < len; k++) begin
-      sl_s[k] = {$urandom, $urandom} & cm;
+      sl_s[k] = ({$urandom, $urandom} | s_force) & cm;
       sl_e[k] = good[rep].st[k] & cm;
       sl_m[k] = '0;
       for (int c = 0; c < MAX_CHAINS; c++) sl_m[k][c] = ($urandom % 100) < mask_pct;
@@ -292,12 +296,14 @@
     op.mask   = mask;
     op.length = 1;
     op.tag    = tag_next;
+    op.waits  = 1'b1;
     op.payload.push_back({16'h0, tag_next[15:0]});
     tag_next++;
     void'(a_li32(4, mask));
     void'(a_li32(5, SYNC_WAIT));
     void'(a_nsync(4, 5));
     ops.push_back(op);
+    apply_good(op);
   endfunction
 
   // ===========================================================================
@@ -312,9 +318,38 @@
     apb_wr(ra(BLOCK_PROC, PROC_CTRL), (32'(pc) << CTRL_PC_LSB) | 32'h1);
   endtask
 
+  // Answers read out of the response FIFO during a run, compared first
+  word_t rsp_buf [$];
+
+  // The response FIFO holds 42 answers, fewer than some programs ask for.
+  // Such a program raises the drain sync output and waits for the bench's
+  // answer on the sync input, and the bench moves the stored answers into
+  // rsp_buf meanwhile.
+  function automatic void p_drain();
+    void'(a_li32(7, SYNC_WAIT));
+    void'(a_synco(4'(1) << DRAIN_PIN, 4'(1) << DRAIN_PIN));
+    void'(a_syncw(DRAIN_PIN, 1'b1, 7));
+    void'(a_synco(4'(1) << DRAIN_PIN, 4'h0));
+    void'(a_syncw(DRAIN_PIN, 1'b0, 7));
+  endfunction
+
   task automatic wait_stop(output logic [31:0] status);
+    logic [31:0] level;
+    logic [31:0] w;
     do begin
       wait_cycles(64);
+      if (sync_out[DRAIN_PIN] && !sync_in[DRAIN_PIN]) begin
+        apb_rd(ra(BLOCK_NET, NET_RSP_LEVEL), level);
+        repeat (level[9:0]) begin
+          apb_rd(ra(BLOCK_NET, NET_RSP_DATA), w);
+          rsp_buf.push_back(w);
+        end
+        @(negedge clk);
+        sync_in[DRAIN_PIN] = 1'b1;
+      end else if (!sync_out[DRAIN_PIN] && sync_in[DRAIN_PIN]) begin
+        @(negedge clk);
+        sync_in[DRAIN_PIN] = 1'b0;
+      end
       apb_rd(ra(BLOCK_PROC, PROC_STATUS), status);
     end while (status[2:0] == PROC_RUNNING);
   endtask
@@ -366,7 +401,7 @@
             SOP_SHIFT:   refs[e].do_shift(ops[i].mask, ops[i].s, ops[i].e, ops[i].m, ops[i].cap,
                                           ops[i].length, ops[i].payload, ops[i].flags);
             SOP_CAPTURE: refs[e].do_capture(ops[i].mask);
-            default:     refs[e].do_read(ops[i].mask, ops[i].tag);
+            default:     refs[e].do_read(ops[i].mask, ops[i].tag, ops[i].waits);
           endcase
         end else if (i == abort_idx) begin
           refs[e].do_abort(ops[i].mask);
@@ -419,13 +454,41 @@
   endfunction
 
   // Drains the response FIFO and compares every answer with the reference
+  function automatic void check_answer(input word_t words [$], inout int unsigned packets);
+    resp_hdr_t   h;
+    resp_t       exp_r;
+    int unsigned ep;
+    h = resp_hdr_t'(words[0]);
+    check(h.ptype == PKT_RESP && h.length == RESP_WORDS,
+          $sformatf("response header 0x%08h", words[0]));
+    ep = h.ep_id;
+    packets++;
+    if (refs[ep].answers.size() == 0) begin
+      check(1'b0, $sformatf("unexpected answer from endpoint %0d", ep));
+      return;
+    end
+    exp_r = refs[ep].answers[0];
+    refs[ep].answers.delete(0);
+    for (int i = 0; i < RESP_WORDS; i++) begin
+      check_eq(words[i + 1], exp_r[i], $sformatf("endpoint %0d answer %s", ep, resp_name(i)));
+    end
+  endfunction
+
   task automatic drain_responses(output int unsigned packets);
     logic [31:0] level;
     logic [31:0] w;
     resp_hdr_t   h;
     resp_t       exp_r;
     int unsigned ep;
+    word_t       words [$];
     packets = 0;
+    while (rsp_buf.size() >= RESP_WORDS + 1) begin
+      words = rsp_buf[0:RESP_WORDS];
+      repeat (RESP_WORDS + 1) void'(rsp_buf.pop_front());
+      check_answer(words, packets);
+    end
+    check_eq(rsp_buf.size(), 0, "answer words read during the run");
+    rsp_buf.delete();
     apb_rd(ra(BLOCK_NET, NET_RSP_LEVEL), level);
     check(level[9:0] % (RESP_WORDS + 1) == 0,
           $sformatf("RSP_LEVEL %0d is not whole packets", level[9:0]));
@@ -469,7 +532,7 @@
     fails = '0;
     for (int e = 0; e < NUM_EPS; e++) begin
       refs[e].do_read(mask, v + 1);
-      if (mask[e] && refs[e].chain_fail != 0) fails[e] = 1'b1;
+      if (mask[e] && refs[e].any_fail()) fails[e] = 1'b1;
     end
     apb_wr(ra(BLOCK_PROC, PROC_GPR0 + 8'd24), mask);
     apb_wr(ra(BLOCK_PROC, PROC_GPR0 + 8'd28), SYNC_WAIT);
@@ -911,7 +974,7 @@
     fails = '0;
     for (int e = 0; e < NUM_EPS; e++) begin
       refs[e].do_read('1, v + 1);
-      if (refs[e].chain_fail != 0) fails[e] = 1'b1;
+      if (refs[e].any_fail()) fails[e] = 1'b1;
     end
     check(fails != 0 && fails != '1, $sformatf("some endpoints fail, not all: 0x%08h", fails));
     apb_wr(ra(BLOCK_PROC, PROC_GPR0 + 8'd24), 32'hFFFF_FFFF);
@@ -971,7 +1034,7 @@
     check_links(ops.size(), -1);
     apply_ops(ops.size(), -1);
     fails = '0;
-    for (int e = 0; e < 16; e++) if (refs[e].chain_fail != 0) fails[e] = 1'b1;
+    for (int e = 0; e < 16; e++) if (refs[e].any_fail()) fails[e] = 1'b1;
     check(fails != 0, "defects make the last pattern fail");
     apb_rd(ra(BLOCK_PROC, PROC_FLAGS), v);
     check_eq(v[0], fails != 0, "NSYNC flag after the last descriptor");
@@ -1086,6 +1149,7 @@
       "long":  watchdog_limit = 3_000_000;
       "comp_sizes": watchdog_limit = 1_500_000;
       "perf":  watchdog_limit = 400_000;
+      "perf_lbist": watchdog_limit = 1_500_000;
       default: watchdog_limit = 600_000;
     endcase
     $display("INFO test %s seed %0d watchdog %0d cycles", test_name, seed, watchdog_limit);
@@ -1115,6 +1179,15 @@
       "comp_encode": t_comp_encode();
       "perf_comp":   t_perf_comp(12);
       "perf_comp_short": t_perf_comp(3);
+      "lbist_bcast": t_lbist_bcast();
+      "lbist_subset": t_lbist_subset();
+      "lbist_stop":  t_lbist_stop();
+      "lbist_lock":  t_lbist_lock();
+      "lbist_reset": t_lbist_reset();
+      "lbist_continue": t_lbist_continue();
+      "lbist_field": t_lbist_field();
+      "perf_lbist":  t_perf_lbist(1000, 100);
+      "perf_lbist_short": t_perf_lbist(100, 10);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

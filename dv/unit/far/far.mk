@@ -9,10 +9,7 @@ FAR_VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(J
 FAR_PKG     := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv
 FAR_COMMON  := rtl/common/kd_sync.sv rtl/common/kd_rst_sync.sv rtl/common/kd_fifo.sv \
                rtl/common/kd_skid.sv rtl/common/kd_link_rx.sv
-FAR_EP_RTL  := rtl/ep/kd_scan_ep_bitbuf.sv rtl/ep/kd_scan_ep_parse.sv rtl/ep/kd_scan_ep_seq.sv \
-               rtl/ep/kd_scan_ep_decomp.sv rtl/ep/kd_scan_ep_compact.sv \
-               rtl/ep/kd_scan_ep_cmp.sv rtl/ep/kd_scan_ep_log.sv rtl/ep/kd_scan_ep_ring.sv \
-               rtl/ep/kd_scan_ep.sv
+FAR_EP_RTL  := $(filter rtl/ep/%,$(shell cat rtl/kd_scan_ep.f))
 FAR_RT_RTL  := rtl/net/kd_net_router.sv
 FAR_TB_PKG  := dv/unit/far/tb_far_pkg.sv
 FAR_EP_TB   := dv/unit/far/tb_far_pkg.sv dv/ref/kd_comp_ref_pkg.sv dv/unit/far/tb_far_core.sv
@@ -24,6 +21,13 @@ FAR_EP_BIN     := $(FAR_BUILD)/ep/Vtb_kd_scan_ep
 FAR_COMP_BIN   := $(FAR_BUILD)/ep_comp/Vtb_kd_scan_ep_comp
 FAR_COMP_TESTS ?= comp_config comp_payload comp_gen comp_logs comp_detect comp_unknown \
                   comp_abort comp_uncomp comp_mix
+
+FAR_LBIST_BIN   := $(FAR_BUILD)/ep_lbist/Vtb_kd_scan_ep_lbist
+FAR_LBIST_REF   := $(FAR_BUILD)/lbist_ref/Vtb_kd_lbist_ref
+FAR_LBIST_PKG   := dv/ref/kd_lbist_ref_pkg.sv
+FAR_LBIST_ARGS  ?=
+FAR_LBIST_TESTS ?= lbist_config lbist_sig lbist_busy lbist_read lbist_stop lbist_lock \
+                   lbist_reset lbist_logs lbist_detect lbist_unknown
 
 # Second build of the endpoint bench with a narrow fail count, so that the
 # count can saturate
@@ -41,6 +45,7 @@ far_ep_build = $(VERILATOR) $(FAR_VFLAGS) -Idv/unit/far $(3) --Mdir $(FAR_BUILD)
 	  > $(FAR_BUILD)/build_$(1).log 2>&1 || { tail -30 $(FAR_BUILD)/build_$(1).log; exit 1; }
 
 .PHONY: test-far test-router test-ep test-ep-sat test-ep-comp
+.PHONY: test-ep-lbist lbist-ref lbist-sig lbist-detect lbist-unknown lbist-ci
 
 test-far: test-router test-ep test-ep-sat test-ep-comp
 
@@ -74,19 +79,65 @@ $(FAR_ROUTER_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_RT_RTL) $(FAR_TB_PKG) dv/unit/
 	  > $(FAR_BUILD)/build_router.log 2>&1 || { tail -30 $(FAR_BUILD)/build_router.log; exit 1; }
 
 $(FAR_EP_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_EP_RTL) $(FAR_EP_TB) dv/unit/far/tb_kd_scan_ep.sv \
-               $(call kd_cov_src,kd_cov_ep.sv) $(FAR_EP_INC)
+               $(call kd_cov_src,kd_cov_ep.sv kd_cov_ep_lbist.sv) $(FAR_EP_INC)
 	@mkdir -p $(FAR_BUILD)
 	$(call far_ep_build,ep,tb_kd_scan_ep)
 
 # The saturation case runs a few thousand cycles, so its own build of the
 # bench is compiled without optimization
 $(FAR_SAT_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_EP_RTL) $(FAR_EP_TB) dv/unit/far/tb_kd_scan_ep.sv \
-                $(call kd_cov_src,kd_cov_ep.sv) $(FAR_EP_INC)
+                $(call kd_cov_src,kd_cov_ep.sv kd_cov_ep_lbist.sv) $(FAR_EP_INC)
 	@mkdir -p $(FAR_BUILD)
 	$(call far_ep_build,ep_sat,tb_kd_scan_ep,+define+KD_FAIL_COUNT_W=$(FAR_SAT_W) \
 	  -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
 
 $(FAR_COMP_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_EP_RTL) $(FAR_EP_TB) dv/unit/far/tb_kd_scan_ep_comp.sv \
-                 $(call kd_cov_src,kd_cov_ep.sv kd_cov_ep_unknown.sv) $(FAR_EP_INC)
+                 $(call kd_cov_src,kd_cov_ep.sv kd_cov_ep_lbist.sv kd_cov_ep_unknown.sv) $(FAR_EP_INC)
 	@mkdir -p $(FAR_BUILD)
 	$(call far_ep_build,ep_comp,tb_kd_scan_ep_comp)
+
+# -----------------------------------------------------------------------------
+# Logic BIST
+# -----------------------------------------------------------------------------
+# The reference model alone on the worked example
+lbist-ref: $(FAR_LBIST_REF)
+	@$(call far_case,$(FAR_LBIST_REF) +seed=1 +verilator+seed+1,lbist_ref,lbist-ref,far-lbist-ref)
+
+$(FAR_LBIST_REF): dv/ref/kd_comp_ref_pkg.sv $(FAR_LBIST_PKG) dv/unit/far/tb_kd_lbist_ref.sv
+	@mkdir -p $(FAR_BUILD)
+	$(VERILATOR) $(FAR_VFLAGS) --Mdir $(FAR_BUILD)/lbist_ref --top-module tb_kd_lbist_ref $^ \
+	  > $(FAR_BUILD)/build_lbist_ref.log 2>&1 || { tail -30 $(FAR_BUILD)/build_lbist_ref.log; exit 1; }
+	@touch $@
+
+# Every case on every seed, then the three targets and a seeded subset
+far_lbist_runs = for s in $(FAR_SEEDS); do for t in $(1); do \
+	  $(call far_case,$(FAR_LBIST_BIN) +seed=$$s +test=$$t $(2) +verilator+seed+$$s, \
+	    $${t}_$$s,$$t seed=$$s,far-ep-$$t-$$s); \
+	  grep -hE "^(SIG|DETECT|UNKNOWN|LATENCY) " $(FAR_BUILD)/$${t}_$$s.log; \
+	done; done
+
+test-ep-lbist: $(FAR_LBIST_BIN)
+	@$(call far_lbist_runs,$(FAR_LBIST_TESTS),$(FAR_LBIST_ARGS))
+
+lbist-sig: $(FAR_LBIST_BIN)
+	@$(call far_lbist_runs,lbist_sig,)
+
+lbist-detect: $(FAR_LBIST_BIN)
+	@$(call far_lbist_runs,lbist_detect,+faults=1000)
+
+lbist-unknown: $(FAR_LBIST_BIN)
+	@$(call far_lbist_runs,lbist_unknown,)
+
+# The model on the worked example and every case on one seed, about 8 s
+# of simulation after the build. +quick=1 in FAR_LBIST_ARGS shortens each
+# case further for local runs and leaves out the longest segments.
+lbist-ci: $(FAR_LBIST_REF) $(FAR_LBIST_BIN)
+	@$(call far_case,$(FAR_LBIST_REF) +seed=1 +verilator+seed+1,lbist_ref,lbist-ref,far-lbist-ref)
+	@$(MAKE) --no-print-directory test-ep-lbist FAR_SEEDS=3
+
+$(FAR_LBIST_BIN): $(FAR_PKG) $(FAR_COMMON) $(FAR_EP_RTL) $(FAR_EP_TB) $(FAR_LBIST_PKG) \
+                  dv/unit/far/tb_kd_scan_ep_lbist.sv $(call kd_cov_src,kd_cov_ep.sv kd_cov_ep_lbist.sv) \
+                  $(FAR_EP_INC)
+	@mkdir -p $(FAR_BUILD)
+	$(call far_ep_build,ep_lbist,tb_kd_scan_ep_lbist)
+	@touch $@

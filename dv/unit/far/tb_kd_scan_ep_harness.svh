@@ -1,8 +1,8 @@
 // =============================================================================
 // tb_kd_scan_ep_harness.svh : endpoint bench harness, reference and packets
 // =============================================================================
-// Included in tb_kd_scan_ep and tb_kd_scan_ep_comp after EP_ID, WATCHDOG and
-// BENCH.
+// Included in tb_kd_scan_ep, tb_kd_scan_ep_comp and tb_kd_scan_ep_lbist after
+// EP_ID, WATCHDOG and BENCH.
 
   // ===========================================================================
   // Clock, reset, DUT
@@ -101,6 +101,7 @@
   flit_t       in_q [$];
   int          in_gap_pct = 0;
   int unsigned in_xfers = 0;
+  int unsigned in_pops = 0;
   int unsigned in_stop_at = '1;
 
   always @(posedge clk) begin
@@ -115,6 +116,7 @@
             (in_xfers < in_stop_at)) begin
           in_valid <= 1'b1;
           in_flit  <= in_q.pop_front();
+          in_pops++;
         end else begin
           in_valid <= 1'b0;
         end
@@ -364,6 +366,19 @@
   bit           r_abort = 1'b0;
   bit           r_locked = 1'b0;
 
+  // Logic BIST log bit and answer words
+  bit           r_lb_fail = 1'b0;
+  bit [6:0]     r_lb_status = '0;
+  bit [31:0]    r_lb_patterns = 0;
+  bit [31:0]    r_lb_misr = 0;
+
+  // A bench that defines FAR_LBIST models logic BIST segments: its
+  // lb_on_pair and lb_on_read see every CONFIG pair and READ first, in
+  // stream order, and return 1 for those they have handled
+
+  // Transfer index of the data word of the pair being modelled
+  int unsigned  cfg_data_flit = 0;
+
   // Result of the newest compressed compare in the reference
   comp_out_t    last_fails;
   int           last_first_k;
@@ -412,6 +427,8 @@
     r_fail_count  = 0;
     r_fmt         = 1'b0;
     r_abort       = 1'b0;
+    r_lb_fail     = 1'b0;
+    r_lb_status[5:0] = '0;
     epoch++;
   endfunction
 
@@ -426,6 +443,9 @@
     r_w     = 0;
     r_known = 1'b0;
     r_patterns = 0;
+    r_lb_status   = '0;
+    r_lb_patterns = 0;
+    r_lb_misr     = 0;
     ref_clear_logs();
   endfunction
 
@@ -437,8 +457,15 @@
     return (r_e * r_l + 31) / 32;
   endfunction
 
+  // Exactly one of start, continue and stop; compare only with start or
+  // continue
+  function automatic bit ref_lb_ctrl_legal(bit [31:0] data);
+    return (data[31:4] == 0) && ($countones(data[3:0] & 4'b1011) == 1) &&
+           !(data[2] && data[3]);
+  endfunction
+
   // CONFIG pair legality and effect, from the register table
-  function automatic void ref_config(bit [31:0] idx, bit [31:0] data);
+  function automatic bit ref_pair_legal(bit [31:0] idx, bit [31:0] data);
     bit legal;
     legal = 1'b0;
     case (idx)
@@ -448,9 +475,20 @@
       32'h3: legal = (data <= 255);
       32'h4: legal = (data <= 3);
       32'h5: legal = comp_config_legal(data);
+      32'h6, 32'h8, 32'h9, 32'hA: legal = 1'b1;
+      32'h7: legal = (data <= 65535);
+      32'hB: legal = ref_lb_ctrl_legal(data);
       default: legal = 1'b0;
     endcase
-    if (!legal) begin
+    return legal;
+  endfunction
+
+  // Logic BIST registers are left to a bench that defines FAR_LBIST
+  function automatic void ref_config(bit [31:0] idx, bit [31:0] data);
+`ifdef FAR_LBIST
+    if (lb_on_pair(idx, data)) return;
+`endif
+    if (!ref_pair_legal(idx, data)) begin
       r_fmt = 1'b1;
       return;
     end
@@ -466,6 +504,7 @@
         if (data[0]) ref_clear_logs();
         if (data[1]) r_patterns = 0;
       end
+      32'h6, 32'h7, 32'h8, 32'h9, 32'hA, 32'hB: ;
       default: begin
         if (data[0] != r_mode) ref_clear_logs();
         r_mode = data[0];
@@ -478,13 +517,16 @@
   function automatic void ref_snapshot(bit [31:0] tag);
     words_t w;
     w[RESP_TAG]        = tag;
-    w[RESP_STATUS]     = {28'd0, r_mode, r_abort, r_fmt, (r_fail_bits != '0)};
+    w[RESP_STATUS]     = {28'd0, r_mode, r_abort, r_fmt, (r_fail_bits != '0) || r_lb_fail};
     w[RESP_PATTERNS]   = r_patterns;
     w[RESP_FIRST_PAT]  = r_first_v ? r_first_pat : 0;
     w[RESP_FIRST_LOC]  = r_first_v ? {1'b1, 9'd0, 6'(r_first_chain), 16'(r_first_slice)} : 0;
     w[RESP_FAIL_COUNT] = r_fail_count;
     w[RESP_CHAIN_LO]   = r_fail_bits[31:0];
     w[RESP_CHAIN_HI]   = r_fail_bits[63:32];
+    w[RESP_LB_STATUS]   = 32'(r_lb_status);
+    w[RESP_LB_PATTERNS] = r_lb_patterns;
+    w[RESP_LB_MISR]     = r_lb_misr;
     ans_words.push_back(w);
     ans_epoch.push_back(epoch);
   endfunction
@@ -652,6 +694,7 @@
       in_q.push_back(mk_flit(pairs[i], i == pairs.size() - 1));
     end
     for (int i = 0; i + 1 < pairs.size(); i += 2) begin
+      cfg_data_flit = in_pops + in_q.size() - pairs.size() + i + 1;
       ref_config(pairs[i], pairs[i+1]);
     end
   endtask
@@ -674,6 +717,9 @@
   task automatic send_read(bit [31:0] tag);
     push_hdr(other_hdr(PKT_READ, 1), dest_mask, 1'b0);
     in_q.push_back(mk_flit(tag, 1'b1));
+`ifdef FAR_LBIST
+    if (lb_on_read(tag)) return;
+`endif
     ref_snapshot(tag);
   endtask
 
@@ -860,19 +906,43 @@
   // ===========================================================================
   int tag_next = 32'h100;
 
-  task automatic wait_idle();
-    while (in_q.size() != 0 || in_valid) begin
-      @(posedge clk);
+  // Harness wait bound
+  // A harness wait longer than WAIT_LIMIT cycles ends the run with the name
+  // of the task, well before the bench watchdog. The longest legal wait of
+  // the endpoint benches is printed at the end of every run.
+  localparam int unsigned WAIT_LIMIT = 1_000_000;
+
+  int unsigned wait_longest = 0;
+  string       wait_longest_in = "none";
+
+  task automatic wait_step(string name, int unsigned since);
+    @(posedge clk);
+    if (cycle - since > wait_longest) begin
+      wait_longest    = cycle - since;
+      wait_longest_in = name;
     end
+    if (cycle - since > WAIT_LIMIT) begin
+      $display("FAIL %s %s seed %0d: %s waited more than %0d cycles, from cycle %0d to %0d",
+               BENCH, test_name, seed, name, WAIT_LIMIT, since, cycle);
+      $display("  queued %0d valid %0d ready %0d answers due %0d ring queued %0d passing %0d",
+               in_q.size(), in_valid, in_ready, ans_words.size(), ring_q.size(), pass_q.size());
+      $fatal(1, name);
+    end
+  endtask
+
+  task automatic wait_idle();
+    int unsigned since;
+    since = cycle;
+    while (in_q.size() != 0 || in_valid) wait_step("wait_idle", since);
     repeat (60) @(posedge clk);
   endtask
 
   // Send a READ and wait for every expected answer
   task automatic sync_read();
+    int unsigned since;
     send_read(tag_next++);
-    while (ans_words.size() != 0) begin
-      @(posedge clk);
-    end
+    since = cycle;
+    while (ans_words.size() != 0) wait_step("sync_read", since);
     repeat (4) @(posedge clk);
   endtask
 
@@ -934,8 +1004,10 @@
   endtask
 
   task automatic finish_test();
+    int unsigned since;
     sync_read();
-    while (ring_q.size() != 0 || pass_q.size() != 0) @(posedge clk);
+    since = cycle;
+    while (ring_q.size() != 0 || pass_q.size() != 0) wait_step("finish_test", since);
     repeat (20) @(posedge clk);
 
     errors += u_core.errors;
@@ -944,6 +1016,8 @@
     if (sout_q.size() != 0) fail("unload checks left over");
     $display("answers %0d merged %0d captures %0d shifts %0d checked %0d unloads %0d", answers,
              skipped, u_core.seq_count, u_core.shift_count, sin_checked, sout_checked);
+    $display("WAIT longest harness wait %0d cycles in %s, limit %0d", wait_longest,
+             wait_longest_in, WAIT_LIMIT);
     if (errors == 0 && answers > 0) begin
       $display("PASS %s %s seed %0d", BENCH, test_name, seed);
     end else begin
