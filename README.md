@@ -58,13 +58,13 @@ d2d lanes <------------------------->| interconnect engine, A2, 528 lanes, remap
 
 Every unit is in RTL and wired into `kd_top`. No output is held inactive.
 
-This is release 1.0. Its RTL is that of the revision "Run every case of
-the far benches through one make function..." (c5026a5), and later
-revisions of the release change only this README and the light build of
-the far and hub benches for mutant runs. Every run of `make pnr`
-passes on that RTL, and every figure under Measured results was measured on
-it unless its row says otherwise. The release's main figures are given in
-the following table with the make targets that measured them.
+Release 1.0 is the revision tagged `release-1.0`. Its RTL is that of the
+revision "Run every case of the far benches through one make function..."
+(c5026a5), called the release RTL below, and the later revisions of the
+release changed only this README and the light build of the far and hub
+benches for mutant runs. Every run of `make pnr` passed on the release RTL.
+The release's main figures are given in the following table with the make
+targets that measured them.
 
 | Figure | Result | Make target |
 |---|---|---|
@@ -78,6 +78,24 @@ the following table with the make targets that measured them.
 | Line and branch coverage | 99.0% and 98.0% (target 90%), 189 of 189 cover points | `ci` (`cov-report`) |
 | Mutants of the CI subset | 36 of 36 killed or proved (32 in the last CI run, the four endpoint rows in a rerun after the build fix) | `mutants-ci` |
 
+Logic BIST was added after the release. It changes the endpoint
+(`rtl/ep`), the endpoint codes and the answer length in the packages, and
+the register header. No other RTL file changed, and the package values that
+the other units read keep their values, so the synthesis, layout and
+gate-level figures of those units, measured on the release RTL, are those
+of their RTL in this revision too. They were not measured again. kd_scan_ep
+was synthesized, laid out and simulated at gate level again with logic
+BIST. The figures of this revision are given in the following table.
+
+| Figure | Result | Make target |
+|---|---|---|
+| Test command on a clean clone | 568 passed, 0 failed, 60 minutes on 8 cores, 264 CPU-minutes | `ci` (`.ci/run`) |
+| Layout of kd_scan_ep with logic BIST at 2,604 ps, WC and BC | every net routed, no DRC, slacks +711.9 and +61.6 ps (WC), +1,383.7 and +28.1 ps (BC) | `pnr` |
+| Logic BIST segment time, 32 endpoints, P = 100, L = 1,000 | 101,608 cycles (limit 101,964), 32 answers 385 cycles after the last end (limit 512) | `perf-lbist` |
+| Logic BIST detection, 1,000 single capture faults | every fault that changes the compacted unload changes the signature, seeds 1 to 4 | `lbist-detect` |
+| Line and branch coverage | 99.0% and 98.0% (target 90%), `rtl/ep` 100.0% and 98.8%, 209 of 209 cover points | `ci` (`cov-report`) |
+| Mutants of the CI subset | 40 of 40 killed or proved (38 killed, 2 proved); every one of the 13 logic BIST rows killed in its own run | `mutants-ci`, `mutants` |
+
 ## Build and test
 
 The test command is:
@@ -88,7 +106,7 @@ make ci
 
 It runs lint (Verilator `-Wall`, slang, Verible), elaboration (Yosys
 `read_slang`, no latch, loop, undriven or multiply driven net), the
-SymbiYosys proofs, every test suite, the coverage report and 36 of the
+SymbiYosys proofs, every test suite, the coverage report and 40 of the
 mutants, and ends with the line `N passed, N failed`. Every suite but the
 quadrant memory bench (`test-mem`, `perf-march`) is built with coverage, and
 those runs count as the test run. The memory bench runs without coverage in
@@ -127,8 +145,8 @@ The main make targets are listed in the following table.
 | `test-ep-lbist`, `lbist-sig`, `lbist-detect`, `lbist-unknown`, `lbist-ref` | Logic BIST endpoint bench, its signature, detection and unknowns targets, and the reference model on the specification's worked example; `lbist-ci` runs every case on one seed in `make test` |
 | `lbist-example` | The worked example of the endpoint specification, section 4.6, computed from the document, also run by `make test` |
 | `scan-lbist`, `perf-lbist`, `lbist-field` | Logic BIST quadrant tests, the segment and answer time target, and the field-use program on three seeds; short forms run in `test-scan` |
-| `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, eight per unit |
-| `mutants-ci` | Two control and two data rows of every unit and the four compressed-mode rows, 36 in all; run by `make ci` |
+| `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, seven to thirteen per unit |
+| `mutants-ci` | Two control and two data rows of every unit and the four compressed-mode rows, 40 in all; run by `make ci` |
 | `coverage` | All suites of `test` built with coverage, then the coverage report; `make ci` runs it without the memory bench |
 | `perf-net`, `perf-march` | Network utilization and March C- timing, also run by `make test` |
 | `perf-ict`, `ra-check`, `scan-long` | Long statistical and performance runs, outside CI (seeded subsets of the first two, 200 cases and 1,000 maps, run in `ict-ci` and `test-ra`) |
@@ -174,7 +192,8 @@ endpoint bench, because an unknown value exists only in the core model. They are
 | `kd_cov_top.sv` | `kd_top` | Functional reset, power-on reset, TRST and Test-Logic-Reset, each alone during traffic |
 | `kd_cov_net.sv` | `kd_net_root` | Every packet type, fetched and inline, and every destination mode inline and every one but `DEST_MASK` fetched (fetch stops at a `DEST_MASK` descriptor) |
 | `kd_cov_rsp.sv` | `kd_rsp_sink` | A response packet |
-| `kd_cov_ep.sv` | `kd_scan_ep_parse` | Chain count E of 1, 2, 31, 32, 33, 63 and 64, chain length L of 1, 31, 32, 33, 1,000 and 65,535, at the start of a SHIFT; CI of 1 to 8, W of 0 and 63, and the chain mask present and absent at the start of a compressed SHIFT; a change of mode each way |
+| `kd_cov_ep.sv` | `kd_scan_ep` | Chain count E of 1, 2, 31, 32, 33, 63 and 64, chain length L of 1, 31, 32, 33, 1,000 and 65,535, at the start of a SHIFT; CI of 1 to 8, W of 0 and 63, and the chain mask present and absent at the start of a compressed SHIFT; a change of mode each way |
+| `kd_cov_ep_lbist.sv` | `kd_scan_ep` | E of 1 and 64, L of 1 and 65,535 and P of 1 and 65,535 at an accepted start; a start, a continue, an end with and without compare, a stop and a lock abort; each refusal (locked, seed zero, P zero, continue not allowed); a busy SHIFT, CAPTURE and CONFIG; a held READ replaced by a newer one |
 | `kd_cov_ep_unknown.sv` | `tb_kd_scan_ep_comp` | Unknown unload bits blocked by the chain mask and masked by M bits, read from the core model's unknown flags |
 | `kd_cov_march.sv` | `kd_mbist_ctrl` | Address order by operation by background of every March operation |
 | `kd_cov_collar.sv` | `kd_mem_collar` | Read latency 1 to 3 and every depth, width and spare class |
@@ -186,12 +205,12 @@ endpoint bench, because an unknown value exists only in the core model. They are
 
 Two runs give the figures below. The whole `make coverage`, which builds
 every suite of `make test` with coverage, the quadrant memory bench
-included, ran once on the release RTL, before the compressed mode (and
+included, ran once on an earlier revision, before the compressed mode (and
 before the fetch proof parameters and the router's simulation-only delivery
 checks, which change no synthesized logic). The clean-clone `make ci` run of
 this revision builds every suite but the memory bench with coverage, and
-includes the compressed mode, the router's delivery checks and the
-restructured interconnect table. `openocd`
+includes the compressed mode, logic BIST, the router's delivery checks and
+the restructured interconnect table. `openocd`
 and `comp-tables` carry no data. Verilator counts one line point per block
 of statements, so the counts are blocks rather than source lines. The
 figures by unit are given in the following table.
@@ -199,7 +218,7 @@ figures by unit are given in the following table.
 | Unit | Lines, whole `make coverage` | Branches, whole `make coverage` | Lines, `make ci` | Branches, `make ci` |
 |---|---|---|---|---|
 | `rtl/common` | 95.7% (22 of 23) | 97.1% (33 of 34) | 95.7% (22 of 23) | 97.1% (33 of 34) |
-| `rtl/ep` | 100.0% (117 of 117) | 95.5% (149 of 156) | 100.0% (151 of 151) | 98.5% (193 of 196) |
+| `rtl/ep` | 100.0% (117 of 117) | 95.5% (149 of 156) | 100.0% (193 of 193) | 98.8% (245 of 248) |
 | `rtl/fuse` | 96.3% (130 of 135) | 92.6% (187 of 202) | 96.3% (130 of 135) | 92.6% (187 of 202) |
 | `rtl/ict` | 99.2% (117 of 118) | 98.9% (186 of 188) | 99.2% (118 of 119) | 98.9% (178 of 180) |
 | `rtl/mbist` | 98.9% (263 of 266) | 99.0% (289 of 292) | 98.9% (263 of 266) | 99.0% (289 of 292) |
@@ -208,10 +227,10 @@ figures by unit are given in the following table.
 | `rtl/regbus` | 100.0% (40 of 40) | 100.0% (58 of 58) | 100.0% (40 of 40) | 100.0% (58 of 58) |
 | `rtl/tap` | 100.0% (36 of 36) | 100.0% (40 of 40) | 100.0% (36 of 36) | 100.0% (40 of 40) |
 | `rtl/top` | 100.0% (1 of 1) | no branch points | 100.0% (1 of 1) | no branch points |
-| Total | 98.9% (1,002 of 1,013) | 97.6% (1,331 of 1,364) | 99.0% (1,052 of 1,063) | 98.0% (1,399 of 1,428) |
+| Total | 98.9% (1,002 of 1,013) | 97.6% (1,331 of 1,364) | 99.0% (1,094 of 1,105) | 98.0% (1,451 of 1,480) |
 
 The memory bench hit no line or branch point that the other suites
-missed. Outside `rtl/ep` and `rtl/net`, which the later revision changed,
+missed. Outside `rtl/ep`, `rtl/net` and `rtl/ict`, which later revisions changed,
 the same points stay unhit in both runs, because the March unit bench runs
 the same collar and controller RTL. The
 whole `make coverage` took 35 minutes at `JOBS=4` on the 8-core machine
@@ -219,7 +238,7 @@ whole `make coverage` took 35 minutes at `JOBS=4` on the 8-core machine
 Built with coverage, the memory bench ran March at about 250 cycles a
 second (14,414 cycles in 57 s).
 
-All 189 cover points were hit in the `make ci` run of this revision. Each
+All 209 cover points were hit in the `make ci` run of this revision. Each
 is printed by name with its hit count in the report, and the following
 table sums them by module or covergroup. The whole `make coverage` run,
 made before the compressed mode, hit all 173 points it then had.
@@ -228,56 +247,64 @@ made before the compressed mode, hit all 173 points it then had.
 |---|---|---|---|
 | `kd_cov_collar` | 13 | 13 | 384 |
 | `kd_cov_collar_repair` | 2 | 2 | 1 |
-| `cg_ep_shift` | 13 | 13 | 7 |
+| `cg_ep_shift` | 13 | 13 | 8 |
 | `cg_ep_comp_shift` | 12 | 12 | 1,429 |
-| `kd_cov_ep` | 2 | 2 | 85 |
-| `kd_cov_ep_unknown` | 2 | 2 | 522 |
+| `kd_cov_ep` | 2 | 2 | 129 |
+| `cg_lb_start` | 6 | 6 | 1 |
+| `kd_cov_ep_lbist` | 14 | 14 | 1 |
+| `kd_cov_ep_unknown` | 2 | 2 | 540 |
 | `cg_ict_start` | 8 | 8 | 14 |
 | `kd_cov_ict` | 11 | 11 | 1 |
 | `cg_march` | 59 | 59 | 2,046 |
-| `cg_net_req` | 25 | 25 | 23 |
+| `cg_net_req` | 25 | 25 | 24 |
 | `kd_cov_ra` | 8 | 8 | 2 |
-| `kd_cov_rsp` | 1 | 1 | 3,056 |
+| `kd_cov_rsp` | 1 | 1 | 3,738 |
 | `cg_tap_ir` | 29 | 29 | 1 |
 | `kd_cov_top` | 4 | 4 | 2 |
 
 ## Measured results
 
 The figures below were measured on this repository. Each names the make
-target that produced it.
+target that produced it. The logic BIST rows, and the rows that say so,
+were measured on this revision.
+The other rows were measured on the release RTL, and the units they
+exercise have the same RTL in this revision.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Root output cycles carrying payload, broadcast to 32 endpoints, 64 chains of 1,000 flops, AXI latency 200 ± 50 with random ready | at least 90% | 99.89% (99.32% including the CONFIG packet and first fetch latency) | `perf-net` |
+| Root output cycles carrying payload, broadcast to 32 endpoints, 64 chains of 1,000 flops, AXI latency 200 ± 50 with random ready | at least 90% | 99.89% (99.32% including the CONFIG packet and first fetch latency), on the release RTL and on this revision | `perf-net` |
 | March C- on 32 memories of 4,096×72, start write to done, collar reports included | at most 41,060 cycles | 41,003 cycles to the interrupt | `perf-march` |
 | Interconnect diagnosis, 2,000 seeded cases on 512 lanes | at least 99% exact, vectors never above p + K + G | 100% exact, no bound violation | `perf-ict` |
 | Analyser against the NumPy exhaustive solver, 20,000 seeded maps, some with retired spares | no disagreement | 0 disagreements on seeds 1, 2 and 3 (1,660 to 1,739 maps with retired spares each) | `ra-check` |
-| Longest chain, L = 65,535 | passes | passes, 200,851 cycles | `scan-long` |
+| Longest chain, L = 65,535 | passes | passes, 201,857 cycles on this revision (200,851 on the release RTL, with the 8-word answer and the bench of then) | `scan-long` |
 | A2 on the eleven-net example of the boundary-scan controller thesis (section 4.4.2.6), shorts {1,5}, {2,6} and {7,10} | the example's 12 vectors and diagnosis | every drive and response of the 12 vectors as in the example, diagnosis exact | `ict-ci` (`ict-thesis`) |
 | OpenOCD over remote_bitbang to four chained quadrants | enumerates four TAPs with their IDCODEs | passes | `openocd` |
-| Compressed generator, chain inputs against the reference for every CI of 1 to 8 and W of 0, 1 and 63, every E and L pair of the endpoint bench, seeds 1 and 2 | equal bit for bit | 471,056 shifts of 7,056 SHIFTs equal | `comp-gen` |
-| Encoding, CI = 4, W = 8, 64 chains of 1,000, 1% care bits, 1,000 seeded patterns | at least 99% encode, every care bit at its chain position | 1,000 of 1,000 encode; 40 simulated with 25,600 of 25,600 care bits in place (W = 0 gives 646 of 1,000) | `comp-encode` |
-| Compressed broadcast to 32 endpoints, CI = 4, W = 8, E, M and chain mask, 64 chains of 1,000, AXI latency 200 ± 50 with random ready | every endpoint shifts on at least 90% of the cycles from its first shift to its last | 97.8% at the lowest endpoint | `perf-comp` |
-| Logic BIST signature and pins against the reference, every E of 1, 2, 31, 32, 33, 63, 64 with every L of 1, 2, 31, 32, 33, 1,000 at P of 1 to 3, P of 100 and 65,535, both capture modes, with and without a session mask, one to three segments | equal bit for bit, split segments equal one segment | equal, seeds 1, 2 and 3 | `lbist-sig` |
-| Logic BIST detection, 1,000 seeded single capture faults in unblocked chains | every fault that changes the compacted unload changes the signature | 919 of 919, 910 of 910 and 930 of 930 on seeds 1, 2 and 3 | `lbist-detect` |
-| Logic BIST unknowns only in blocked chains, two opposite draws | same signature, equal to the reference | 60 of 60 a seed | `lbist-unknown` |
-| Logic BIST time, 32 endpoints started by one broadcast CONFIG, 64 chains of 1,000, P = 100, D = 2 (C = 5) | each segment within (P+1)L + P(C+4) + 64 = 101,964 cycles; 32 answers within 32 x 12 + 128 = 512 cycles of the last end | 101,606 cycles at the worst endpoint; 385 cycles | `perf-lbist` |
-| Logic BIST field use, three idle slots on a sync input, a start and two continues by broadcast CONFIG, SHIFTs to the other endpoints | final signatures equal the reference, SHIFT compares correct | passes, seeds 1 to 3 | `lbist-field` |
-| Detection: every set of one to three erroneous chains in a shift, unknowns blocked or masked with two opposite draws, a single erroneous bit beside them, and the two aliasing cases of the specification | all flagged, no false fail, aliasing cases not flagged as stated | 43,744 of 43,744 sets flagged; no false fail in 309 patterns with unknowns; 291 of 291 single bits flagged; both aliasing cases give no fail | `comp-detect` |
-| Line and branch coverage, every suite but the memory bench | at least 90% each | 99.0% of lines, 98.0% of branches, 189 of 189 cover points hit | `ci` (`cov-report`) |
+| Compressed generator, chain inputs against the reference for every CI of 1 to 8 and W of 0, 1 and 63, every E and L pair of the endpoint bench, seeds 1 and 2 | equal bit for bit | 471,056 shifts of 7,056 SHIFTs equal, on the release RTL and on this revision | `comp-gen` |
+| Encoding, CI = 4, W = 8, 64 chains of 1,000, 1% care bits, 1,000 seeded patterns | at least 99% encode, every care bit at its chain position | 1,000 of 1,000 encode; 40 simulated with 25,600 of 25,600 care bits in place (W = 0 gives 646 of 1,000), on the release RTL and on this revision | `comp-encode` |
+| Compressed broadcast to 32 endpoints, CI = 4, W = 8, E, M and chain mask, 64 chains of 1,000, AXI latency 200 ± 50 with random ready | every endpoint shifts on at least 90% of the cycles from its first shift to its last | 97.8% at the lowest endpoint, on the release RTL and on this revision | `perf-comp` |
+| Logic BIST signature and pins against the reference, every E of 1, 2, 31, 32, 33, 63, 64 with every L of 1, 2, 31, 32, 33, 1,000 at P of 1 to 3, P of 100 and 65,535, one pattern on two chains of 65,535, both capture modes, with and without a session mask, one to three segments | equal bit for bit, split segments equal one segment | equal, seeds 1 to 6 (the chains of 65,535 on seeds 1 to 3) | `lbist-sig` |
+| Logic BIST detection, 1,000 seeded single capture faults in unblocked chains | every fault that changes the compacted unload changes the signature | 919 of 919, 910 of 910, 930 of 930 and 921 of 921 on seeds 1 to 4 | `lbist-detect` |
+| Logic BIST unknowns only in blocked chains, two opposite draws | same signature, equal to the reference | 60 of 60 on seed 4, and on seeds 1 to 3 before the unknowns were moved into blocked chains below E | `lbist-unknown` |
+| Logic BIST time, 32 endpoints started by one broadcast CONFIG, 64 chains of 1,000, P = 100, D = 2 (C = 5) | each segment within (P+1)L + P(C+4) + 64 = 101,964 cycles; 32 answers within 32 x 12 + 128 = 512 cycles of the last end | 101,608 cycles at the worst endpoint, its end taken as its held answer's departure; 385 cycles; seeds 6 to 8 | `perf-lbist` |
+| Logic BIST field use, three idle slots on a sync input, a start and two continues by broadcast CONFIG, SHIFTs to the other endpoints | final signatures equal the reference, SHIFT compares correct, the other endpoints shifting in every segment | passes, seeds 6 to 8 | `lbist-field` |
+| Detection: every set of one to three erroneous chains in a shift, unknowns blocked or masked with two opposite draws, a single erroneous bit beside them, and the two aliasing cases of the specification | all flagged, no false fail, aliasing cases not flagged as stated | 43,744 of 43,744 sets flagged; no false fail in 304 patterns with unknowns; 296 of 296 single bits flagged; both aliasing cases give no fail (this revision, seeds 1 and 2; the release RTL gave 309 and 291 of 291 with the bench of then) | `comp-detect` |
+| Line and branch coverage, every suite but the memory bench | at least 90% each | 99.0% of lines, 98.0% of branches, 209 of 209 cover points hit, this revision | `ci` (`cov-report`) |
 | Line and branch coverage, every suite with the memory bench, before the compressed mode | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `coverage` |
 | SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
-| Mutants of the CI subset | killed or proved equivalent, at most two waived | 36 of 36 (34 killed, 2 proved), M023 and M054 waived outside the subset | `mutants-ci` |
+| Mutants of the CI subset | killed or proved equivalent, at most two waived | 40 of 40 (38 killed, 2 proved), this revision; M023 and M054 waived outside the subset | `mutants-ci` |
 | Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,379.2 ps | `synth` |
-| Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 14 of 14 runs pass on this revision's RTL | `pnr` |
+| Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 14 of 14 runs pass on the release RTL, and kd_scan_ep with logic BIST on this revision | `pnr` |
 
 Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock
 (`make synth`) gave the following. This is timing after synthesis, with
-ideal clocks and no wire parasitics. kd_top, kd_ict and kd_scan_ep were
-synthesized on this revision's RTL. kd_net_router and the collars were
+ideal clocks and no wire parasitics. kd_top, kd_ict and kd_scan_ep in the
+compressed mode were synthesized on the release RTL, and kd_scan_ep again
+with logic BIST on this revision. kd_net_router and the collars were
 synthesized on the revision in which the data registers lost their reset,
 before the compressed mode, and not again since. The columns before give
-the revision in which every data register had a synchronous reset.
+the revision in which every data register had a synchronous reset. For
+kd_scan_ep with logic BIST they give the revision that the logic BIST work
+started from, which already sent the 11-word answer.
 
 | Top | Cells | Area (µm²) | Worst slack (ps) | Cells before | Worst slack before (ps) |
 |---|---|---|---|---|---|
@@ -297,7 +324,7 @@ has no `-datapath_only`, so the bound is a `set_max_delay
 added later. `make synth` writes `crossings.rpt` for each run and fails a
 run when a synchronizer pattern matches nothing or a crossing path belongs
 to no listed section. `make synth-sta` repeats the timing and the crossing
-report on the last netlists. The kd_top crossings of this revision are
+report on the last netlists. The kd_top crossings of the release RTL are
 given in the following table.
 
 | Crossing | Direction | Constraint | Paths or flops | Worst slack (ps) |
@@ -344,33 +371,36 @@ synthesis when hold repair reached the resizer's buffer limit.
 The runs that finished are given in the following table. Slacks are in ps.
 Every run that finished has every net routed, no router DRC violation and no
 negative setup or hold slack at either corner. The RTL column says whether
-the run used the RTL of this revision, in which data registers carry no
-reset, or the earlier revision in which they all had a synchronous reset.
-kd_net_router was laid out before its simulation-only delivery assertions
-were added, which synthesis does not read, so its netlist is that of this
-revision.
+the run used the release RTL or that of this revision, which differ only
+in kd_scan_ep. kd_net_router was laid out before its simulation-only
+delivery assertions were added, which synthesis does not read, so its
+netlist is that of the release.
 
 | Run | Cells | Area (µm²) | WC setup | WC hold | BC setup | BC hold | Wall time (s) | RTL |
 |---|---|---|---|---|---|---|---|---|
-| kd_tap | 1,543 | 199.5 | +5,927.1 | +63.2 | +6,104.1 | +28.5 | 721 | this revision (unchanged) |
-| kd_apb_slave | 577 | 73.7 | +1,218.8 | +79.9 | +1,412.2 | +47.7 | 589 | this revision (unchanged) |
-| kd_tap_bridge | 393 | 61.0 | +1,758.1 | +62.8 | +1,949.4 | +49.1 | 626 | this revision (unchanged) |
-| kd_regbus | 1,321 | 159.0 | +1,276.2 | +48.2 | +1,441.0 | +49.0 | 1,006 | this revision (unchanged) |
-| kd_glb_regs | 430 | 55.7 | +1,746.1 | +62.0 | +1,947.1 | +52.7 | 618 | this revision (unchanged) |
-| kd_fuse_ctrl | 6,780 | 926.3 | +1,195.0 | +57.9 | +1,654.4 | +48.0 | 2,205 | this revision (unchanged) |
-| kd_proc_top (55% utilization) | 16,961 | 16,386.2 (6 macros) | +1,199.0 | +71.3 | +1,649.3 | +38.9 | 2,122 | this revision |
-| kd_mbist_ctrl (split) | 15,663 | 2,247.1 | +1,259.1 | +52.3 | +1,719.5 | +38.7 | 1,862 | this revision |
-| kd_net_router | 11,195 | 1,656.7 | +1,222.2 | +47.8 | +1,719.3 | +27.0 | 2,328 | this revision |
-| kd_scan_ep (compressed mode) | 23,734 | 3,351.5 | +699.4 | +60.7 | +1,354.4 | +26.2 | 4,085 | this revision |
-| kd_ict (restructured, 40% utilization) | 42,505 | 7,207.6 (4 macros) | +602.1 | +69.6 | +1,071.0 | +3.0 | 3,598 | this revision |
-| kd_net_hub (30% utilization) | 29,110 | 6,013.3 (8 macros) | +978.9 | +61.3 | +1,293.5 | +23.4 | 3,604 | this revision |
-| kd_mem_collar 16,384×144 | 33,889 | 4,496.5 | +453.8 | +62.9 | +1,302.3 | +28.3 | 6,994 | this revision |
-| kd_mem_collar 4,096×72 | 27,415 | 3,701.9 | +685.7 | +58.6 | +1,363.4 | +27.8 | 5,193 | this revision |
+| kd_tap | 1,543 | 199.5 | +5,927.1 | +63.2 | +6,104.1 | +28.5 | 721 | release |
+| kd_apb_slave | 577 | 73.7 | +1,218.8 | +79.9 | +1,412.2 | +47.7 | 589 | release |
+| kd_tap_bridge | 393 | 61.0 | +1,758.1 | +62.8 | +1,949.4 | +49.1 | 626 | release |
+| kd_regbus | 1,321 | 159.0 | +1,276.2 | +48.2 | +1,441.0 | +49.0 | 1,006 | release |
+| kd_glb_regs | 430 | 55.7 | +1,746.1 | +62.0 | +1,947.1 | +52.7 | 618 | release |
+| kd_fuse_ctrl | 6,780 | 926.3 | +1,195.0 | +57.9 | +1,654.4 | +48.0 | 2,205 | release |
+| kd_proc_top (55% utilization) | 16,961 | 16,386.2 (6 macros) | +1,199.0 | +71.3 | +1,649.3 | +38.9 | 2,122 | release |
+| kd_mbist_ctrl (split) | 15,663 | 2,247.1 | +1,259.1 | +52.3 | +1,719.5 | +38.7 | 1,862 | release |
+| kd_net_router | 11,195 | 1,656.7 | +1,222.2 | +47.8 | +1,719.3 | +27.0 | 2,328 | release |
+| kd_scan_ep (compressed mode) | 23,734 | 3,351.5 | +699.4 | +60.7 | +1,354.4 | +26.2 | 4,085 | release |
+| kd_scan_ep with logic BIST | 25,669 | 3,684.2 | +711.9 | +61.6 | +1,383.7 | +28.1 | 5,178 | this revision |
+| kd_ict (restructured, 40% utilization) | 42,505 | 7,207.6 (4 macros) | +602.1 | +69.6 | +1,071.0 | +3.0 | 3,598 | release |
+| kd_net_hub (30% utilization) | 29,110 | 6,013.3 (8 macros) | +978.9 | +61.3 | +1,293.5 | +23.4 | 3,604 | release |
+| kd_mem_collar 16,384×144 | 33,889 | 4,496.5 | +453.8 | +62.9 | +1,302.3 | +28.3 | 6,994 | release |
+| kd_mem_collar 4,096×72 | 27,415 | 3,701.9 | +685.7 | +58.6 | +1,363.4 | +27.8 | 5,193 | release |
 
 `make pnr-report` also gives the peak memory of each run's largest flow
-step. On this revision kd_scan_ep peaked at 9.0 GB, kd_net_hub at 12.3 GB,
+step. On the release RTL kd_scan_ep peaked at 9.0 GB, kd_net_hub at 12.3 GB,
 kd_ict at 15.5 GB, kd_mem_collar 16,384×144 at 12.3 GB and kd_mem_collar
-4,096×72 at 10.8 GB, each in detailed routing. The first kd_mem_collar 16,384×144 run was stopped by the kernel's
+4,096×72 at 10.8 GB, each in detailed routing. kd_scan_ep with logic BIST
+peaked at 9.9 GB, in a run beside several testbench builds, and its worst
+WC setup path ends at the fail count register of its logs. The
+first kd_mem_collar 16,384×144 run was stopped by the kernel's
 out-of-memory killer in the second pass of detailed routing, at 12.3 GB,
 while a testbench compile of 7.0 GB shared the machine. The second run,
 with the compilers marked as the first to be stopped, finished; its wall
@@ -434,8 +464,9 @@ path is `i_lock` to `o_d2d_tx` in both.
 After the changes, kd_ict's global route at 40% utilization ended with no
 overflow, and its layout passed (table above).
 
-Every run has figures on this revision. The kd_mem_collar 4,096×72 run
-gave the same cells, area and slacks as its run on the earlier revision.
+Every run has figures on the release RTL, and kd_scan_ep also on this
+revision. The kd_mem_collar 4,096×72 run gave the same cells, area and
+slacks as its run on the revision before the release.
 
 ### Gate-level simulation
 
@@ -476,11 +507,13 @@ wall-clock on the shared machine while a layout was running.
 |---|---|---|---|---|---|
 | `gls-xcheck` (Icarus) | From X, every control output known in each of the 8,000 cycles after reset, and the functional reset released | kd_top from `make synth` with the data-path resets taken off, before the March controller split, 169,412 cells | 1 | PASS | 39 min for both runs on a loaded machine |
 | `gls-top` (Icarus) | `kd_gls_top`, 56 checks in 7,891 cycles | the same netlist | 1 | PASS | |
-| `gls-units` (Verilator) | tb_kd_net_router, router 1, random stalls and throughput | kd_net_router of this revision, synthesized by its layout run | 1, 2 | PASS | 0.2 s each after a 33 s build |
-| `gls-units` (Verilator) | kd_proc_tb: flow, pc_overflow, chain, net, ext_div8 | kd_proc_top of this revision, synthesized by its layout run | 1, 2 | PASS, 10 of 10 | under 0.1 s each after a 2.5 min build |
-| `gls-units` (Verilator) | kd_mbist_tb with RTL collars: marchc (41,005 cycles), repair, regs | kd_mbist_ctrl of this revision, synthesized by its layout run | 1, 2 | PASS, 6 of 6 | up to 9 s each after a 2.75 min build |
-| `gls-units` (Verilator) | tb_kd_scan_ep, every case of the uncompressed bench | kd_scan_ep of this revision with the compressed mode, synthesized by its layout run | 1, 2 | PASS | 6 to 7 s each |
-| `gls-units` (Verilator) | kd_ict_tb: thesis, regs, directed, spare, unrep, toomany, abort, reset, reset_first, and random and perf with 20 cases each | kd_ict of this revision, restructured, synthesized by its layout run | 1, 2 | PASS, 22 of 22 | up to 13 s each |
+| `gls-units` (Verilator) | tb_kd_net_router, router 1, random stalls and throughput | kd_net_router of the release, synthesized by its layout run | 1, 2 | PASS | 0.2 s each after a 33 s build |
+| `gls-units` (Verilator) | kd_proc_tb: flow, pc_overflow, chain, net, ext_div8 | kd_proc_top of the release, synthesized by its layout run | 1, 2 | PASS, 10 of 10 | under 0.1 s each after a 2.5 min build |
+| `gls-units` (Verilator) | kd_mbist_tb with RTL collars: marchc (41,005 cycles), repair, regs | kd_mbist_ctrl of the release, synthesized by its layout run | 1, 2 | PASS, 6 of 6 | up to 9 s each after a 2.75 min build |
+| `gls-units` (Verilator) | tb_kd_scan_ep, every case of the uncompressed bench | kd_scan_ep of the release with the compressed mode, synthesized by its layout run | 1, 2 | PASS | 6 to 7 s each |
+| `gls-units` (Verilator) | tb_kd_scan_ep, every case of the uncompressed bench | kd_scan_ep of this revision with logic BIST, synthesized by its layout run | 1, 2 | PASS | 7 to 9 s each |
+| `gls-units` (Verilator) | tb_kd_scan_ep_lbist, its ten cases with `+quick=1` (`kd_scan_ep-lbist`) | the same netlist | 1, 2 | PASS, 20 of 20 | up to 2 s each after a 14 min build |
+| `gls-units` (Verilator) | kd_ict_tb: thesis, regs, directed, spare, unrep, toomany, abort, reset, reset_first, and random and perf with 20 cases each | kd_ict of the release, restructured, synthesized by its layout run | 1, 2 | PASS, 22 of 22 | up to 13 s each |
 
 The collar layouts have no `gls-units` run, because the collar has no
 bench of its own. The March unit bench keeps its collars in RTL around the
@@ -530,53 +563,62 @@ in 45 s (`doc/formal.rst`, section 4.1).
 
 ### Suite times
 
-The clean-clone `.ci/run` of the release RTL, with an empty HOME, ended
-with 518 passed, 4 failed. It took 69 minutes of wall time on the 8-core
-machine while a layout (six threads) and three testbench builds shared it,
-and 207.3 minutes of CPU time (12,016 s user and 424 s system, measured by
-`/usr/bin/time` over the whole run). The four failures were the endpoint
-bench rows of `mutants-ci` (M025, M026, M065 and M066), which reached the
-900 s limit of a mutant run while compiling the bench. Their builds had
-taken `-O1` from the far benches' CFLAGS, which came after the `-O0` of
-the light build. With that fixed, the five endpoint rows of the subset were
-killed in 38 to 157 s on the same loaded machine; the whole run was not
-repeated. The run before, of the same RTL, ended with 522 passed, 0 failed
-in 55 minutes and 206.4 CPU-minutes. An earlier run, before the shared
-endpoint bench harness, took 124.6 CPU-minutes beside one layout. The rise
-comes mostly from the endpoint benches: the shared harness gives both the
-uncompressed and the compressed bench the whole reference and checks, so
-their C++ grew from 31 to 44 MB, and the saturation case adds a third build
-of 15 MB. Under this load the CPU time is larger than on an idle machine,
-and no idle run was made. The time of each suite of the last run, build
-included, is given in the following table. Four suites run side by side,
-and the mutants run four rows at a time.
+The clean-clone `.ci/run` of this revision, with an empty HOME, ended with
+568 passed, 0 failed. It took 60 minutes of wall time on the 8-core
+machine and 263.9 minutes of CPU time (15,267 s user and 570 s system,
+measured by `/usr/bin/time` over the whole run). During its first 45
+minutes a gate-level build and simulation, a coverage build and endpoint
+and quadrant bench runs, all outside the CI run, shared the machine. Its peak memory was
+9.4 GB.
+
+The clean-clone run of the release RTL ended with 518 passed, 4 failed, in
+69 minutes and 207.3 CPU-minutes beside a layout. The four failures were
+the endpoint bench rows of `mutants-ci`, which had taken `-O1` from the far
+benches' CFLAGS and reached the 900 s limit of a mutant run while
+compiling; with the light build fixed, those rows were killed in 38 to
+157 s. The run before that, of the same RTL, ended with 522 passed, 0
+failed in 55 minutes and 206.4 CPU-minutes. Logic BIST added about 57
+CPU-minutes: its endpoint bench built with coverage (`lbist-ci`, 530 s),
+the four logic BIST rows of `mutants-ci` (216 to 240 s each, mostly the
+unoptimized bench build), eight quadrant tests in `test-scan` and the
+longer answer in every endpoint bench.
+
+The time of each suite of this run, build included, is given in the
+following table. Four suites run side by side, and the mutants run four
+rows at a time.
 
 | Suite | Time (s) | Suite | Time (s) |
 |---|---|---|---|
-| `test-mem` (no coverage) | 2,562 | `test-ra` | 195 |
-| `mutants-ci` (no coverage) | 2,319 | `perf-march` (no coverage) | 145 |
-| `test-ict-top` | 1,703 | `test-hub` | 144 |
-| `test-mbist` | 1,138 | `comp-tables` | 118 |
-| `test-top-ctl` | 1,107 | `test-fuse` | 107 |
-| `test-far` | 1,076 | `openocd` | 98 |
-| `test-scan` | 1,022 | `elab` | 78 |
-| `formal` | 759 | `perf-net` | 58 |
-| `test-proc` | 352 | `lint` | 27 |
-| `ctl-test` | 282 | `comp-ci` | 25 |
-| `ict-ci` | 258 | `cov-report` | 4 |
-| `test-lock` | 221 |  |  |
+| `test-mem` (no coverage) | 2,025 | `test-proc` | 266 |
+| `test-scan` | 1,389 | `ctl-test` | 219 |
+| `test-ict-top` | 1,355 | `ict-ci` | 204 |
+| `mutants-ci` (no coverage) | 1,067 | `test-lock` | 164 |
+| `test-far` | 915 | `test-ra` | 152 |
+| `test-mbist` | 881 | `perf-march` (no coverage) | 114 |
+| `test-top-ctl` | 809 | `test-hub` | 91 |
+| `formal` | 615 | `test-fuse` | 58 |
+| `lbist-ci` | 530 | `comp-tables` | 56 |
+| `openocd` | 52 | `perf-net` | 36 |
+| `elab` | 29 | `comp-ci` | 27 |
+| `lint` | 9 | `cov-report` | 4 |
+| `lbist-example` | 0 |  |  |
 
 ## Known issues
 
-- Logic BIST is not closed. Its mutant rows (the control and the MISR),
-  the coverage of `rtl/ep` with its suites, the layout of kd_scan_ep with
-  it, and a clean-clone CI run of this revision have not been made. The
-  kd_scan_ep synthesis row "before" is the revision the logic BIST work
-  started from, with the 11-word answer.
-- The last clean-clone CI run used 207 CPU-minutes on a loaded machine
-  (Suite times). On a two-core machine that is near the 120-minute limit of
-  a CI run. The endpoint benches, the quadrant memory bench and the mutant
-  subset are the largest parts.
+- At quadrant level a segment is cut only by a stop, the lock and a
+  functional reset. Power-on reset and TAP reset in a running segment are
+  not tested there, and the parser's wait after a stop is bounded only on
+  the endpoint bench.
+- The first start after a functional reset reaches cycle 0 of its segment
+  one cycle later than a start into an idle endpoint, because the parser
+  holds its first header for the settle count after reset. The endpoint
+  specification does not fix the delay from the input port to the parser,
+  so the endpoint bench places each segment's cycle 0 by its first shift.
+- The simulation budget, a CI run in under 120 minutes on two cores, is
+  missed. The last clean-clone CI run used 264 CPU-minutes (Suite times),
+  so on two cores it would take at least 132 minutes. It was not run on two
+  cores. The quadrant memory bench, the mutant subset, the quadrant scan
+  bench and the endpoint benches are the largest parts.
 - The fetch proof reaches a pattern buffer full of unread beats only at the
   reduced size of 32 entries. At 256 entries that state needs about 280
   cycles from reset, beyond the cover search.
