@@ -374,7 +374,7 @@
         return lb_shift_runs[e][i].first;
       end
     end
-    return 64'hFFFF_FFFF_FFFF_FFFF;
+    return LB_NONE;
   endfunction
 
   // The event of a start, continue or stop as the reference will take it,
@@ -606,7 +606,7 @@
       ev     = lb_planned(e, count);
       ev.chains = 63;
       t_mark = lb_first_marked(e, t_stop);
-      check(t_mark != 64'hFFFF_FFFF_FFFF_FFFF,
+      check(t_mark != LB_NONE,
             $sformatf("endpoint %0d: no SHIFT after the stop", e));
       // The parser takes the stop pair after it enters, so the sequence runs
       // at least to the cycle after that
