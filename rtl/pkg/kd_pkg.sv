@@ -118,7 +118,8 @@ package kd_pkg;
     BLOCK_MBIST2 = 8'h06,
     BLOCK_MBIST3 = 8'h07,
     BLOCK_FUSE   = 8'h08,
-    BLOCK_ICT    = 8'h09
+    BLOCK_ICT    = 8'h09,
+    BLOCK_SCHED  = 8'h0A
   } reg_block_e;
 
   // Global registers (byte offsets within BLOCK_GLOBAL)
@@ -558,5 +559,22 @@ package kd_pkg;
   localparam int unsigned D2D_LANES       = D2D_FUNC_LANES + D2D_SPARE_LANES;
   localparam int unsigned D2D_LANE_W      = 10;
   localparam int unsigned ICT_GROUP_LANES = 64;
+
+  // ===========================================================================
+  // BIST scheduler and its engines
+  // ===========================================================================
+  localparam int unsigned SCHED_JOBS    = 16;
+  localparam int unsigned SCHED_JOB_W   = 4;
+
+  // A READ whose tag word has this bit set was sent by the scheduler. The
+  // root clears it in READ tags from pattern fetch and inline sends.
+  localparam int unsigned SCHED_TAG_BIT = 31;
+
+  // End report of a run started by the scheduler
+  typedef enum logic [1:0] {
+    ENG_PASS    = 2'd0,
+    ENG_FAIL    = 2'd1,
+    ENG_ABORTED = 2'd2
+  } eng_end_e;
 
 endpackage
