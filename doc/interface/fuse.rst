@@ -89,9 +89,10 @@ lock and runs on a locked die.
 ------------------
 
 The program command appends one block with every soft change. It is refused,
-with an error answer and a status code, while locked, while the boot or an
-earlier command runs, while a boot CRC or region error is sticky, and when
-fewer than three words remain. Otherwise the controller:
+with an error answer and a status code, while locked, while ``i_prog_block``
+is high (10.F.6), while the boot or an earlier command runs, while a boot CRC
+or region error is sticky, and when fewer than three words remain. The code
+is that of the first reason in this order. Otherwise the controller:
 
 1. Reads every spare word (``RB_SPARE_ROW0`` to ``RB_SPARE_COL1``) of every
    collar, controller 0 collar 0 first. A collar that gives no answer within
@@ -140,7 +141,54 @@ Offset  Name         Access  Reset     Fields
 0x2C    PROG_BITS    RO      0         Payload bits of the last command
 ======  ===========  ======  ========  ========================================
 
+The codes of ``prog_code_e`` are given in the following table.
+
+====  ================  =====================================================
+Code  Name              Meaning
+====  ================  =====================================================
+0     PROG_OK           Command completed
+1     PROG_ERR_LOCKED   Refused, locked
+2     PROG_ERR_CRC      Refused, boot CRC or region error sticky
+3     PROG_ERR_FULL     Refused, or ended, because the block does not fit
+4     PROG_ERR_VERIFY   Read-back of the block differs
+5     PROG_ERR_BUSY     Refused, boot or an earlier command running
+6     PROG_NOTHING      No change to program
+7     PROG_ERR_CHANGED  A change between the walks altered the length
+8     PROG_ERR_BLOCKED  Refused, ``i_prog_block`` high
+====  ================  =====================================================
+
 Writes to the timing registers and reads of ARRAY_DATA answer error while the
 boot or a command runs. The timing registers return to their defaults at
 functional reset, so the boot always runs with the defaults. A CTRL write
 with more than one command bit set performs the lowest one.
+
+10.F.6 Busy and program block
+-----------------------------
+
+The controller exchanges two signals with the BIST scheduler
+``kd_bist_sched``, given in the following table.
+
+============  ======  ========================================================
+Port          Dir     Description
+============  ======  ========================================================
+o_busy        out     The boot or a command runs
+i_prog_block  in      A batch with a March job runs; the program command is
+                      refused
+============  ======  ========================================================
+
+``o_busy`` is high while ``i_rst_n`` is low, from reset release until the
+cycle before ``o_boot_done`` rises, and from the cycle after a program or
+lifecycle lock command is accepted until the cycle before its
+``o_irq_program`` pulse. A read of ARRAY_DATA does not raise it. Every
+op-bus command of the fuse controller is sent while it is high. The March
+controllers take it as ``i_hold``: they refuse CTRL start, apply and clear
+soft repair and hold their scheduler start ready low while it is high. The
+scheduler starts no March job while it is high.
+
+While ``i_prog_block`` is high, a program command answers error with
+``PROG_ERR_BLOCKED``, unless locked. The lifecycle lock command, the timing
+registers and the ARRAY_DATA window are not affected, and a command already
+running continues. A program command accepted in a cycle makes ``o_busy``
+high from the next cycle, so a March start can meet it only in the cycle of
+its acceptance. Such a run goes first, and the command's read-backs wait at
+the injection port, which is not ready during a run, until it ends.

@@ -157,7 +157,8 @@ all not opens.
 -------
 
 A write of 1 to ``CTRL`` bit 0 while the engine is idle and ``i_lock`` is
-low starts a run. The start clears ``STATUS``, the counts, the result
+low starts a run (a direct run). The BIST scheduler ``kd_bist_sched`` starts
+a run through its own handshake (a scheduled run, 4.5). The start clears ``STATUS``, the counts, the result
 window, the remap outputs, ``o_done`` and ``o_fail``. The run then:
 
 1. computes ``p`` from ``T``,
@@ -196,7 +197,9 @@ Aborted        ``i_lock`` high or a write of 1 to ``CTRL`` bit 1 while busy.
                ``o_d2d_test_en`` falls in the same cycle as ``i_lock``
                rises. ``STATUS`` shows aborted only, and every count,
                window entry and remap entry reads as after a start.
-               ``o_done`` stays low and no interrupt is raised.
+               ``o_done`` stays low and no interrupt is raised. A
+               scheduled run also reports its abort on ``o_sched_end``
+               (4.5), with no other change.
 =============  ===========================================================
 
 Too many faulty nets are always unrepairable, because at least 49 of 65 are
@@ -225,6 +228,79 @@ outputs. While ``i_rst_n`` is low ``o_d2d_test_en`` is low and ``o_d2d_tx``
 is all zeros, from the moment it falls and not only from the next clock
 edge, and the register slave answers nothing. A reset of the TCK domain
 alone does not reach the engine.
+
+4.5 Scheduler port
+------------------
+
+The scheduler starts a run with a valid/ready handshake. A start is taken
+in a cycle *t* in which ``i_sched_start_valid`` and ``o_sched_start_ready``
+are both high, and acts as a ``CTRL`` start written in cycle *t*: the run
+clears the same results and uses ``CONFIG`` and ``SETTLE`` as written
+beforehand, and ``o_d2d_test_en`` rises in cycle *t* + 3.
+
+``o_sched_start_ready`` is high in cycle *t* when ``i_lock`` is low in cycle
+*t*, the engine was out of reset and ``STATUS`` busy was low in cycle *t* - 1,
+and no ``CTRL`` start was accepted and no start taken in cycles *t* - 2 and
+*t* - 1. It is a register ANDed with the inverted ``i_lock``, so no start is
+taken while locked. It falls in the cycle after a start is taken, and after
+a reset it is first high in the cycle after the edge that samples
+``i_rst_n`` high.
+
+Every scheduled run ends with exactly one ``o_sched_end`` pulse, in the end
+cycle *E* given in the following table, with ``o_sched_end_result`` valid in
+the same cycle. ``o_sched_start_ready`` can be high again from *E* + 1. A
+direct run never pulses ``o_sched_end``.
+
+================  ===============  =========================================
+End               Result           End cycle *E*
+================  ===============  =========================================
+Done, pass        ENG_PASS         ``o_done`` rises, with ``o_irq_done``
+Done, fail        ENG_FAIL         ``o_done`` rises, with ``o_irq_done``
+Too many          ENG_FAIL         ``o_done`` rises, with ``o_irq_done``
+Abort in *c*      ENG_ABORTED      *c* + 2
+Lock in *c*       ENG_ABORTED      *c* + 1, for ``i_lock`` rising in *c*;
+                                   *c* + 2 when *c* is the cycle after the
+                                   start was taken
+================  ===============  =========================================
+
+An abort in cycle *c* comes from ``i_sched_abort`` or from a ``CTRL`` write
+with bit 1 set. ``i_sched_abort`` acts from the cycle in which a scheduled
+start is taken until the cycle before *E*, and is ignored at every other time
+and during a direct run. When ``o_done`` would rise in cycle *c* + 1 or
+earlier, the abort is ignored and the run ends with its own result. An
+abort in the cycle in which the start is taken ends the run before any lane
+is driven, with *E* = *c* + 3, and ``o_d2d_test_en`` stays low. An aborted
+scheduled run leaves ``STATUS`` and the results as in 4.2, and raises neither
+``o_done`` nor ``o_irq_done``.
+
+While ``i_sched_own`` is high, a ``CTRL`` write with bit 0 or bit 1 set
+answers error and does nothing, whether the engine is idle or busy. The
+other registers keep their rules. ``i_sched_own`` does not act on a run in
+progress. When it falls during a scheduled run, the run continues and still
+reports at its end, and a ``CTRL`` abort is accepted again.
+
+In the cycle *t* in which a scheduled start is taken the engine counts as
+busy for every register access. Requests in that cycle have the outcomes
+given in the following table.
+
+==============================  =============================================
+Request in cycle *t*            Outcome
+==============================  =============================================
+``CTRL`` start                  Error, nothing done; the scheduled run starts
+``CTRL`` abort                  Error while ``i_sched_own`` is high;
+                                otherwise it aborts the run just taken
+                                (*E* = *t* + 3)
+``CONFIG``, ``SETTLE`` write    Error, nothing written
+``RES_DATA``, ``RES_AUX``,      Error
+``LANE_DATA`` read
+Other register access           As usual; reads return the values before
+                                the start
+``i_sched_abort``               The run ends aborted, *E* = *t* + 3
+==============================  =============================================
+
+A direct run that is active when a batch begins holds
+``o_sched_start_ready`` low until it ends, and gives no end report. A reset
+stops a scheduled run without an end report.
 
 5. Registers
 ============
@@ -320,7 +396,9 @@ lane read in analysis polarity.
 While idle, a ``CTRL`` write with bit 1 set changes nothing and answers
 without error, and a write with only bit 0 set starts a run. While busy, a
 write with bit 1 set aborts the run and answers without error, and any other
-write answers error. A start while ``i_lock`` is high answers error.
+write answers error. A start while ``i_lock`` is high answers error. While
+``i_sched_own`` is high, a write with bit 0 or bit 1 set answers error
+(4.5).
 
 5.4 Window address registers
 ----------------------------
@@ -334,33 +412,31 @@ only the requesting master's copy. A master value of 3 answers error.
 
 The ports are given in the following table.
 
-==================  ======  =====================================  ==============
-Port                Dir     Type                                   Description
-==================  ======  =====================================  ==============
-i_clk               in      logic                                  Clock
-i_rst_n             in      logic                                  Functional
-                                                                   reset
-i_lock              in      logic                                  Effective lock
-i_reg_valid         in      logic                                  Register
-                                                                   request
-i_reg_req           in      reg_req_t                              Register
-                                                                   request
-o_reg_rsp_valid     out     logic                                  Register
-                                                                   answer
-o_reg_rsp           out     reg_rsp_t                              Register
-                                                                   answer
-o_d2d_tx            out     logic [527:0]                          Lane drive
-o_d2d_test_en       out     logic                                  Test drive on
-i_d2d_rx            in      logic [527:0]                          Lane receive,
-                                                                   asynchronous
-o_d2d_remap_valid   out     logic [15:0]                           Remap entries
-o_d2d_remap_lane    out     logic [15:0][9:0]                      Remap entries
-o_done              out     logic                                  Run done,
-                                                                   level
-o_fail              out     logic                                  Faulty lane,
-                                                                   level
-o_irq_done          out     logic                                  Done event
-==================  ======  =====================================  ==============
+====================  ======  ====================  ============================
+Port                  Dir     Type                  Description
+====================  ======  ====================  ============================
+i_clk                 in      logic                 Clock
+i_rst_n               in      logic                 Functional reset
+i_lock                in      logic                 Effective lock
+i_reg_valid           in      logic                 Register request
+i_reg_req             in      reg_req_t             Register request
+o_reg_rsp_valid       out     logic                 Register answer
+o_reg_rsp             out     reg_rsp_t             Register answer
+o_d2d_tx              out     logic [527:0]         Lane drive
+o_d2d_test_en         out     logic                 Test drive on
+i_d2d_rx              in      logic [527:0]         Lane receive, asynchronous
+o_d2d_remap_valid     out     logic [15:0]          Remap entries
+o_d2d_remap_lane      out     logic [15:0][9:0]     Remap entries
+o_done                out     logic                 Run done, level
+o_fail                out     logic                 Faulty lane, level
+o_irq_done            out     logic                 Done event
+i_sched_start_valid   in      logic                 Scheduled start
+o_sched_start_ready   out     logic                 Scheduled start
+i_sched_abort         in      logic                 Scheduled abort
+o_sched_end           out     logic                 End report
+o_sched_end_result    out     eng_end_e             End report
+i_sched_own           in      logic                 Owned by a batch
+====================  ======  ====================  ============================
 
 7. Timing
 =========
@@ -410,4 +486,5 @@ example), the register map and its errors, 18 corner runs (``N`` of 2 and
 other member is open (one unclassified net), faults on spares, unrepairable
 and too-many runs, lock and software aborts, a functional reset in mid-run,
 100 random configurations and the first 200 target cases (200 of 200
-diagnosed exactly, none above ``p+K+G``).
+diagnosed exactly, none above ``p+K+G``). The scheduler port (4.5) is not
+exercised by these runs, which hold its inputs low.

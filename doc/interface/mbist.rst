@@ -8,7 +8,10 @@ op bus (see the March op bus section of the interface specification) to 32
 memory collars (``kd_mem_collar``). A collar sits beside one SRAM. It holds
 the test multiplexer, the data generator and comparator, the redundancy
 analyser ``kd_ra`` and the repair register of its memory. Register offsets and
-field positions are in ``kd_mbist_pkg``.
+field positions are in ``kd_mbist_pkg``. A run is started either by software
+through CTRL (a direct run) or by the BIST scheduler ``kd_bist_sched``
+through a start handshake (a scheduled run, 1.11). MEM_SEL selects the
+collars that take part (1.10).
 
 1. Controller
 =============
@@ -18,30 +21,39 @@ field positions are in ``kd_mbist_pkg``.
 
 The controller ports are given in the following table.
 
-==================  ======  ==============================  ====================
-Port                Dir     Type                            Description
-==================  ======  ==============================  ====================
-i_clk               in      logic                           Clock
-i_rst_n             in      logic                           Functional reset
-i_lock              in      logic                           Effective lock
-i_reg_valid         in      logic                           Register request
-i_reg_req           in      reg_req_t                       Register request
-o_reg_rsp_valid     out     logic                           Register answer
-o_reg_rsp           out     reg_rsp_t                       Register answer
-o_mop               out     mop_t                           Op bus, a flop
-i_mfail             in      logic [31:0]                    Collar fail bits
-i_mrb_valid         in      logic [31:0]                    Collar read-back
-i_mrb_data          in      logic [31:0][7:0]               Collar read-back
-i_ext_mop_valid     in      logic                           Injection port
-o_ext_mop_ready     out     logic                           Injection port
-i_ext_mop           in      mop_t                           Injection port
-o_ext_rb_valid      out     logic                           Injected read-back
-o_ext_rb_data       out     logic [31:0]                    Injected read-back
-o_done              out     logic                           Run finished (level)
-o_fail              out     logic                           Run failed (level)
-o_irq_done          out     logic                           Done event
-o_irq_fail          out     logic                           Fail event
-==================  ======  ==============================  ====================
+====================  ======  ============================  ====================
+Port                  Dir     Type                          Description
+====================  ======  ============================  ====================
+i_clk                 in      logic                         Clock
+i_rst_n               in      logic                         Functional reset
+i_lock                in      logic                         Effective lock
+i_reg_valid           in      logic                         Register request
+i_reg_req             in      reg_req_t                     Register request
+o_reg_rsp_valid       out     logic                         Register answer
+o_reg_rsp             out     reg_rsp_t                     Register answer
+o_mop                 out     mop_t                         Op bus, a flop
+i_mfail               in      logic [31:0]                  Collar fail bits
+i_mrb_valid           in      logic [31:0]                  Collar read-back
+i_mrb_data            in      logic [31:0][7:0]             Collar read-back
+i_ext_mop_valid       in      logic                         Injection port
+o_ext_mop_ready       out     logic                         Injection port
+i_ext_mop             in      mop_t                         Injection port
+o_ext_rb_valid        out     logic                         Injected read-back
+o_ext_rb_data         out     logic [31:0]                  Injected read-back
+i_hold                in      logic                         Fuse controller
+                                                            busy (``o_busy``)
+o_done                out     logic                         Run finished (level)
+o_fail                out     logic                         Run failed (level)
+o_irq_done            out     logic                         Done event
+o_irq_fail            out     logic                         Fail event
+i_sched_start_valid   in      logic                         Scheduled start
+o_sched_start_ready   out     logic                         Scheduled start
+i_sched_mem_sel       in      logic [31:0]                  Mask of the start
+i_sched_abort         in      logic                         Scheduled abort
+o_sched_end           out     logic                         End report
+o_sched_end_result    out     eng_end_e                     End report
+i_sched_own           in      logic                         Owned by a batch
+====================  ======  ============================  ====================
 
 ``o_mop`` is connected to the 32 collars with no further stage. Collar ``k``
 drives ``i_mfail[k]``, ``i_mrb_valid[k]`` and ``i_mrb_data[k]``. The
@@ -58,57 +70,66 @@ have no side effects. Byte strobes are ignored, so every write writes the
 whole register. Every answer arrives one cycle after the request, except a
 write to RB_SEL (see 1.7).
 
-======  =========  ======  =======  ===========================================
-Offset  Name       Access  Reset    Fields
-======  =========  ======  =======  ===========================================
-0x00    CTRL       WO      0        Bit 0 start, bit 1 abort, bit 2 apply,
-                                    bit 3 clear soft repair, bit 4 clear log.
-                                    Reads answer error.
-0x04    STATUS     RO      0        Bit 0 running, bit 1 done, bit 2 fail,
-                                    bit 3 aborted, bit 4 log not empty, bit 5
-                                    read-back busy, bit 6 late (1.4), bits
-                                    11:8 current or last pass (0 first), bits
-                                    21:16 log entries
-0x08    MODE       RW      0        Bits 1:0 ``mbist_mode_e``; value 3 answers
-                                    error (idle)
-0x0C    PASSES     RW      1        Bits 3:0 maximum passes of a repair run,
-                                    1 to 15; 0 answers error (idle)
-0x10    DEPTH      RW      64       Bits 14:0 addresses swept, 64 to 16,384;
-                                    other values answer error (idle)
-0x14    BG         RW      0        Bits 1:0 ``background_e`` (idle)
-0x18    NELEM      RW      1        Bits 4:0 elements, 1 to 16; other values
-                                    answer error (idle)
-0x1C    FAIL_MASK  RO      0        Sticky failing-memory mask of the run
-0x20    LOG_TAG    RO      0        Oldest log entry: bits 13:0 address, bits
-                                    17:16 operation, bits 23:20 element, bits
-                                    27:24 pass, bit 31 valid
-0x24    LOG_MASK   RO      0        Oldest log entry: failing-memory mask
-0x28    LOG_POP    WO      0        Bit 0 removes the oldest entry (no effect
-                                    on an empty log)
-0x2C    LOG_OVF    RO      0        Entries dropped because the log was full,
-                                    saturating
-0x30    RB_SEL     RW      0        Bits 3:0 ``rb_index_e``, bits 12:8
-                                    collar. Bit 16 (RO) is set when the last
-                                    read-back had no answer (idle, per
-                                    master)
-0x34    RB_DATA    RO      0        Last read-back word (per master)
-0x38    LATE_MASK  RO      0        Collars that acknowledged the last
-                                    RUN_START and gave no report within
-                                    ``VERDICT_TIMEOUT`` (1.4)
-0x40    UCODE0     RW      0        Element 0 (idle), see 1.3; reset is one
-                                    W0 upwards
-...     ...        RW      0        Elements 1 to 14
-0x7C    UCODE15    RW      0        Element 15 (idle)
-======  =========  ======  =======  ===========================================
+======  =========  ======  ==========  ========================================
+Offset  Name       Access  Reset       Fields
+======  =========  ======  ==========  ========================================
+0x00    CTRL       WO      0           Bit 0 start, bit 1 abort, bit 2 apply,
+                                       bit 3 clear soft repair, bit 4 clear
+                                       log. Reads answer error.
+0x04    STATUS     RO      0           Bit 0 running, bit 1 done, bit 2 fail,
+                                       bit 3 aborted, bit 4 log not empty, bit
+                                       5 read-back busy, bit 6 late (1.4),
+                                       bits 11:8 current or last pass (0
+                                       first), bits 21:16 log entries
+0x08    MODE       RW      0           Bits 1:0 ``mbist_mode_e``; value 3
+                                       answers error (idle)
+0x0C    PASSES     RW      1           Bits 3:0 maximum passes of a repair
+                                       run, 1 to 15; 0 answers error (idle)
+0x10    DEPTH      RW      64          Bits 14:0 addresses swept, 64 to
+                                       16,384; other values answer error
+                                       (idle)
+0x14    BG         RW      0           Bits 1:0 ``background_e`` (idle)
+0x18    NELEM      RW      1           Bits 4:0 elements, 1 to 16; other
+                                       values answer error (idle)
+0x1C    FAIL_MASK  RO      0           Sticky failing-memory mask of the run
+0x20    LOG_TAG    RO      0           Oldest log entry: bits 13:0 address,
+                                       bits 17:16 operation, bits 23:20
+                                       element, bits 27:24 pass, bit 31 valid
+0x24    LOG_MASK   RO      0           Oldest log entry: failing-memory mask
+0x28    LOG_POP    WO      0           Bit 0 removes the oldest entry (no
+                                       effect on an empty log)
+0x2C    LOG_OVF    RO      0           Entries dropped because the log was
+                                       full, saturating
+0x30    RB_SEL     RW      0           Bits 3:0 ``rb_index_e``, bits 12:8
+                                       collar. Bit 16 (RO) is set when the
+                                       last read-back had no answer (idle, per
+                                       master)
+0x34    RB_DATA    RO      0           Last read-back word (per master)
+0x38    LATE_MASK  RO      0           Collars that acknowledged the last
+                                       RUN_START and gave no report within
+                                       ``VERDICT_TIMEOUT`` (1.4)
+0x40    UCODE0     RW      0           Element 0 (idle), see 1.3; reset is one
+                                       W0 upwards
+...     ...        RW      0           Elements 1 to 14
+0x7C    UCODE15    RW      0           Element 15 (idle)
+0x80    MEM_SEL    RW      0xFFFFFFFF  Bit *k* selects collar *k* (1.10);
+                                       every value is accepted (idle)
+======  =========  ======  ==========  ========================================
 
 CTRL start while a run is active, while a read-back is in flight, while
-locked or while the fuse controller is busy (boot or a program command)
-answers error. CTRL apply and clear soft repair issue one ``APPLY`` or
+locked, while the fuse controller is busy (boot or a program command) or
+while MEM_SEL is zero answers error. CTRL apply and clear soft repair issue one ``APPLY`` or
 ``CLEAR_SOFT`` broadcast and answer error while a run or a read-back is
 active or the fuse controller is busy. CTRL abort is ignored when no run is active. Clear log empties the log
 and zeroes LOG_OVF. A write with abort set does nothing else. A write with
 more than one of start, apply and clear soft repair set answers error and
 does nothing.
+
+While ``i_sched_own`` is high, a CTRL write with any of start, abort, apply
+and clear soft repair set answers error and does nothing, clear log
+included, and so does every RB_SEL write. The other registers keep their
+usual rules. In the cycle in which a scheduled start is taken, every
+register write is decided as if the run were already active (1.11).
 
 1.3 Microcode
 -------------
@@ -139,10 +160,12 @@ consecutive WRITE or READ commands. ``W0`` and ``R0`` carry ``invert = 0``,
 1.4 Runs and modes
 ------------------
 
-A run starts with CTRL start. DEPTH, NELEM, MODE, PASSES, BG and the
-microcode are read while the run is active and cannot change. The start
-clears FAIL_MASK, LATE_MASK, the log, LOG_OVF, done, fail, aborted and late.
-A pass issues the following op-bus commands back to back:
+A run starts with CTRL start or with a scheduled start (1.11). DEPTH,
+NELEM, MODE, PASSES, BG, MEM_SEL and the microcode are read while the run is
+active and cannot change. The start clears FAIL_MASK, LATE_MASK, the log,
+LOG_OVF, done, fail, aborted and late. With MEM_SEL all ones a pass issues
+the following op-bus commands back to back (a partial selection is given in
+1.10):
 
 #. ``RUN_START`` with ``arg[1:0]`` = MODE and ``arg[2]``
    (``RUN_ARG_RETEST_BIT``) set on every pass after the first of the run.
@@ -195,7 +218,8 @@ LOG_OVF increments. The log is one queue shared by every register master.
 1.6 Abort and lock
 ------------------
 
-CTRL abort, or ``i_lock`` while a run is active, ends the run at once. The
+CTRL abort, ``i_sched_abort`` during a scheduled run (1.11), or ``i_lock``
+while a run is active, ends the run at once. The
 controller issues ``ABORT`` on the next op-bus cycle, sets fail and aborted,
 and raises done one cycle later with both event pulses. Fails and reports
 still returning from earlier commands are ignored, and an aborted pass issues
@@ -222,7 +246,8 @@ with no read-back in flight is ignored.
 The fuse controller uses the injection port to send ``SET_SPARE``,
 ``READBACK``, ``APPLY`` and ``CLEAR_SOFT`` to the collars. ``o_ext_mop_ready``
 is high when no run is active, no read-back is in flight, no register
-command is waiting and the controller is out of reset. A command accepted in
+command is waiting, the controller is out of reset and no scheduled start is
+taken in the same cycle. A command accepted in
 cycle *t* is on ``o_mop`` in cycle *t* + 1, unchanged. An injected
 ``READBACK`` delivers its word on ``o_ext_rb_data`` with a one-cycle
 ``o_ext_rb_valid`` pulse, or a zero word after ``RB_TIMEOUT`` cycles. An
@@ -234,7 +259,145 @@ any other command, and its fails are not logged.
 
 A reset of the controller alone stops a run without done, returns every
 register to its reset value, empties the log and then issues one ``ABORT``.
-The collars keep their repair registers.
+The collars keep their repair registers. A scheduled run stopped by the
+reset gives no end report.
+
+1.10 Memory select
+------------------
+
+MEM_SEL selects the collars of a run, bit *k* for collar *k* of the op bus.
+A direct run uses the value that MEM_SEL holds at CTRL start. A scheduled
+start loads ``i_sched_mem_sel`` into MEM_SEL at the edge that takes it. With
+all bits set the run issues exactly the commands and cycles of 1.3 and 1.4.
+
+A collar whose bit is clear takes no part in the run. No WRITE or READ
+reaches its SRAM, it returns no fail, acknowledge or report, it adds nothing
+to the log, FAIL_MASK or LATE_MASK, and the verdict wait does not wait for
+it. Its analyser, fail state, first fail, blame bits and repair register keep
+their values. The collar commands of 2.5 are used as they are, because a
+collar acts on WRITE and READ only in test and only RUN_START puts it in
+test. A RUN_END or ABORT that reaches a collar out of test has no effect on
+it. When MEM_SEL is not all ones, the commands of a run are given in the
+following table.
+
+=============  ===================  ==========================================
+Command        All ones             Partial selection
+=============  ===================  ==========================================
+ABORT          None at the start    One broadcast ABORT as the first command
+                                    of the run
+RUN_START      One broadcast        One per selected collar (``bcast`` 0,
+                                    ``collar`` set), in increasing collar
+                                    order on consecutive cycles
+WRITE, READ    Broadcast            Broadcast, unchanged
+RUN_END        Broadcast            Broadcast, unchanged
+APPLY          One broadcast        One per selected collar, in increasing
+                                    collar order on consecutive cycles;
+                                    ``WAIT_APPLY`` counts from the last
+ABORT (1.6)    Broadcast            Broadcast, unchanged
+=============  ===================  ==========================================
+
+The ABORT at the start takes out of test a collar that an injected
+RUN_START may have left there, so that the broadcast WRITE and READ commands
+reach selected collars only. The controller also masks ``i_mfail`` with
+MEM_SEL as it registers it.
+
+With *s* collars selected, *s* from 1 to 31, a run takes one cycle more for
+the ABORT, *s* - 1 more cycles in every pass for the RUN_START commands and
+*s* - 1 more cycles for every APPLY. The first WRITE follows the last
+RUN_START on the next cycle, and every other interval of 1.3 and 1.4 is
+unchanged. A single pass therefore ends at most 31 cycles later than with
+every collar selected.
+
+A CTRL start with MEM_SEL zero answers error and changes nothing. The
+scheduler refuses an empty mask, so a scheduled start should not carry one.
+If one is taken, the run issues the ABORT, one ``NOP`` in place of
+RUN_START, the WRITE and READ commands and RUN_END. No collar is in test and
+no report is awaited, so the run ends with a pass one cycle later than a
+run with every collar selected.
+
+1.11 Scheduler port
+-------------------
+
+The scheduler starts a run with a valid/ready handshake. A start is taken
+in a cycle *t* in which ``i_sched_start_valid`` and ``o_sched_start_ready``
+are both high. At the edge that ends cycle *t*, MEM_SEL takes
+``i_sched_mem_sel`` and the run begins as after a CTRL start written in
+cycle *t*: the same status, log and FAIL_MASK are cleared, MODE, PASSES,
+DEPTH, BG, NELEM and the microcode are used as written beforehand, and the
+first command of the run is on ``o_mop`` in cycle *t* + 2.
+
+``o_sched_start_ready`` is high in cycle *t* when ``i_lock`` and ``i_hold``
+are low in cycle *t* and the controller was idle and out of reset in cycle
+*t* - 1 with none of the following in that cycle:
+
+* a CTRL start accepted or a scheduled start taken,
+* a read-back in flight, an RB_SEL write accepted or an injected READBACK
+  accepted,
+* a CTRL apply or clear soft repair accepted or waiting for the op bus.
+
+It is a register ANDed with the inverted ``i_lock`` and ``i_hold``, so no
+start is ever taken while locked or while the fuse controller is busy. It
+falls in the cycle after a start is taken, and after a reset it is first
+high in the second cycle after the edge that samples ``i_rst_n`` high.
+
+Every scheduled run ends with exactly one ``o_sched_end`` pulse, in the
+cycle *E* in which ``o_done`` rises and ``o_irq_done`` pulses.
+``o_sched_end_result`` is valid in that cycle with the value given in the
+following table. ``o_sched_start_ready`` can be high again from *E* + 1. A
+direct run never pulses ``o_sched_end``.
+
+==============  ==============================================================
+Result          Run
+==============  ==============================================================
+ENG_PASS        Ended with fail low
+ENG_FAIL        Ended with fail high and not aborted, a late pass included
+ENG_ABORTED     Ended by ``i_sched_abort``, CTRL abort or ``i_lock``
+==============  ==============================================================
+
+``i_sched_abort`` acts from the cycle in which a scheduled start is taken
+until the cycle before *E*, and is ignored at every other time and during a
+direct run. An abort in cycle *c*, from either ``i_sched_abort`` or CTRL,
+puts ABORT on ``o_mop`` in cycle *c* + 2, sets fail and aborted in the same
+cycle and raises done with the end report in cycle *c* + 3. When done would
+rise in cycle *c* + 2 or earlier without the abort, the abort is ignored and
+the run ends with its own result. An abort in the cycle in which the start
+is taken ends the run before any RUN_START, so only the ABORT reaches the
+collars.
+
+``i_sched_own`` refuses the register writes of 1.2 while it is high. It
+does not act on a run in progress. When it falls during a scheduled run, the
+run continues and still reports at its end, and a CTRL abort is accepted
+again.
+
+Requests that meet a scheduled start in the cycle *t* in which it is taken
+have the outcomes given in the following table.
+
+===============================  ============================================
+Request in cycle *t*             Outcome
+===============================  ============================================
+CTRL start, apply, clear soft    Error, nothing done; the scheduled run
+repair, RB_SEL                   starts
+CTRL abort                       Error while ``i_sched_own`` is high;
+                                 otherwise it aborts the run just taken
+                                 (done in *t* + 3)
+MODE, PASSES, DEPTH, BG, NELEM,  Error, nothing written
+UCODE, MEM_SEL write
+LOG_POP, CTRL clear log          Answered without error; the start empties
+                                 the log at the same edge
+Register read                    Returns the values before the start
+Injected command                 Not accepted, ``o_ext_mop_ready`` is low
+``i_sched_abort``                The run ends aborted, done in *t* + 3
+===============================  ============================================
+
+Requests that meet a run or a pending start at other times are handled as
+follows. A direct run that is active when a batch begins holds
+``o_sched_start_ready`` low until it ends, and it gives no end report. A
+read-back in flight, from RB_SEL or the injection port, holds it low until
+the read-back ends (1.7). The boot and a fuse
+program command hold it low through ``i_hold``. ``i_lock`` during a
+scheduled run aborts it as in 1.6, and the run reports ENG_ABORTED in *E*.
+A controller reset stops a scheduled run without done and without an end
+report.
 
 2. Collar
 =========
@@ -534,6 +697,10 @@ odd_depth           Second build. March C- on checkerboard with DEPTH 4,096
                     words 0 to 2,999 exactly. A monitor fails the case on
                     any SRAM request of collar 6 at 3,000 or more
 ==================  ===========================================================
+
+The memory select and the scheduler port (1.10 and 1.11) are not
+exercised by the cases above. Every case runs with MEM_SEL at its reset
+value and the scheduler inputs held low.
 
 March C- on 4,096 words, with the 4,096×72 collar on the bus, measured
 41,005 cycles from the start write to done, including the collar reports
