@@ -31,7 +31,16 @@ module kd_mbist_ctrl (
   output logic                                                              o_done,
   output logic                                                              o_fail,
   output logic                                                              o_irq_done,
-  output logic                                                              o_irq_fail
+  output logic                                                              o_irq_fail,
+
+  // BIST scheduler
+  input  logic                                                              i_sched_start_valid,
+  output logic                                                              o_sched_start_ready,
+  input  logic [kd_pkg::COLLARS_PER_MBIST-1:0]                              i_sched_mem_sel,
+  input  logic                                                              i_sched_abort,
+  output logic                                                              o_sched_end,
+  output kd_pkg::eng_end_e                                                  o_sched_end_result,
+  input  logic                                                              i_sched_own
 );
 
   import kd_pkg::*;
@@ -42,6 +51,7 @@ module kd_mbist_ctrl (
   typedef enum logic [3:0] {
     S_RESET_ABORT,
     S_IDLE,
+    S_PRE_ABORT,
     S_START,
     S_MARCH,
     S_END,
@@ -83,6 +93,27 @@ module kd_mbist_ctrl (
   logic                                 start_req;
   logic                                 abort_req;
 
+  // Memory select
+  logic [COLLARS_PER_MBIST-1:0]         mem_sel;
+  logic [COLLARS_PER_MBIST-1:0]         run_sel;
+  logic                                 sel_all;
+  logic [COLLARS_PER_MBIST-1:0]         pending_r;
+  logic [COLLARS_PER_MBIST-1:0]         pending_rest;
+  logic [COLLAR_ID_W-1:0]               pending_collar;
+  logic                                 pending_last;
+  logic                                 start_more_r;
+
+  // Scheduler handshake
+  logic                                 sched_take;
+  logic                                 sched_run_r;
+  logic                                 sched_abort;
+  logic                                 sched_ready_r;
+  logic                                 sched_ready_nxt;
+  logic                                 sched_end_r;
+  eng_end_e                             sched_result_r;
+  logic                                 start_now;
+  logic                                 stop_req;
+
   // Start acknowledge and pass report
   logic [COLLARS_PER_MBIST-1:0]         acked;
   logic [COLLARS_PER_MBIST-1:0]         awaiting;
@@ -108,6 +139,7 @@ module kd_mbist_ctrl (
   logic                                 cmd_valid;
   logic                                 cmd_ready;
   mop_t                                 cmd_mop;
+  logic                                 cmd_load;
   logic                                 ext_accept;
 
   // Read-back
@@ -164,6 +196,11 @@ module kd_mbist_ctrl (
     .o_cmd_valid     (cmd_valid),
     .i_cmd_ready     (cmd_ready),
     .o_cmd_mop       (cmd_mop),
+    .o_cmd_load      (cmd_load),
+    .o_mem_sel       (mem_sel),
+    .i_sched_take    (sched_take),
+    .i_sched_mem_sel (i_sched_mem_sel),
+    .i_sched_own     (i_sched_own),
     .o_rb_start      (rb_start),
     .o_rb_sel        (rb_sel_value),
     .i_rb_busy       (rb_busy),
@@ -200,6 +237,60 @@ module kd_mbist_ctrl (
   );
 
   // ===========================================================================
+  // Scheduler start and abort
+  // ===========================================================================
+  assign sched_take  = i_sched_start_valid && o_sched_start_ready;
+  assign sched_abort = i_sched_abort && (sched_run_r || sched_take);
+  assign start_now   = start_req || sched_take;
+  assign stop_req    = abort_req || sched_abort || i_lock;
+
+  // Ready is a flop, cut by the lock and the fuse hold in the same cycle so
+  // that no start is taken while either is high
+  assign sched_ready_nxt = (state_r == S_IDLE) && !start_now && !rb_busy && !rb_start &&
+                           !rb_start_ext && !cmd_valid && !cmd_load;
+  assign o_sched_start_ready = sched_ready_r && !i_lock && !i_hold;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sched_ready_r  <= 1'b0;
+      sched_run_r    <= 1'b0;
+      sched_end_r    <= 1'b0;
+      sched_result_r <= ENG_PASS;
+    end else begin
+      sched_ready_r <= sched_ready_nxt;
+      sched_end_r   <= 1'b0;
+      if (sched_take) begin
+        sched_run_r <= 1'b1;
+      end else if ((state_r == S_DONE) && sched_run_r) begin
+        sched_run_r    <= 1'b0;
+        sched_end_r    <= 1'b1;
+        sched_result_r <= aborted_r ? ENG_ABORTED : (fail_r ? ENG_FAIL : ENG_PASS);
+      end
+    end
+  end
+
+  assign o_sched_end        = sched_end_r;
+  assign o_sched_end_result = sched_result_r;
+
+  // ===========================================================================
+  // Memory select
+  // ===========================================================================
+  // A scheduled start loads its mask into MEM_SEL at the edge that takes it
+  assign run_sel      = sched_take ? i_sched_mem_sel : mem_sel;
+  assign sel_all      = (mem_sel == '1);
+  assign pending_rest = pending_r & (pending_r - COLLARS_PER_MBIST'(1));
+  assign pending_last = (pending_rest == '0);
+
+  always_comb begin
+    pending_collar = '0;
+    for (int k = COLLARS_PER_MBIST - 1; k >= 0; k--) begin
+      if (pending_r[k]) begin
+        pending_collar = COLLAR_ID_W'(k);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Run control and op issue
   // ===========================================================================
   function automatic mop_t bcast_mop(input mcmd_e cmd);
@@ -210,9 +301,17 @@ module kd_mbist_ctrl (
     return m;
   endfunction
 
+  function automatic mop_t collar_mop(input mcmd_e cmd, input logic [COLLAR_ID_W-1:0] collar);
+    mop_t m;
+    m        = '0;
+    m.cmd    = cmd;
+    m.collar = collar;
+    return m;
+  endfunction
+
   assign cmd_ready       = (state_r == S_IDLE);
   assign ext_accept      = i_ext_mop_valid && o_ext_mop_ready;
-  assign o_ext_mop_ready = alive_r && (state_r == S_IDLE) && !rb_busy && !cmd_valid;
+  assign o_ext_mop_ready = alive_r && (state_r == S_IDLE) && !rb_busy && !cmd_valid && !sched_take;
 
   always_comb begin
     mop_nxt   = '0;
@@ -224,12 +323,22 @@ module kd_mbist_ctrl (
         mop_nxt   = bcast_mop(MCMD_ABORT);
         seq_abort = 1'b1;
       end
+
+      // Takes out of test any collar left there by an injected RUN_START
+      S_PRE_ABORT: mop_nxt = bcast_mop(MCMD_ABORT);
+
       S_START: begin
-        mop_nxt                         = bcast_mop(MCMD_RUN_START);
-        mop_nxt.arg                     = 16'(mode);
-        mop_nxt.arg[RUN_ARG_RETEST_BIT] = (pass_r != '0);
-        tag_nxt.run_start               = 1'b1;
-        seq_begin                       = 1'b1;
+        if (sel_all) begin
+          mop_nxt = bcast_mop(MCMD_RUN_START);
+        end else if (pending_r != '0) begin
+          mop_nxt = collar_mop(MCMD_RUN_START, pending_collar);
+        end
+        if (mop_nxt.cmd == MCMD_RUN_START) begin
+          mop_nxt.arg                     = 16'(mode);
+          mop_nxt.arg[RUN_ARG_RETEST_BIT] = (pass_r != '0);
+          tag_nxt.run_start               = 1'b1;
+        end
+        seq_begin = sel_all || pending_last;
       end
       S_MARCH: begin
         mop_nxt        = bcast_mop(seq_read ? MCMD_READ : MCMD_WRITE);
@@ -246,7 +355,7 @@ module kd_mbist_ctrl (
         mop_nxt         = bcast_mop(MCMD_RUN_END);
         tag_nxt.run_end = 1'b1;
       end
-      S_APPLY: mop_nxt = bcast_mop(MCMD_APPLY);
+      S_APPLY: mop_nxt = sel_all ? bcast_mop(MCMD_APPLY) : collar_mop(MCMD_APPLY, pending_collar);
       S_IDLE: begin
         if (cmd_valid) begin
           mop_nxt = cmd_mop;
@@ -256,7 +365,7 @@ module kd_mbist_ctrl (
       end
       default: ;
     endcase
-    if (abort_req || (running && i_lock)) begin
+    if (abort_req || sched_abort || (running && i_lock)) begin
       seq_abort = 1'b1;
     end
   end
@@ -269,7 +378,7 @@ module kd_mbist_ctrl (
       mfail_r <= '0;
     end else begin
       mop_r     <= mop_nxt;
-      mfail_r   <= i_mfail;
+      mfail_r   <= i_mfail & mem_sel;
       tagq_r[0] <= tag_nxt;
       for (int k = 1; k < TAGQ_DEPTH; k++) begin
         tagq_r[k] <= tagq_r[k-1];
@@ -303,6 +412,8 @@ module kd_mbist_ctrl (
       late_mask_r <= '0;
       irq_done_r  <= 1'b0;
       irq_fail_r  <= 1'b0;
+      pending_r    <= '0;
+      start_more_r <= 1'b0;
     end else begin
       alive_r    <= 1'b1;
       irq_done_r <= 1'b0;
@@ -313,8 +424,9 @@ module kd_mbist_ctrl (
       case (state_r)
         S_RESET_ABORT: state_r <= S_IDLE;
         S_IDLE: begin
-          if (start_req) begin
-            state_r     <= S_START;
+          if (start_now) begin
+            state_r     <= (run_sel == '1) ? S_START : S_PRE_ABORT;
+            pending_r   <= run_sel;
             pass_r      <= '0;
             done_r      <= 1'b0;
             fail_r      <= 1'b0;
@@ -323,9 +435,16 @@ module kd_mbist_ctrl (
             late_mask_r <= '0;
           end
         end
+        S_PRE_ABORT: state_r <= S_START;
+
+        // One RUN_START per selected collar unless every collar is selected
         S_START: begin
-          state_r     <= S_MARCH;
-          pass_fail_r <= 1'b0;
+          pass_fail_r  <= 1'b0;
+          pending_r    <= pending_rest;
+          start_more_r <= !sel_all && !pending_last;
+          if (sel_all || pending_last) begin
+            state_r <= S_MARCH;
+          end
         end
         S_MARCH: begin
           if (seq_last) begin
@@ -343,6 +462,7 @@ module kd_mbist_ctrl (
           if (all_reported) begin
             state_r <= ((mode == MMODE_REPAIR) && pass_fail_r && !last_pass) ? S_APPLY
                                                                               : S_RESULT;
+            pending_r <= mem_sel;
           end else if (verdict_late) begin
             state_r     <= S_RESULT;
             late_r      <= 1'b1;
@@ -350,15 +470,19 @@ module kd_mbist_ctrl (
           end
         end
         S_APPLY: begin
-          state_r <= S_GAP;
-          wait_r  <= WAIT_W'(WAIT_APPLY);
+          pending_r <= pending_rest;
+          if (sel_all || pending_last) begin
+            state_r <= S_GAP;
+            wait_r  <= WAIT_W'(WAIT_APPLY);
+          end
         end
         S_GAP: begin
           if (wait_r != '0) begin
             wait_r <= wait_r - WAIT_W'(1);
           end else begin
-            pass_r  <= pass_r + PASS_W'(1);
-            state_r <= S_START;
+            pass_r    <= pass_r + PASS_W'(1);
+            state_r   <= S_START;
+            pending_r <= mem_sel;
           end
         end
         S_ABORT: begin
@@ -379,8 +503,8 @@ module kd_mbist_ctrl (
         default: state_r <= S_IDLE;
       endcase
 
-      // Abort wins over every run state
-      if ((abort_req || i_lock) && running && (state_r != S_ABORT) &&
+      // Abort wins over every run state, and over a start in the same cycle
+      if (stop_req && (running || start_now) && (state_r != S_ABORT) &&
           (state_r != S_RESULT) && (state_r != S_DONE)) begin
         state_r <= S_ABORT;
       end
@@ -400,7 +524,7 @@ module kd_mbist_ctrl (
   kd_mbist_ctrl_verdict u_verdict (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
-    .i_clear        (state_r == S_START),
+    .i_clear        ((state_r == S_START) && !start_more_r),
     .i_waiting      (state_r == S_WAIT),
     .i_wait_count   (wait_r),
     .i_run_start    (fail_tag.run_start),
@@ -422,7 +546,7 @@ module kd_mbist_ctrl (
     .i_mfail     (mfail_r),
     .i_abort     (state_r == S_ABORT),
     .o_push      (log_push),
-    .i_start     (start_req),
+    .i_start     (start_now),
     .i_flush     (log_flush),
     .i_pop       (log_pop),
     .o_fail_mask (fail_mask),
@@ -473,6 +597,29 @@ module kd_mbist_ctrl (
     (late_mask_r & ~acked) == '0);
   a_no_apply_last : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == S_APPLY) |-> !last_pass && !late_r);
+
+  // Scheduler handshake
+  a_sched_take_ready : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sched_take |-> (state_r == S_IDLE) && !rb_busy && !cmd_valid && !i_hold);
+  a_sched_take_unlocked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sched_take |-> !i_lock);
+  a_sched_take_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sched_take |-> !start_req && !ext_accept && !sched_run_r);
+  a_sched_end_owned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sched_end |-> $past(sched_run_r) && !sched_run_r);
+  a_sched_end_done : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sched_end |-> o_irq_done && $rose(o_done));
+  a_sched_one_end : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sched_end |=> !o_sched_end);
+  a_sched_run_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sched_run_r |-> running);
+
+  // Unselected collars get no RUN_START or APPLY
+  a_start_selected : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((state_r inside {S_START, S_APPLY}) && (mop_nxt.cmd != MCMD_NOP))
+      |-> (mop_nxt.bcast ? sel_all : mem_sel[mop_nxt.collar]));
+  a_apply_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((state_r == S_APPLY) && !sel_all) |-> (pending_r != '0));
 `endif
 
 endmodule

@@ -41,6 +41,13 @@ module kd_mbist_ctrl_regs (
   output logic                                                              o_cmd_valid,
   input  logic                                                              i_cmd_ready,
   output kd_pkg::mop_t                                                      o_cmd_mop,
+  output logic                                                              o_cmd_load,
+
+  // Memory select and scheduler
+  output logic [kd_pkg::COLLARS_PER_MBIST-1:0]                              o_mem_sel,
+  input  logic                                                              i_sched_take,
+  input  logic [kd_pkg::COLLARS_PER_MBIST-1:0]                              i_sched_mem_sel,
+  input  logic                                                              i_sched_own,
 
   // Read-back
   output logic                                                              o_rb_start,
@@ -72,6 +79,7 @@ module kd_mbist_ctrl_regs (
   background_e                          bg_r;
   logic [NELEM_W-1:0]                   nelem_r;
   ucode_t [MARCH_ELEMENTS-1:0]          ucode_r;
+  logic [COLLARS_PER_MBIST-1:0]         mem_sel_r;
 
   logic                                 rsp_valid_r;
   reg_rsp_t                             rsp_r;
@@ -90,6 +98,9 @@ module kd_mbist_ctrl_regs (
   logic                                 ctrl_apply;
   logic                                 ctrl_clear_soft;
   logic                                 ctrl_clear_log;
+  logic                                 ctrl_owned;
+  logic                                 busy;
+  logic                                 cmd_load;
   logic                                 rb_busy_now;
   logic                                 start_req;
   logic                                 abort_req;
@@ -110,6 +121,11 @@ module kd_mbist_ctrl_regs (
   assign ctrl_apply      = wdata[CTRL_APPLY_BIT];
   assign ctrl_clear_soft = wdata[CTRL_CLEAR_SOFT_BIT];
   assign ctrl_clear_log  = wdata[CTRL_CLEAR_LOG_BIT];
+  assign ctrl_owned      = i_sched_own &&
+                           (ctrl_start || ctrl_abort || ctrl_apply || ctrl_clear_soft);
+
+  // A scheduled start counts as a run already in the cycle it is taken
+  assign busy = i_running || i_sched_take;
 
   // A READBACK accepted from the injection port this cycle counts as busy
   assign rb_busy_now = i_rb_busy || i_rb_start_ext;
@@ -147,6 +163,7 @@ module kd_mbist_ctrl_regs (
         MB_NELEM:     rdata = DATA_W'(nelem_r);
         MB_FAIL_MASK: rdata = DATA_W'(i_fail_mask);
         MB_LATE_MASK: rdata = DATA_W'(i_late_mask);
+        MB_MEM_SEL:   rdata = DATA_W'(mem_sel_r);
         MB_LOG_TAG: begin
           rdata[LOG_ADDR_LSB+:MEM_ADDR_W] = i_log_head.addr;
           rdata[LOG_OP_LSB+:OP_IDX_W]     = i_log_head.op;
@@ -174,32 +191,35 @@ module kd_mbist_ctrl_regs (
     if (wr) begin
       case (offset)
         MB_CTRL: begin
-          if (ctrl_abort) begin
-            abort_req = i_running;
+          if (ctrl_owned) begin
+            error = 1'b1;
+          end else if (ctrl_abort) begin
+            abort_req = busy;
           end else if (32'(ctrl_start) + 32'(ctrl_apply) + 32'(ctrl_clear_soft) > 1) begin
             error = 1'b1;
           end else if (ctrl_start) begin
             // The fuse controller holds the repair registers while it programs
-            error     = i_running || rb_busy_now || i_lock || i_hold;
+            error     = busy || rb_busy_now || i_lock || i_hold || (mem_sel_r == '0);
             start_req = !error;
           end else if (ctrl_apply || ctrl_clear_soft) begin
-            error = i_running || rb_busy_now || i_hold;
+            error = busy || rb_busy_now || i_hold;
           end
         end
-        MB_MODE:   error = i_running || !(wdata[MODE_W-1:0] inside {MMODE_MARCH, MMODE_ANALYSE,
-                                                                     MMODE_REPAIR});
-        MB_PASSES: error = i_running || (wdata[PASS_W-1:0] == '0);
-        MB_DEPTH:  error = i_running || (wdata < DATA_W'(MEM_DEPTH_MIN)) ||
+        MB_MODE:   error = busy || !(wdata[MODE_W-1:0] inside {MMODE_MARCH, MMODE_ANALYSE,
+                                                                MMODE_REPAIR});
+        MB_PASSES: error = busy || (wdata[PASS_W-1:0] == '0);
+        MB_DEPTH:  error = busy || (wdata < DATA_W'(MEM_DEPTH_MIN)) ||
                            (wdata > DATA_W'(MEM_DEPTH_MAX));
-        MB_BG:     error = i_running;
-        MB_NELEM:  error = i_running || (wdata == '0) || (wdata > DATA_W'(MARCH_ELEMENTS));
+        MB_BG:     error = busy;
+        MB_NELEM:  error = busy || (wdata == '0) || (wdata > DATA_W'(MARCH_ELEMENTS));
+        MB_MEM_SEL: error = busy;
         MB_LOG_POP: log_pop = wdata[0] && i_log_valid;
         MB_RB_SEL: begin
-          error    = i_running || rb_busy_now;
+          error    = busy || rb_busy_now || i_sched_own;
           rb_start = !error;
         end
         default: begin
-          error = !ucode_hit || i_running;
+          error = !ucode_hit || busy;
         end
       endcase
     end
@@ -242,6 +262,19 @@ module kd_mbist_ctrl_regs (
   assign o_nelem  = nelem_r;
   assign o_ucode  = ucode_r;
 
+  // Memory select, loaded by a scheduled start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mem_sel_r <= '1;
+    end else if (i_sched_take) begin
+      mem_sel_r <= i_sched_mem_sel;
+    end else if (wr && !rsp_error_nxt && (offset == MB_MEM_SEL)) begin
+      mem_sel_r <= wdata[COLLARS_PER_MBIST-1:0];
+    end
+  end
+
+  assign o_mem_sel = mem_sel_r;
+
   // ===========================================================================
   // Answers
   // ===========================================================================
@@ -276,14 +309,16 @@ module kd_mbist_ctrl_regs (
   // Collar commands
   // ===========================================================================
   // APPLY, CLEAR_SOFT and READBACK wait here for an idle op bus
+  assign cmd_load = wr && !rsp_error_nxt && (offset == MB_CTRL) && !ctrl_abort &&
+                    (ctrl_apply || ctrl_clear_soft);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cmd_pend_r <= 1'b0;
       cmd_mop_r  <= '0;
     end else if (cmd_pend_r && i_cmd_ready) begin
       cmd_pend_r <= 1'b0;
-    end else if (wr && !rsp_error_nxt && (offset == MB_CTRL) && !ctrl_abort &&
-                 (ctrl_apply || ctrl_clear_soft)) begin
+    end else if (cmd_load) begin
       cmd_pend_r      <= 1'b1;
       cmd_mop_r       <= '0;
       cmd_mop_r.cmd   <= ctrl_apply ? MCMD_APPLY : MCMD_CLEAR_SOFT;
@@ -299,6 +334,7 @@ module kd_mbist_ctrl_regs (
 
   assign o_cmd_valid = cmd_pend_r;
   assign o_cmd_mop   = cmd_mop_r;
+  assign o_cmd_load  = cmd_load;
 
   // ===========================================================================
   // Requests
@@ -313,7 +349,8 @@ module kd_mbist_ctrl_regs (
   assign o_abort     = abort_req;
   assign o_rb_start  = rb_start;
   assign o_log_pop   = log_pop;
-  assign o_log_flush = start_req || (wr && (offset == MB_CTRL) && !ctrl_abort && ctrl_clear_log);
+  assign o_log_flush = start_req || i_sched_take ||
+                       (wr && (offset == MB_CTRL) && !ctrl_owned && !ctrl_abort && ctrl_clear_log);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -323,6 +360,10 @@ module kd_mbist_ctrl_regs (
     i_reg_valid |-> !rsp_wait_rb_r);
   a_cmd_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_cmd_valid && !i_cmd_ready) |=> (o_cmd_valid && $stable(o_cmd_mop)));
+  a_take_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sched_take |-> !start_req && !rb_start && !cmd_load && !i_running);
+  a_owned_refused : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr && i_sched_own) |-> !start_req && !rb_start && !cmd_load && !abort_req);
 `endif
 
 endmodule

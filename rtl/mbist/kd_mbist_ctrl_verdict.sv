@@ -48,8 +48,9 @@ module kd_mbist_ctrl_verdict (
       reported_r <= '0;
       end_seen_r <= 1'b0;
     end else begin
+      // A partial selection acknowledges over one slot per RUN_START
       if (i_run_start) begin
-        acked_r <= i_mfail;
+        acked_r <= acked_r | i_mfail;
       end
       if (i_waiting && end_seen) begin
         end_seen_r <= 1'b1;

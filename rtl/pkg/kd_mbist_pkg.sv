@@ -26,6 +26,7 @@ package kd_mbist_pkg;
   localparam logic [REG_OFFSET_W-1:0] MB_LATE_MASK = 8'h38;
   localparam logic [REG_OFFSET_W-1:0] MB_UCODE0    = 8'h40;
   localparam logic [REG_OFFSET_W-1:0] MB_UCODE15   = 8'h7C;
+  localparam logic [REG_OFFSET_W-1:0] MB_MEM_SEL   = 8'h80;
 
   // CTRL bits (write one to act)
   localparam int unsigned CTRL_START_BIT      = 0;

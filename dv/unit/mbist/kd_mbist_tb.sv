@@ -106,7 +106,14 @@ module kd_mbist_tb;
     .o_done          (done),
     .o_fail          (fail),
     .o_irq_done      (irq_done),
-    .o_irq_fail      (irq_fail)
+    .o_irq_fail      (irq_fail),
+    .i_sched_start_valid (1'b0),
+    .o_sched_start_ready (),
+    .i_sched_mem_sel     ('0),
+    .i_sched_abort       (1'b0),
+    .o_sched_end         (),
+    .o_sched_end_result  (),
+    .i_sched_own         (1'b0)
   );
 
   assign mfail[COLLARS_PER_MBIST-1:NCOL]     = '0;
