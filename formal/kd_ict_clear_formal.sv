@@ -39,7 +39,13 @@ module kd_ict_clear_formal
     .o_d2d_remap_lane  (remap_lane),
     .o_done            (done),
     .o_fail            (fail),
-    .o_irq_done        (irq_done)
+    .o_irq_done        (irq_done),
+    .i_sched_start_valid (1'b0),
+    .o_sched_start_ready (),
+    .i_sched_abort       (1'b0),
+    .o_sched_end         (),
+    .o_sched_end_result  (),
+    .i_sched_own         (1'b0)
   );
 
   // ===========================================================================

@@ -26,7 +26,15 @@ module kd_ict
   // BIST status
   output logic                                         o_done,
   output logic                                         o_fail,
-  output logic                                         o_irq_done
+  output logic                                         o_irq_done,
+
+  // BIST scheduler
+  input  logic                                         i_sched_start_valid,
+  output logic                                         o_sched_start_ready,
+  input  logic                                         i_sched_abort,
+  output logic                                         o_sched_end,
+  output eng_end_e                                     o_sched_end_result,
+  input  logic                                         i_sched_own
 );
 
   ict_cfg_t                 cfg;
@@ -40,6 +48,7 @@ module kd_ict
   logic [ICT_ENTRY_W-1:0]   res_rd_idx;
   logic                     res_rd_valid;
   ict_entry_t               res_rd_entry;
+  logic                     run_end;
 
   kd_ict_regs u_regs (
     .i_clk           (i_clk),
@@ -61,7 +70,14 @@ module kd_ict
     .i_res_rd_valid  (res_rd_valid),
     .i_res_rd_entry  (res_rd_entry),
     .i_remap_valid   (o_d2d_remap_valid),
-    .i_remap_lane    (o_d2d_remap_lane)
+    .i_remap_lane    (o_d2d_remap_lane),
+    .i_run_end           (run_end),
+    .i_sched_start_valid (i_sched_start_valid),
+    .o_sched_start_ready (o_sched_start_ready),
+    .i_sched_abort       (i_sched_abort),
+    .o_sched_end         (o_sched_end),
+    .o_sched_end_result  (o_sched_end_result),
+    .i_sched_own         (i_sched_own)
   );
 
   kd_ict_seq u_seq (
@@ -86,7 +102,8 @@ module kd_ict
     .o_d2d_remap_lane  (o_d2d_remap_lane),
     .o_done            (o_done),
     .o_fail            (o_fail),
-    .o_irq_done        (o_irq_done)
+    .o_irq_done        (o_irq_done),
+    .o_run_end         (run_end)
   );
 
 endmodule

@@ -29,7 +29,16 @@ module kd_ict_regs
   input  logic                                         i_res_rd_valid,
   input  ict_entry_t                                   i_res_rd_entry,
   input  logic [D2D_SPARE_LANES-1:0]                   i_remap_valid,
-  input  logic [D2D_SPARE_LANES-1:0][D2D_LANE_W-1:0]   i_remap_lane
+  input  logic [D2D_SPARE_LANES-1:0][D2D_LANE_W-1:0]   i_remap_lane,
+  input  logic                                         i_run_end,
+
+  // BIST scheduler
+  input  logic                                         i_sched_start_valid,
+  output logic                                         o_sched_start_ready,
+  input  logic                                         i_sched_abort,
+  output logic                                         o_sched_end,
+  output eng_end_e                                     o_sched_end_result,
+  input  logic                                         i_sched_own
 );
 
   typedef enum logic [1:0] {
@@ -47,6 +56,8 @@ module kd_ict_regs
   logic [NUM_MASTERS-1:0][D2D_LANE_W-1:0]    lane_addr_r;
   logic                                      start_r;
   logic                                      abort_r;
+  logic                                      sched_ready_r;
+  logic                                      sched_run_r;
   logic                                      rsp_valid_r;
   reg_rsp_t                                  rsp_r;
   win_e                                      win_r;
@@ -55,6 +66,8 @@ module kd_ict_regs
   logic [MASTER_W-1:0]                       master;
   logic                                      master_ok;
   logic                                      busy;
+  logic                                      sched_take;
+  logic                                      sched_abort;
   logic [ICT_ENTRY_W-1:0]                    res_addr;
   logic [D2D_LANE_W-1:0]                     lane_addr;
   logic [DATA_W-1:0]                         wdata;
@@ -72,7 +85,7 @@ module kd_ict_regs
   assign offset    = i_reg_req.addr[REG_OFFSET_W-1:0];
   assign master    = i_reg_req.master;
   assign master_ok = (master < MASTER_W'(NUM_MASTERS));
-  assign busy      = i_result.busy || start_r;
+  assign busy      = i_result.busy || start_r || sched_take;
   assign wdata     = i_reg_req.wdata;
   assign wr_n      = wdata[ICT_CFG_N_LSB+:ICT_N_W];
   assign wr_s      = wdata[ICT_CFG_S_LSB+:ICT_S_W+1];
@@ -128,6 +141,9 @@ module kd_ict_regs
       unique case (offset)
         ICT_CTRL: begin
           if (!i_reg_req.write) begin
+            err = 1'b1;
+          end else if (i_sched_own &&
+                       (wdata[ICT_CTRL_START_BIT] || wdata[ICT_CTRL_ABORT_BIT])) begin
             err = 1'b1;
           end else if (busy) begin
             err       = !wdata[ICT_CTRL_ABORT_BIT];
@@ -234,6 +250,32 @@ module kd_ict_regs
   end
 
   // ===========================================================================
+  // Scheduler start, abort and end report
+  // ===========================================================================
+  // Ready is a flop, cut by the lock in the same cycle
+  assign sched_take          = i_sched_start_valid && o_sched_start_ready;
+  assign sched_abort         = i_sched_abort && (sched_run_r || sched_take);
+  assign o_sched_start_ready = sched_ready_r && !i_lock;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sched_ready_r <= 1'b0;
+      sched_run_r   <= 1'b0;
+    end else begin
+      sched_ready_r <= !i_result.busy && !start_r && !start_nxt && !sched_take;
+      if (sched_take) begin
+        sched_run_r <= 1'b1;
+      end else if (i_run_end) begin
+        sched_run_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_sched_end        = i_run_end && sched_run_r;
+  assign o_sched_end_result = i_result.aborted ? ENG_ABORTED
+                                               : (i_result.fail ? ENG_FAIL : ENG_PASS);
+
+  // ===========================================================================
   // State update and answers
   // ===========================================================================
   logic [DATA_W-1:0] win_data;
@@ -278,8 +320,9 @@ module kd_ict_regs
       rsp_r            <= '0;
       win_r            <= WIN_NONE;
     end else begin
-      start_r     <= start_nxt;
-      abort_r     <= abort_nxt;
+      start_r     <= start_nxt || sched_take;
+      // An abort that meets the start pulse waits one cycle for the run to begin
+      abort_r     <= abort_nxt || sched_abort || (abort_r && start_r);
       win_r       <= win_nxt;
       rsp_valid_r <= rsp_now || (win_r != WIN_NONE);
 
@@ -330,6 +373,22 @@ module kd_ict_regs
     (win_r != WIN_NONE) |-> !i_reg_valid);
   a_no_start_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_start |-> !i_result.busy);
+
+  // Scheduler handshake
+  a_sched_take_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sched_take |-> !i_result.busy && !start_r && !sched_run_r);
+  a_sched_take_unlocked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sched_take |-> !i_lock);
+  a_sched_take_alone : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sched_take |-> !start_nxt);
+  a_sched_end_owned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sched_end |-> sched_run_r && !sched_take);
+  a_sched_one_end : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sched_end |=> !sched_run_r && !o_sched_end);
+  a_sched_run_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sched_run_r |-> i_result.busy || start_r || i_run_end);
+  a_owned_refused : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_reg_valid && i_sched_own) |=> !start_r || $past(sched_take));
 `endif
 
 endmodule

@@ -37,7 +37,8 @@ module kd_ict_seq
   // BIST status
   output logic                                         o_done,
   output logic                                         o_fail,
-  output logic                                         o_irq_done
+  output logic                                         o_irq_done,
+  output logic                                         o_run_end
 );
 
   typedef enum logic [3:0] {
@@ -66,6 +67,7 @@ module kd_ict_seq
   logic                    done_r;
   logic                    fail_r;
   logic                    irq_r;
+  logic                    run_end_r;
   logic                    too_many_r;
   logic                    aborted_r;
   logic [ICT_P_W-1:0]      p_r;
@@ -399,6 +401,7 @@ module kd_ict_seq
       done_r         <= 1'b0;
       fail_r         <= 1'b0;
       irq_r          <= 1'b0;
+      run_end_r      <= 1'b0;
       too_many_r     <= 1'b0;
       aborted_r      <= 1'b0;
       p_r            <= '0;
@@ -423,6 +426,7 @@ module kd_ict_seq
       cmp_c_resp_r   <= '0;
     end else begin
       irq_r     <= 1'b0;
+      run_end_r <= abort_now || (state_r == S_DONE_SET);
       s1_v_r    <= 1'b0;
       s1_last_r <= 1'b0;
       cmp_b_v_r <= 1'b0;
@@ -633,6 +637,7 @@ module kd_ict_seq
   assign o_done     = done_r;
   assign o_fail     = fail_r;
   assign o_irq_done = irq_r;
+  assign o_run_end  = run_end_r;
 
   // ===========================================================================
   // Assertions
@@ -642,6 +647,8 @@ module kd_ict_seq
     $rose(o_done) |-> $stable(o_fail));
   a_irq_with_done : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_irq_done |-> o_done);
+  a_end_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_run_end |-> (state_r == S_IDLE) && (o_irq_done || aborted_r));
   a_idle_no_drive : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == S_IDLE) |=> !o_d2d_test_en || i_start);
   a_settle_min : assert property (@(posedge i_clk) disable iff (!i_rst_n)
