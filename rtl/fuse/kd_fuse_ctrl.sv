@@ -38,6 +38,9 @@ module kd_fuse_ctrl
   output logic                                o_busy,
   output logic                                o_func_rst_n,
 
+  // BIST scheduler: a batch with a March job runs
+  input  logic                                i_prog_block,
+
   // Interrupt events
   output logic                                o_irq_crc,
   output logic                                o_irq_program
@@ -226,6 +229,8 @@ module kd_fuse_ctrl
     refuse_code = PROG_OK;
     if (i_lock) begin
       refuse_code = PROG_ERR_LOCKED;
+    end else if (i_prog_block) begin
+      refuse_code = PROG_ERR_BLOCKED;
     end else if (busy || !boot_done) begin
       refuse_code = PROG_ERR_BUSY;
     end else if (crc_sticky_r || region_sticky_r) begin
@@ -440,6 +445,10 @@ module kd_fuse_ctrl
     !(boot_busy && prog_busy));
   a_reset_held_until_boot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !boot_done |-> !o_func_rst_n);
+  a_no_program_blocked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_prog_block |-> !start_program);
+  a_mop_while_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_mop_valid != '0) |-> o_busy);
 `endif
 
 endmodule

@@ -85,7 +85,8 @@ package kd_fuse_pkg;
     PROG_ERR_VERIFY  = 4'h4,
     PROG_ERR_BUSY    = 4'h5,
     PROG_NOTHING     = 4'h6,
-    PROG_ERR_CHANGED = 4'h7
+    PROG_ERR_CHANGED = 4'h7,
+    PROG_ERR_BLOCKED = 4'h8
   } prog_code_e;
 
   // Timing defaults in i_clk cycles

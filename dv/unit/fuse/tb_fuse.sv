@@ -68,6 +68,7 @@ module tb_fuse;
     .o_boot_error    (boot_error),
     .o_busy          (busy),
     .o_func_rst_n    (func_rst_n),
+    .i_prog_block    (1'b0),
     .o_irq_crc       (irq_crc),
     .o_irq_program   (irq_program)
   );
