@@ -663,3 +663,16 @@ the command arrives. Collars not addressed hold ``o_rb_valid`` and
 =========
 
 The sections below specify each unit's registers, timing and errors.
+The unit sections are these:
+
+* Control path: TAP, register bus, APB, global registers and lock
+  (``doc/interface/control.rst``)
+* Test processor (``doc/interface/proc.rst``)
+* Pattern fetch, network root and response sink
+  (``doc/interface/fetch_net.rst``)
+* Network router and scan endpoint (``doc/interface/router_endpoint.rst``)
+* March controller and memory collar (``doc/interface/mbist.rst``)
+* Redundancy analyser (``doc/interface/ra.rst``)
+* Fuse controller (``doc/interface/fuse.rst``)
+* Interconnect test engine (``doc/interface/ict.rst``)
+* Power-budgeted BIST scheduler (``doc/interface/sched.rst``)
