@@ -5,6 +5,7 @@ rtl/pkg/kd_net_pkg.sv
 rtl/pkg/kd_mbist_pkg.sv
 rtl/pkg/kd_fuse_pkg.sv
 rtl/pkg/kd_ict_pkg.sv
+rtl/pkg/kd_sched_pkg.sv
 rtl/common/kd_sync.sv
 rtl/common/kd_rst_sync.sv
 rtl/common/kd_fifo.sv
