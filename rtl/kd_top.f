@@ -48,4 +48,10 @@ rtl/ict/kd_ict_lanes.sv
 rtl/ict/kd_ict_regs.sv
 rtl/ict/kd_ict_seq.sv
 rtl/ict/kd_ict_table.sv
+rtl/sched/kd_bist_sched_regs.sv
+rtl/sched/kd_bist_sched_jobs.sv
+rtl/sched/kd_bist_sched_timer.sv
+rtl/sched/kd_bist_sched_admit.sv
+rtl/sched/kd_bist_sched_pkt.sv
+rtl/sched/kd_bist_sched.sv
 rtl/top/kd_top.sv
