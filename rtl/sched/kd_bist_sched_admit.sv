@@ -233,6 +233,8 @@ module kd_bist_sched_admit
   // ===========================================================================
   // Load and peak
   // ===========================================================================
+  // The peak register follows LOAD one cycle late, and the read takes the
+  // larger of the two, to keep the peak compare off the load sum path.
   logic [SUM_W-1:0]         load_sum;
   logic [SCH_WEIGHT_W-1:0]  load_nxt;
 
@@ -252,9 +254,9 @@ module kd_bist_sched_admit
     end else begin
       load_r <= load_nxt;
       if (i_run) begin
-        peak_r <= load_nxt;
-      end else if (i_running && (load_nxt > peak_r)) begin
-        peak_r <= load_nxt;
+        peak_r <= '0;
+      end else if (i_running && (load_r > peak_r)) begin
+        peak_r <= load_r;
       end
     end
   end
@@ -265,7 +267,7 @@ module kd_bist_sched_admit
   assign o_req_offered     = req_offered;
   assign o_startable_any   = |startable;
   assign o_load            = load_r;
-  assign o_peak            = peak_r;
+  assign o_peak            = (i_running && (load_r > peak_r)) ? load_r : peak_r;
 
   // ===========================================================================
   // Assertions
