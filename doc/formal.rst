@@ -86,6 +86,12 @@ collar-repair       ``kd_collar_repair``,  A retired spare never matches an
 ict-clear           ``kd_ict``, package    After every reset the sequencer clears
                     sizes (528 lanes,      the faulty-lane table before it adds
                     64 table entries)      the first entry
+sched-budget-small  ``kd_bist_sched``,     A start is taken only when LOAD plus the
+                    4 jobs                 job's weight is within BUDGET, LOAD
+                                           equals the sum of the charged weights,
+                                           and LOAD never exceeds BUDGET
+sched-budget        ``kd_bist_sched``,     As sched-budget-small
+                    16 jobs (shipped)
 ==================  =====================  ========================================
 
 The reduced fetch sizes are set through the ``MAX_OUTSTANDING`` and
@@ -120,7 +126,8 @@ collar-repair       prove    induction             abc pdr         1
 ict-clear           prove    induction             abc pdr         12
 ==================  =======  ====================  ==============  ========
 
-The whole run took 3 minutes 17 seconds.
+The whole run took 3 minutes 17 seconds. It did not yet include the two
+scheduler proofs, whose state is given in 2.6.
 
 2.3 Assumptions
 ---------------
@@ -224,6 +231,45 @@ from reset. A cover run at the shipped sizes reached only step 97 in 11
 minutes, so that state is covered at the reduced sizes. A cover search at
 depth 50 found the first marked flit owed for 18 cycles, 19 cycles after its
 take, in 3 minutes, and a search for 22 cycles did not finish in 10 minutes.
+
+2.6 Scheduler budget
+--------------------
+
+The harness ``formal/kd_sched_budget_formal.sv`` drives ``kd_bist_sched``
+from free inputs: register requests one at a time under the bus rule, lock,
+engine ready and end reports, fuse busy, root takes and sink answers. The
+number of jobs is the ``JOBS`` parameter of the scheduler, 16 by default.
+Besides the three properties it asserts the invariants that make them
+inductive in one step: a held charge belongs to a lost job, a running or
+stopping job exists only in a running batch, an eligible job still fits and
+is still pending and startable while the batch is open, at most one start
+request is offered, and an offered request belongs to a pending job that
+fits, in a running batch.
+
+The runs made so far are given in the following table. Neither induction
+has closed yet, so both proofs fail in ``make formal`` and are listed in
+``dv/known_issues.txt``.
+
+==================================  ==========================================
+Run                                 Result
+==================================  ==========================================
+``abc pdr``, 16 and 4 jobs,         No result after 20 minutes (frames 6
+without the strengthening           and 4)
+``smtbmc yices``, k-induction       No result after 10 minutes, stopped
+depth 3, 16 and 4 jobs
+``smtbmc boolector``, induction     Two counterexamples from unreachable
+depth 1, 4 jobs                     states (an eligible job that had left
+                                    PENDING or stopped being startable),
+                                    each closed by an invariant above. The
+                                    third run had no result after 10
+                                    minutes
+``smtbmc boolector``, bounded,      No failure up to step 11 from reset,
+depth 16, 4 jobs (``small_bmc``)    which is before the first possible start
+==================================  ==========================================
+
+The same properties are concurrent assertions of ``kd_bist_sched`` and
+``kd_bist_sched_admit`` (``a_load_is_sum``, ``a_load_le_budget``,
+``a_take_fits``), checked in every simulation with assertions on.
 
 3. Mutant proofs
 ================

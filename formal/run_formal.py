@@ -35,6 +35,8 @@ PROOFS = [
     ("pfetch-small-cover", "pfetch.sby",        "small_cover"),
     ("collar-repair",      "collar_repair.sby", None),
     ("ict-clear",          "ict_clear.sby",     None),
+    ("sched-budget-small", "sched_budget.sby",  "small"),
+    ("sched-budget",       "sched_budget.sby",  "full"),
 ]
 
 

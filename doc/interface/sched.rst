@@ -771,8 +771,13 @@ End report and ABORT                        The report ends the job with its
                                             own result (RUNNING row of 4.1).
                                             No abort pulse to its engine
 End report and ``i_lock`` high              ABORTED (7.1)
+Timeout and ABORT                           The job stops as timed out
 Start taken and ABORT                       The job starts, then stops as in
                                             6.1
+Batch end and ABORT                         The batch ends ABORTED. Its
+                                            pending jobs are skipped at the
+                                            batch end (3.5), with the error
+                                            event
 Start taken and a stop-on-fail job          The job starts and runs (6.2)
 failing
 Start request and ``i_lock`` high           Not offered, so never taken.

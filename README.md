@@ -664,6 +664,11 @@ rows at a time.
   once.
 - The interconnect engine's unit reference model was written by its
   designer; the whole-quadrant interconnect tests use an independent model.
+- The BIST scheduler's budget proofs (`sched-budget-small` at 4 jobs and
+  `sched-budget` at 16) have not closed by induction yet, so `make formal`
+  fails them. The runs made so far are in the formal proofs document,
+  section 2.6. The scheduler has no unit bench yet; its specification is
+  `doc/interface/sched.rst`.
 
 ## Layout of the repository
 
