@@ -261,8 +261,8 @@ depth 3, 16 and 4 jobs
 depth 1, 4 jobs                     states (an eligible job that had left
                                     PENDING or stopped being startable),
                                     each closed by an invariant above. The
-                                    third run had no result after 10
-                                    minutes
+                                    third run was stopped by its 15-minute
+                                    limit with no result
 ``smtbmc boolector``, bounded,      No failure up to step 11 from reset,
 depth 16, 4 jobs (``small_bmc``)    which is before the first possible start
 ==================================  ==========================================

@@ -825,5 +825,6 @@ Name                       Value  Meaning
 ================
 
 The reference model and the unit testbench of the scheduler are written from
-this section alone. The formal proof of the budget (Formal proofs, section
-2) covers the two invariants of 3.3 and 3.4.
+this section alone. The formal proof of the budget is written for the two
+invariants of 3.3 and 3.4. Its harness and the state of its runs are given in
+the formal proofs document, section 2.6.
