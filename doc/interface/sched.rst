@@ -784,6 +784,10 @@ Start request and ``i_lock`` high           Not offered, so never taken.
                                             The job is SKIPPED
 Late report or last answer of a lost        The charge is released. The
 job                                         result stays LOST
+RUN and a late report or last answer of a   The charge is released at the RUN
+lost job                                    edge. The job held its charge in
+                                            the RUN cycle, so it is not armed
+                                            and stays LOST
 End report from an engine that no job       Ignored
 holds, or in a job's take cycle
 Answer with a tag of another job or batch,  Ignored

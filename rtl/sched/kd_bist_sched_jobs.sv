@@ -255,7 +255,9 @@ module kd_bist_sched_jobs
           state_nxt[j]   = refuse ? JOB_REFUSED : JOB_PENDING;
           started_nxt[j] = 1'b0;
         end
-        if (held_r[j] && i_release) begin
+        // A late report in the RUN cycle still releases the charge, and the
+        // job stays LOST because it was held when the RUN was taken
+        if (held_r[j] && (end_now[j] || i_release)) begin
           held_nxt[j] = 1'b0;
         end
       end else if (i_job_write[j]) begin
@@ -517,6 +519,8 @@ module kd_bist_sched_jobs
       held_r[j] |-> (state_r[j] == JOB_LOST));
     a_end_is_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (ends[j] && !i_lock) |-> live[j]);
+    a_late_report_releases : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (held_r[j] && end_now[j]) |=> !held_r[j]);
   end
   a_run_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_run |-> !running && !i_lock);
