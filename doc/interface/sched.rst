@@ -771,7 +771,12 @@ End report and ABORT                        The report ends the job with its
                                             own result (RUNNING row of 4.1).
                                             No abort pulse to its engine
 End report and ``i_lock`` high              ABORTED (7.1)
-Timeout and ABORT                           The job stops as timed out
+Timeout of a RUNNING job and ABORT          The job becomes STOPPING by its
+                                            timeout (5.1), not by the ABORT.
+                                            It ends TIMED_OUT at its engine's
+                                            report, or LOST at its second
+                                            timeout, and either end raises
+                                            the job error event (8)
 Start taken and ABORT                       The job starts, then stops as in
                                             6.1
 Batch end and ABORT                         The batch ends ABORTED. Its
