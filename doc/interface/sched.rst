@@ -771,6 +771,10 @@ End report and ABORT                        The report ends the job with its
                                             own result (RUNNING row of 4.1).
                                             No abort pulse to its engine
 End report and ``i_lock`` high              ABORTED (7.1)
+Table write and ``i_lock`` high             The entry is written and becomes
+                                            IDLE with its start and end
+                                            cycles cleared (2.4), as without
+                                            the lock
 Timeout of a RUNNING job and ABORT          The job becomes STOPPING by its
                                             timeout (5.1), not by the ABORT.
                                             It ends TIMED_OUT at its engine's

@@ -249,6 +249,9 @@ module kd_bist_sched_jobs
         end else if (running && (state_r[j] == JOB_PENDING)) begin
           state_nxt[j] = JOB_SKIPPED;
           end_we[j]    = 1'b1;
+        end else if (i_job_write[j]) begin
+          state_nxt[j]   = JOB_IDLE;
+          started_nxt[j] = 1'b0;
         end
       end else if (i_run) begin
         if ((i_table[j].kind != KIND_NONE) && !held_r[j]) begin
@@ -521,6 +524,8 @@ module kd_bist_sched_jobs
       (ends[j] && !i_lock) |-> live[j]);
     a_late_report_releases : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (held_r[j] && end_now[j]) |=> !held_r[j]);
+    a_write_idles : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_write[j] |=> (state_r[j] == JOB_IDLE) && !started_r[j]);
   end
   a_run_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_run |-> !running && !i_lock);
