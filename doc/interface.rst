@@ -16,7 +16,8 @@ The RTL ships four top modules:
   APB4 slave, interrupts and the lifecycle lock, the test processor with its
   program SRAM, the external TAP master, four internal chain ports, pattern
   fetch, the network root and response sink, four March controllers, the fuse
-  controller and the interconnect test engine.
+  controller, the interconnect test engine and the power-budgeted BIST
+  scheduler.
 * ``kd_net_router`` has one network input and eight outputs. Four sit in a
   quadrant, router ``r`` serving endpoints ``8r`` to ``8r+7``.
 * ``kd_scan_ep`` sits beside each of the 32 cores and drives up to 64 scan
@@ -347,6 +348,14 @@ CAPTURE     None. Runs one capture sequence.
 READ        One word, the tag. Requests a response packet.
 ==========  ==================================================================
 
+The network root in ``kd_top`` sends packets from three sources: pattern
+fetch, the processor's inline sends and the BIST scheduler. Bit 31 of a
+READ's tag (``SCHED_TAG_BIT``) marks a READ of the scheduler. The root
+clears it in READs from pattern fetch and inline sends, so only the
+scheduler's READs carry it. Priority between the sources, the scheduler's
+wait after RUN and the mark are given in the Pattern Fetch, Network Root
+and Response Sink specification, section 3.
+
 Slice ``k`` lands at chain position ``k``, where position 0 is next to scan
 out. Slice 0 is therefore shifted in first, and the unload bit taken at the
 ``k``-th shift is the value that was captured at position ``k``. A SHIFT
@@ -369,7 +378,8 @@ followed by the words of the following table.
 =====  ============  =========================================================
 Word   Name          Content
 =====  ============  =========================================================
-0      TAG           The READ's tag word
+0      TAG           The READ's tag word. Bit 31 is set only in answers
+                     to the scheduler's READs
 1      STATUS        Bit 0 any fail (a chain or output fail, or the LBIST
                      fail), bit 1 format error, bit 2 abort error,
                      bit 3 logs taken in the compressed mode, bits 15:8
@@ -433,6 +443,7 @@ Base       Block   Contents
 0x0400     MBIST0  March controller 0 (controllers 1 to 3 at 0x0500 to 0x0700)
 0x0800     FUSE    Fuse controller, boot and program
 0x0900     ICT     Interconnect test engine
+0x0A00     SCHED   Power-budgeted BIST scheduler
 =========  ======  ===========================================================
 
 5.3 Global registers
@@ -457,6 +468,25 @@ Offset  Name         Access  Reset    Fields
 
 ``o_irq`` is high when any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set and the
 block is unlocked.
+
+The interrupt causes (``irq_cause_e``) are given in the following table.
+Each is a one-cycle event that sets its bit of ``IRQ_STATUS``.
+
+=====  ==================  ===================================================
+Bit    Cause               Event
+=====  ==================  ===================================================
+0      PROC_HALT           The test processor halts
+1      PROC_ERROR          The test processor stops with an error
+2      FETCH_ERROR         Pattern fetch read or format error
+3      RSP_OVERFLOW        A response packet is dropped for space
+4-7    MBIST_DONE0-3       March controller 0 to 3 finishes a run
+8-11   MBIST_FAIL0-3       March controller 0 to 3 finishes a failed run
+12     FUSE_CRC            Fuse boot error (block CRC or header)
+13     FUSE_PROGRAM        Fuse program command ended
+14     ICT_DONE            Interconnect test finished
+15     SCHED_DONE          A scheduler batch ended
+16     SCHED_ERROR         A scheduler job timed out or was lost
+=====  ==================  ===================================================
 
 6. Lock
 =======
@@ -488,7 +518,8 @@ While locked:
   enable low; collars hold their test multiplexer on the functional port;
   the interconnect engine drives ``o_d2d_test_en`` low.
 * Asserting lock aborts the processor, pattern fetch, the network root, every
-  March run and the interconnect engine. Boot repair still runs.
+  March run and the interconnect engine, and ends a scheduler batch. Boot
+  repair still runs.
 
 6.3 Reset behaviour
 -------------------

@@ -132,7 +132,7 @@ i_m_rsp         in    reg_rsp_t
 
 ``kd_regbus`` has the ports of the following table. Master ``m`` is index
 ``m`` of ``reg_master_e``; block ``b`` is index ``b`` of ``reg_block_e``
-(``NUM_BLOCKS`` is 10).
+(``NUM_BLOCKS`` is 11).
 
 ================  ====  ====================================  ==========================
 Port              Dir   Type                                  Description
@@ -147,10 +147,10 @@ i_m_req           in    reg_req_t [2:0]                       Request, stable wh
 o_m_grant         out   logic [2:0]                           Request taken this cycle
 o_m_rsp_valid     out   logic [2:0]                           One-cycle answer pulse
 o_m_rsp           out   reg_rsp_t                             Answer, shared
-o_blk_valid       out   logic [9:0]                           One-cycle request pulse
+o_blk_valid       out   logic [10:0]                          One-cycle request pulse
 o_blk_req         out   reg_req_t                             Request, shared
-i_blk_rsp_valid   in    logic [9:0]                           One-cycle answer pulse
-i_blk_rsp         in    reg_rsp_t [9:0]                       Answers
+i_blk_rsp_valid   in    logic [10:0]                          One-cycle answer pulse
+i_blk_rsp         in    reg_rsp_t [10:0]                      Answers
 ================  ====  ====================================  ==========================
 
 1.6 kd_apb_slave ports
@@ -197,7 +197,7 @@ i_reg_valid         in    logic                         Register-bus target
 i_reg_req           in    reg_req_t
 o_reg_rsp_valid     out   logic
 o_reg_rsp           out   reg_rsp_t
-i_irq_event         in    logic [14:0]                  One-cycle cause pulses, bit
+i_irq_event         in    logic [16:0]                  One-cycle cause pulses, bit
                                                         per ``irq_cause_e``
 o_irq               out   logic                         Interrupt, flop output
 i_lc_valid          in    logic                         One-cycle lifecycle result
@@ -610,16 +610,17 @@ because round-robin lets at most two other grants in ahead of it.
 5.4 Decode and refusal
 ----------------------
 
-Address bits 15:8 select block ``b`` of ``reg_block_e`` (values 0 to 9). The
-bus refuses, with error, a request whose
+Address bits 15:8 select block ``b`` of ``reg_block_e`` (values 0 to 10).
+The bus refuses, with error, a request whose
 
-* bits 15:8 exceed 9 (unmapped block),
+* bits 15:8 exceed 10 (unmapped block),
 * bits 1:0 are not zero (misaligned), or
 * ``i_lock`` is high in the decode cycle and the address is not ``0x0000``
   (ID), ``0x0008`` (LOCK) or ``0x000C`` (BIST_PASS).
 
-Reads and writes are treated alike. A request already passed to a block
-completes normally when the lock rises. Offsets within a block are decoded
+Reads and writes are treated alike. While locked the SCHED block is
+unreachable, as is every block other than GLOBAL. A request already passed
+to a block completes normally when the lock rises. Offsets within a block are decoded
 by the block (bits 7:0); an unmapped offset answers error there.
 
 A block answers each ``o_blk_valid`` pulse exactly once, one or more cycles
@@ -698,10 +699,10 @@ Offset  Name         Access  Reset       Fields
                                          lock (write 1 with ``wstrb[0]`` to set),
                                          bit 2 fuse lock (RO), others 0
 0x0C    BIST_PASS    RO      0           ``bist_status_t``, bits 31:16 zero
-0x10    IRQ_STATUS   RW1C    0           Bits 14:0 sticky causes
+0x10    IRQ_STATUS   RW1C    0           Bits 16:0 sticky causes
                                          (``irq_cause_e``); write 1 clears
-0x14    IRQ_ENABLE   RW      0           Bits 14:0 enables
-0x18    IRQ_RAW      RO      0           Bits 14:0 equal IRQ_STATUS
+0x14    IRQ_ENABLE   RW      0           Bits 16:0 enables
+0x18    IRQ_RAW      RO      0           Bits 16:0 equal IRQ_STATUS
 ======  ===========  ======  ==========  ==========================================
 
 LOCK resets only on power-on reset; its read value after a functional reset
@@ -811,7 +812,7 @@ raised with TCK stopped, BIST_STATUS ordering and functional reset of the
 crossing alone.
 
 ``ctl-regbus`` (``tb_kd_regbus``: ``kd_apb_slave``, ``kd_regbus``,
-``kd_glb_regs``, two register-bus master models and nine block models)
+``kd_glb_regs``, two register-bus master models and ten block models)
 checks random traffic from three contending masters against a model,
 round-robin order, PSLVERR on unmapped, misaligned, PPROT[2] and locked
 accesses, wait states, global register behaviour, interrupt set and clear

@@ -5,11 +5,13 @@ Pattern fetch, network root and response sink
 The hub side of the scan data path sits in ``kd_net_hub`` inside ``kd_top``.
 Pattern fetch (``kd_pfetch``) reads pattern data over AXI4 and presents one
 packet per descriptor. The network root (``kd_net_root``) builds the two
-header flits, takes packets from pattern fetch and from the processor's
-inline sends, and replicates each packet to the routers that serve its
-destinations. The response sink (``kd_rsp_sink``) takes every packet of the
-response ring and holds the NET register block. Widths, types and codes are
-in ``kd_pkg`` and ``kd_net_pkg``. Everything runs on ``i_clk``.
+header flits, takes packets from pattern fetch, from the processor's inline
+sends and from the BIST scheduler (``kd_bist_sched``), and replicates each
+packet to the routers that serve its destinations. The response sink
+(``kd_rsp_sink``) takes every packet of the response ring, holds the NET
+register block and passes the answers to the scheduler's READs on to it.
+Widths, types and codes are in ``kd_pkg`` and ``kd_net_pkg``. Everything
+runs on ``i_clk``.
 
 1. Ports
 ========
@@ -43,6 +45,15 @@ i_inl_valid            in   logic                       Inline payload words
 o_inl_ready            out  logic
 i_inl_data             in   logic [31:0]
 i_inl_last             in   logic                       Final payload word
+i_sch_run              in   logic                       Scheduler RUN pulse
+                                                        (section 3.5)
+i_sch_req_valid        in   logic                       Scheduler header request
+o_sch_req_ready        out  logic
+i_sch_req              in   pkt_req_t
+i_sch_valid            in   logic                       Scheduler payload words
+o_sch_ready            out  logic
+i_sch_data             in   logic [31:0]
+i_sch_last             in   logic                       Final payload word
 o_arvalid              out  logic                       AXI4 read address
 i_arready              in   logic
 o_arid                 out  logic [AXI_ID_W-1:0]
@@ -68,6 +79,12 @@ i_sync_tag             in   logic [SYNC_TAG_W-1:0]      Tag of the current sync
 i_sync_tag_load        in   logic                       Load tag, clear matches
 o_ans_match            out  logic [31:0]                Answer with tag seen
 o_ans_fail             out  logic [31:0]                Fail bit of that answer
+o_sch_ans_valid        out  logic                       Scheduler answer pulse
+                                                        (section 4.5)
+o_sch_ans_ep           out  logic [4:0]                 Its endpoint
+o_sch_ans_tag          out  logic [31:0]                Its TAG word
+o_sch_ans_status       out  logic [31:0]                Its STATUS word
+o_sch_ans_lb_status    out  logic [LB_ST_W-1:0]         Its LB_STATUS bits
 o_irq_fetch_error      out  logic                       Event pulse
 o_irq_rsp_overflow     out  logic                       Event pulse
 =====================  ===  ==========================  =======================
@@ -283,13 +300,40 @@ length zero has ``last`` on its mask flit. The source must mark exactly the
 3.2 Arbitration and order
 -------------------------
 
-A fetch request is accepted whenever the root is between packets and
-``i_lock`` is low. An inline request is accepted only when the root is
-between packets, no fetch request is waiting, pattern fetch is idle and
-``i_lock`` is low. Packets are never interleaved. A descriptor accepted in
-the same cycle as an inline request is sent after the inline packet. The
-next packet's header flit can follow the previous packet's last flit in the
-next cycle.
+The root takes one request at a time from three sources: the BIST
+scheduler, pattern fetch and inline sends. Packets are never interleaved.
+The root is between packets in a cycle when it has loaded the last flit of
+the previous packet into its central stage (the last payload word, the mask
+flit of a packet of length zero, or an abort flit) and the central stage is
+free, that is empty or passing its flit to the router buffers at the next
+edge. In a cycle in which the root is between packets, ``i_lock`` is low and
+the first cycle after reset is over, at most one request is taken, by the
+rules of the following table in priority order.
+
+========  =========  ========================================================
+Priority  Source     Taken when
+========  =========  ========================================================
+1         Scheduler  ``i_sch_req_valid`` is high, the drain flag (3.5) is
+                     low and ``i_sch_run`` is low
+2         Fetch      No scheduler request is taken and the fetch request is
+                     valid
+3         Inline     No scheduler request is taken, ``i_inl_req_valid`` is
+                     high, no fetch request is valid and pattern fetch is
+                     idle (``o_fetch_idle``)
+========  =========  ========================================================
+
+A request is taken at the rising edge that ends that cycle, and its ready
+(``o_sch_req_ready``, the fetch ready or ``o_inl_req_ready``) is high in
+that cycle only. The header flit of the next packet can follow the previous
+packet's last flit in the next cycle. A descriptor accepted in the same
+cycle as an inline request is sent after the inline packet.
+
+When all three sources are valid at a packet boundary with the drain flag
+low, the scheduler's packet is sent first and fetch's next. The inline
+packet waits until pattern fetch is idle. A scheduler that presents a new
+request at every boundary holds off the other two sources for as long as it
+does so. While the drain flag is high the scheduler's request waits, and
+fetch and inline requests are taken as if it were absent.
 
 3.3 Replication
 ---------------
@@ -309,12 +353,61 @@ interface specification (registered valid and flit).
 ------------------
 
 While ``i_lock`` is high the root accepts no request and takes and discards
-every word presented on both payload inputs. When ``i_lock`` rises during a
+every word presented on its three payload inputs. When ``i_lock`` rises during a
 packet, the root finishes the two header flits if they have started and then
 sends one abort flit (``abort`` and ``last`` set, data zero) in place of the
 remaining payload. A packet whose last flit has already entered the central
 stage completes normally. An abort flit from pattern fetch ends the packet
-the same way and is passed on.
+the same way and is passed on. The lock does not change the drain flag
+(3.5).
+
+3.5 Drain after RUN
+-------------------
+
+The scheduler pulses ``i_sch_run`` for one cycle when it accepts a RUN
+command. Packets requested before RUN can hold the configuration of the
+batch's endpoints (seed, pattern count, expected signature), so they must
+reach the endpoints before any packet of the batch. The root therefore keeps
+a drain flag, which changes at each rising edge as given in the following
+table. The first row that applies decides.
+
+=============================================  =============================
+Condition in the cycle before the edge         Drain flag after the edge
+=============================================  =============================
+``i_sch_run`` high                             Set
+Flag set, ``i_sch_run`` low, ``o_fetch_idle``  Cleared
+high, ``i_inl_req_valid`` low and no fetch or
+inline packet open at the root
+Any other                                      Unchanged
+=============================================  =============================
+
+A fetch or inline packet is open at the root from the cycle after the edge
+that takes its request through the cycle whose edge takes its last flit
+(the last payload word, the mask flit for a packet of length zero, or an
+abort flit). An open scheduler packet does not hold the flag. While the
+flag is set, and in a cycle with ``i_sch_run`` high, no scheduler request is
+taken. A scheduler packet already taken is sent to its end.
+
+For a run pulse in cycle ``t`` the flag is set in cycle ``t+1``. With
+pattern fetch idle and no inline request or open packet in cycle ``t+1``,
+the flag is clear in cycle ``t+2``, and a scheduler request can be taken at
+the edge that ends cycle ``t+2``. When the last flit of a fetch packet is
+taken at the edge that ends cycle ``u`` and the other conditions hold in
+cycle ``u+1``, the flag clears at the edge that ends cycle ``u+1``. The
+root cannot tell a descriptor or inline send issued after RUN from an
+earlier one, so these delay the batch too.
+
+3.6 Scheduler mark
+------------------
+
+Bit 31 (``SCHED_TAG_BIT``) of a READ's tag word marks a READ sent by the
+scheduler, and the sink passes only answers with this bit set to the
+scheduler (4.5). So that no other source can imitate the mark, the root
+sends bit 31 of every payload word of a READ packet (``ptype_sel``
+``PSEL_READ``) from pattern fetch or an inline send as zero. The other bits,
+the header flits, packets of the other types and every packet from the
+scheduler pass unchanged. A well-formed READ has one payload word, its tag,
+and an endpoint answers with that tag in its TAG word.
 
 4. Response sink
 ================
@@ -367,7 +460,8 @@ sets ``o_ans_match[e]`` and writes ``o_ans_fail[e]`` with STATUS bit 0. In
 a cycle with both a load and such a packet end, the load wins and the
 packet's match is lost. The summaries, ``o_ans_match`` and ``o_ans_fail``
 change at the rising edge that follows the edge taking the packet's last
-flit from the ring.
+flit from the ring. A sync tag has bit 31 clear, so an answer to a
+scheduler READ never matches it.
 
 4.4 NET registers
 -----------------
@@ -403,17 +497,46 @@ A summary update and a ``SUM_CLEAR`` bit for the same endpoint in the same
 cycle leave the summary updated. A count increment and a write in the same
 cycle leave the count at zero.
 
+4.5 Scheduler answers
+---------------------
+
+When a well-formed packet ends whose TAG word (word 0) has bit 31 set, the
+sink passes it to the scheduler, whether the packet is stored or dropped.
+``o_sch_ans_valid`` rises at the edge that updates the summaries (4.3) and
+is high for one cycle, the first cycle in which ``ANSWERED`` shows the
+answer. For a dropped packet this is the cycle in which
+``o_irq_rsp_overflow`` pulses. The outputs of the following table are valid
+while ``o_sch_ans_valid`` is high and hold their values until the next
+pulse.
+
+=====================  ======================================================
+Output                 Value
+=====================  ======================================================
+o_sch_ans_ep           Endpoint id of the header flit
+o_sch_ans_tag          Word 0 (TAG)
+o_sch_ans_status       Word 1 (STATUS)
+o_sch_ans_lb_status    Bits 6:0 of word 8 (LB_STATUS), zero when the length
+                       is below 9
+=====================  ======================================================
+
+Every such packet gives exactly one pulse, and a malformed packet or one
+with TAG bit 31 clear gives none. A packet takes at least three ring flits,
+so two pulses are at least three cycles apart. The answer is stored in the
+response FIFO, counted in the summaries and dropped for space exactly as
+any other.
+
 5. Reset
 ========
 
 ``i_rst_n`` resets every queue, counter, status and summary, the group
-registers and the response FIFO. The reset is synchronous. From the first
-rising edge with ``i_rst_n`` low until it is released ``o_desc_ready``,
-``o_inl_req_ready``, ``o_inl_ready``, ``o_rready``, ``o_ring_ready``,
-``o_arvalid`` and ``o_net_valid`` are low. They stay low in the first cycle
-after reset (the readies are flop outputs released by the first rising
-edge), so a descriptor, inline request or ring flit presented in that cycle
-is taken at the second rising edge. A register request in the first cycle
+registers, the response FIFO, the drain flag and the scheduler answer
+outputs. The reset is synchronous. From the first rising edge with
+``i_rst_n`` low until it is released ``o_desc_ready``, ``o_inl_req_ready``,
+``o_inl_ready``, ``o_sch_req_ready``, ``o_sch_ready``, ``o_rready``,
+``o_ring_ready``, ``o_arvalid`` and ``o_net_valid`` are low. They stay low
+in the first cycle after reset (the readies are flop outputs released by the
+first rising edge), so a descriptor, an inline or scheduler request or a
+ring flit presented in that cycle is taken at the second rising edge. A register request in the first cycle
 after reset is answered normally. The TCK domain's reset does not reach
 this block. A functional reset with AXI reads
 outstanding must reset the AXI interconnect too, because read data of a
@@ -462,7 +585,9 @@ perf     Broadcast of six descriptors of 6,000 words (64 chains of 1,000
 
 The AXI4 slave model checks ARLEN, ARSIZE, ARBURST, ARID, alignment, the
 4 KB rule, at most 16 outstanding bursts and RREADY in every cycle. The
-router models check that a presented flit is held until taken.
+router models check that a presented flit is held until taken. The bench
+holds the scheduler inputs inactive, and its reference packets follow the
+mark rule of section 3.6.
 
 6.1 Measured results
 --------------------
