@@ -44,14 +44,15 @@
   endfunction
 
   // Inline READ with a tag outside the sync stub's range, so no NSYNC
-  // counts its answers
+  // counts its answers. Bit 31 stays clear, as the root clears it in every
+  // READ that is not the scheduler's.
   function automatic void p_read(input dest_mode_e dm, input int unsigned id);
     scan_op    op = new();
     pkt_spec_t sp = mkspec(dm, id, PSEL_READ);
     op.kind   = SOP_READ;
     op.mask   = dest_mask(dm, id);
     op.length = 1;
-    op.tag    = {16'hC0DE, 16'($urandom)};
+    op.tag    = {16'h0C0D, 16'($urandom)};
     op.payload.push_back(op.tag);
     emit_send(op, sp);
     ops.push_back(op);

@@ -35,6 +35,16 @@ module kd_net_hub
   input  logic [FLIT_W-1:0]             i_inl_data,
   input  logic                          i_inl_last,
 
+  // BIST scheduler packets
+  input  logic                          i_sch_run,
+  input  logic                          i_sch_req_valid,
+  output logic                          o_sch_req_ready,
+  input  pkt_req_t                      i_sch_req,
+  input  logic                          i_sch_valid,
+  output logic                          o_sch_ready,
+  input  logic [FLIT_W-1:0]             i_sch_data,
+  input  logic                          i_sch_last,
+
   // AXI4 read master
   output logic                          o_arvalid,
   input  logic                          i_arready,
@@ -79,6 +89,8 @@ module kd_net_hub
   logic                                rready;
   logic                                inl_req_ready;
   logic                                inl_ready;
+  logic                                sch_req_ready;
+  logic                                sch_ready;
   logic [NUM_ROUTERS-1:0]              net_valid;
   logic                                ring_ready;
 
@@ -89,6 +101,8 @@ module kd_net_hub
   assign o_rready        = rready && i_rst_n;
   assign o_inl_req_ready = inl_req_ready && i_rst_n;
   assign o_inl_ready     = inl_ready && i_rst_n;
+  assign o_sch_req_ready = sch_req_ready && i_rst_n;
+  assign o_sch_ready     = sch_ready && i_rst_n;
   assign o_net_valid     = net_valid & {NUM_ROUTERS{i_rst_n}};
   assign o_ring_ready    = ring_ready && i_rst_n;
 
@@ -165,6 +179,14 @@ module kd_net_hub
     .o_inl_ready       (inl_ready),
     .i_inl_data        (i_inl_data),
     .i_inl_last        (i_inl_last),
+    .i_sch_run         (i_sch_run),
+    .i_sch_req_valid   (i_sch_req_valid),
+    .o_sch_req_ready   (sch_req_ready),
+    .i_sch_req         (i_sch_req),
+    .i_sch_valid       (i_sch_valid),
+    .o_sch_ready       (sch_ready),
+    .i_sch_data        (i_sch_data),
+    .i_sch_last        (i_sch_last),
     .o_net_valid       (net_valid),
     .i_net_ready       (i_net_ready),
     .o_net_flit        (o_net_flit)

@@ -29,6 +29,16 @@ module kd_net_root
   input  logic [FLIT_W-1:0]                     i_inl_data,
   input  logic                                  i_inl_last,
 
+  // BIST scheduler
+  input  logic                                  i_sch_run,
+  input  logic                                  i_sch_req_valid,
+  output logic                                  o_sch_req_ready,
+  input  pkt_req_t                              i_sch_req,
+  input  logic                                  i_sch_valid,
+  output logic                                  o_sch_ready,
+  input  logic [FLIT_W-1:0]                     i_sch_data,
+  input  logic                                  i_sch_last,
+
   // Links to the routers
   output logic [NUM_ROUTERS-1:0]                o_net_valid,
   input  logic [NUM_ROUTERS-1:0]                i_net_ready,
@@ -46,12 +56,19 @@ module kd_net_root
   logic [NUM_ROUTERS-1:0]  seq_sel_r;
   logic [NUM_EPS-1:0]      mask_r;
   logic                    len_zero_r;
+  logic                    clear_mark_r;
+  logic                    drain_r;
 
   logic                    seq_push;
   logic                    seq_free;
+  logic                    can_take;
+  logic                    sch_first;
+  logic                    take_sch_req;
   logic                    take_fetch_req;
   logic                    take_inl_req;
   logic                    req_take;
+  logic                    other_open;
+  logic                    drain_done;
   pkt_req_t                req;
   pkt_hdr_t                hdr;
   logic [NUM_EPS-1:0]      mask;
@@ -69,16 +86,47 @@ module kd_net_root
     end
   end
 
-  // Fetch first; an inline send waits for fetch to be idle so program order
-  // is packet order
-  assign take_fetch_req = live_r && !i_lock && (state_r == ROOT_IDLE) && seq_free
-                       && i_fetch_req_valid;
-  assign take_inl_req   = live_r && !i_lock && (state_r == ROOT_IDLE) && seq_free
-                       && !i_fetch_req_valid && i_fetch_idle && i_inl_req_valid;
-  assign req_take          = take_fetch_req || take_inl_req;
+  // Scheduler, then fetch, then inline. An inline send waits for fetch to be
+  // idle so that program order is packet order.
+  assign can_take       = live_r && !i_lock && (state_r == ROOT_IDLE) && seq_free;
+  assign sch_first      = i_sch_req_valid && !drain_r && !i_sch_run;
+  assign take_sch_req   = can_take && sch_first;
+  assign take_fetch_req = can_take && !sch_first && i_fetch_req_valid;
+  assign take_inl_req   = can_take && !sch_first && !i_fetch_req_valid && i_fetch_idle
+                       && i_inl_req_valid;
+  assign req_take          = take_sch_req || take_fetch_req || take_inl_req;
+  assign o_sch_req_ready   = take_sch_req;
   assign o_fetch_req_ready = take_fetch_req;
   assign o_inl_req_ready   = take_inl_req;
-  assign req               = take_fetch_req ? i_fetch_req : i_inl_req;
+
+  // The select leaves out the central stage state to keep it off the path
+  always_comb begin
+    if (sch_first) begin
+      req = i_sch_req;
+    end else if (i_fetch_req_valid) begin
+      req = i_fetch_req;
+    end else begin
+      req = i_inl_req;
+    end
+  end
+
+  // ===========================================================================
+  // Drain after RUN
+  // ===========================================================================
+  // A batch must not overtake packets requested before its RUN, which may
+  // carry the configuration of its endpoints
+  assign other_open = (state_r != ROOT_IDLE) && (src_r != SRC_SCHED);
+  assign drain_done = i_fetch_idle && !i_inl_req_valid && !other_open;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_r <= 1'b0;
+    end else if (i_sch_run) begin
+      drain_r <= 1'b1;
+    end else if (drain_done) begin
+      drain_r <= 1'b0;
+    end
+  end
 
   // ===========================================================================
   // Header build
@@ -121,11 +169,21 @@ module kd_net_root
     if (src_r == SRC_FETCH) begin
       data_valid = i_fetch_valid;
       data_flit  = i_fetch_flit;
-    end else begin
+    end else if (src_r == SRC_INLINE) begin
       data_valid     = i_inl_valid;
       data_flit.data = i_inl_data;
       data_flit.last = i_inl_last;
+    end else begin
+      data_valid     = i_sch_valid;
+      data_flit.data = i_sch_data;
+      data_flit.last = i_sch_last;
     end
+
+    // Only the scheduler's READs may carry its mark
+    if (clear_mark_r) begin
+      data_flit.data[SCHED_TAG_BIT] = 1'b0;
+    end
+
     abort_flit       = '0;
     abort_flit.last  = 1'b1;
     abort_flit.abort = 1'b1;
@@ -136,6 +194,7 @@ module kd_net_root
   // While locked every presented word is taken and dropped
   assign o_fetch_ready = live_r && (i_lock || (data_take && (src_r == SRC_FETCH)));
   assign o_inl_ready   = live_r && (i_lock || (data_take && (src_r == SRC_INLINE)));
+  assign o_sch_ready   = live_r && (i_lock || (data_take && (src_r == SRC_SCHED)));
 
   // ===========================================================================
   // Central stage
@@ -147,13 +206,14 @@ module kd_net_root
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r     <= ROOT_IDLE;
-      src_r       <= SRC_FETCH;
-      seq_valid_r <= 1'b0;
-      seq_flit_r  <= '0;
-      seq_sel_r   <= '0;
-      mask_r      <= '0;
-      len_zero_r  <= 1'b0;
+      state_r      <= ROOT_IDLE;
+      src_r        <= SRC_FETCH;
+      seq_valid_r  <= 1'b0;
+      seq_flit_r   <= '0;
+      seq_sel_r    <= '0;
+      mask_r       <= '0;
+      len_zero_r   <= 1'b0;
+      clear_mark_r <= 1'b0;
     end else begin
       if (seq_push) begin
         seq_valid_r <= 1'b0;
@@ -162,9 +222,10 @@ module kd_net_root
         ROOT_IDLE: begin
           if (req_take) begin
             state_r         <= ROOT_MASK;
-            src_r           <= take_fetch_req ? SRC_FETCH : SRC_INLINE;
+            src_r           <= take_sch_req ? SRC_SCHED : (take_fetch_req ? SRC_FETCH : SRC_INLINE);
             mask_r          <= mask;
             len_zero_r      <= (req.length == '0);
+            clear_mark_r    <= !take_sch_req && (req.spec.ptype_sel == PSEL_READ);
             seq_valid_r     <= 1'b1;
             seq_flit_r      <= '0;
             seq_flit_r.data <= hdr;
@@ -252,7 +313,7 @@ module kd_net_root
   // ===========================================================================
 `ifndef SYNTHESIS
   a_one_req : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(take_fetch_req && take_inl_req));
+    $onehot0({take_sch_req, take_fetch_req, take_inl_req}));
   a_inl_after_fetch : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take_inl_req |-> i_fetch_idle);
   a_fetch_no_mask_mode : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -260,7 +321,25 @@ module kd_net_root
   a_no_push_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     seq_push |-> ((obuf_ready | ~seq_sel_r) == '1));
   a_data_only_in_packet : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_fetch_ready && !i_lock) |-> (state_r == ROOT_DATA));
+    ((o_fetch_ready || o_inl_ready || o_sch_ready) && !i_lock) |-> (state_r == ROOT_DATA));
+
+  // No scheduler packet before the packets requested ahead of its RUN
+  a_run_sets_drain : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sch_run |=> drain_r);
+  a_sched_after_drain : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_sch_req |-> !drain_r && !i_sch_run && !other_open);
+  a_drain_clear_cause : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (drain_r && !i_sch_run && !(i_fetch_idle && !i_inl_req_valid && !other_open)) |=> drain_r);
+  a_sched_first : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (can_take && i_sch_req_valid && !drain_r && !i_sch_run) |-> take_sch_req);
+
+  // Fetch and inline READs leave the root without the scheduler mark
+  a_mark_set : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((take_fetch_req || take_inl_req) && (req.spec.ptype_sel == PSEL_READ)) |=> clear_mark_r);
+  a_mark_cleared : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (data_take && clear_mark_r) |=> !seq_flit_r.data[SCHED_TAG_BIT]);
+  a_sched_unchanged : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (data_take && (src_r == SRC_SCHED)) |=> (seq_flit_r.data == $past(i_sch_data)));
   for (genvar r = 0; r < NUM_ROUTERS; r++) begin : g_link_assert
     a_link_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_net_valid[r] && !i_net_ready[r]) |=> (o_net_valid[r] && $stable(o_net_flit[r])));

@@ -78,9 +78,10 @@ package kd_net_pkg;
     ROOT_DATA = 2'd2
   } root_state_e;
 
-  typedef enum logic {
-    SRC_FETCH  = 1'b0,
-    SRC_INLINE = 1'b1
+  typedef enum logic [1:0] {
+    SRC_FETCH  = 2'd0,
+    SRC_INLINE = 2'd1,
+    SRC_SCHED  = 2'd2
   } root_src_e;
 
   // ===========================================================================

@@ -375,6 +375,15 @@ module kd_top
   // ===========================================================================
   // Pattern fetch, network root and response sink
   // ===========================================================================
+  logic                 sch_run;
+  logic                 sch_req_valid;
+  logic                 sch_req_ready;
+  pkt_req_t             sch_req;
+  logic                 sch_valid;
+  logic                 sch_ready;
+  logic [FLIT_W-1:0]    sch_data;
+  logic                 sch_last;
+
   kd_net_hub u_net_hub (
     .i_clk                 (i_clk),
     .i_rst_n               (rst_n),
@@ -398,6 +407,14 @@ module kd_top
     .o_inl_ready           (inl_ready),
     .i_inl_data            (inl_data),
     .i_inl_last            (inl_last),
+    .i_sch_run             (sch_run),
+    .i_sch_req_valid       (sch_req_valid),
+    .o_sch_req_ready       (sch_req_ready),
+    .i_sch_req             (sch_req),
+    .i_sch_valid           (sch_valid),
+    .o_sch_ready           (sch_ready),
+    .i_sch_data            (sch_data),
+    .i_sch_last            (sch_last),
     .o_arvalid             (o_arvalid),
     .i_arready             (i_arready),
     .o_arid                (o_arid),
@@ -524,5 +541,21 @@ module kd_top
     .o_fail            (ict_fail),
     .o_irq_done        (ict_irq_done)
   );
+
+  // ===========================================================================
+  // BIST scheduler
+  // ===========================================================================
+  // The scheduler is not yet part of this build: its packet source stays idle
+  assign sch_run       = 1'b0;
+  assign sch_req_valid = 1'b0;
+  assign sch_req       = '0;
+  assign sch_valid     = 1'b0;
+  assign sch_data      = '0;
+  assign sch_last      = 1'b0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic sch_unused;
+  assign sch_unused = ^{sch_req_ready, sch_ready};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

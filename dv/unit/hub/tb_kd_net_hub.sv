@@ -120,6 +120,14 @@ module tb_kd_net_hub;
     .o_inl_ready           (inl_ready),
     .i_inl_data            (inl_data),
     .i_inl_last            (inl_last),
+    .i_sch_run             (1'b0),
+    .i_sch_req_valid       (1'b0),
+    .o_sch_req_ready       (),
+    .i_sch_req             ('0),
+    .i_sch_valid           (1'b0),
+    .o_sch_ready           (),
+    .i_sch_data            ('0),
+    .i_sch_last            (1'b0),
     .o_arvalid             (arvalid),
     .i_arready             (arready),
     .o_arid                (arid),
@@ -344,7 +352,9 @@ module tb_kd_net_hub;
                                    input bit allow_abort, output int nwords);
     nwords = 0;
     for (int w = 0; w < p.words.size(); w++) begin
-      flit_t f;
+      flit_t       f;
+      pkt_hdr_t    hdr;
+      logic [31:0] exp_word;
       if (gi >= got_size(r)) begin
         if (allow_abort && w == 0) return 1;
         fail($sformatf("router %0d: stream ends inside a packet at word %0d", r, w));
@@ -359,9 +369,13 @@ module tb_kd_net_hub;
         end
         return 2;
       end
-      if (f.data != p.words[w] || f.last != (w == p.words.size() - 1) || f.abort) begin
+      hdr      = pkt_hdr_t'(p.words[0]);
+      exp_word = p.words[w];
+      // The root clears the scheduler mark in every READ payload word
+      if (w >= 2 && hdr.ptype == PKT_READ) exp_word[SCHED_TAG_BIT] = 1'b0;
+      if (f.data != exp_word || f.last != (w == p.words.size() - 1) || f.abort) begin
         fail($sformatf("router %0d: word %0d is %h last %0d abort %0d, expected %h last %0d",
-                       r, w, f.data, f.last, f.abort, p.words[w], w == p.words.size() - 1));
+                       r, w, f.data, f.last, f.abort, exp_word, w == p.words.size() - 1));
         return 3;
       end
       gi++;
