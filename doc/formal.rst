@@ -67,8 +67,11 @@ regacc              ``kd_tap`` and         No access replayed or lost across
                     TCK and i_clk free     in flight, the bus request equals the
                                            word of the Update-DR that started it
 rsp-sink            ``kd_rsp_sink``        The FIFO level grows only by whole good
-                                           packets that fit, and DROP_COUNT equals
-                                           the good packets that did not fit
+                                           packets that fit, DROP_COUNT equals the
+                                           good packets that did not fit, and the
+                                           scheduler tap pulses once for each good
+                                           packet whose TAG has bit 31 set, with
+                                           its endpoint, TAG, STATUS and LB_STATUS
 pfetch              ``kd_pfetch``,         At most 16 bursts offered or in flight,
                     16 bursts, 256-entry   a burst issued only when the buffer has
                     buffer (shipped)       credits for all its beats, beats owed

@@ -1,5 +1,5 @@
 // =============================================================================
-// kd_rsp_sink_formal.sv : whole-packet FIFO entry and drop count harness
+// kd_rsp_sink_formal.sv : FIFO entry, drop count and scheduler tap harness
 // =============================================================================
 
 module kd_rsp_sink_formal
@@ -23,6 +23,11 @@ module kd_rsp_sink_formal
   logic [NUM_EPS-1:0]                 ans_match;
   logic [NUM_EPS-1:0]                 ans_fail;
   logic                               irq_overflow;
+  logic                               sch_ans_valid;
+  logic [EP_ID_W-1:0]                 sch_ans_ep;
+  logic [DATA_W-1:0]                  sch_ans_tag;
+  logic [DATA_W-1:0]                  sch_ans_status;
+  logic [LB_ST_W-1:0]                 sch_ans_lb_status;
 
   kd_rsp_sink u_dut (
     .i_clk           (i_clk),
@@ -38,8 +43,13 @@ module kd_rsp_sink_formal
     .i_sync_tag      (i_sync_tag),
     .i_sync_tag_load (i_sync_tag_load),
     .o_ans_match     (ans_match),
-    .o_ans_fail      (ans_fail),
-    .o_irq_overflow  (irq_overflow)
+    .o_ans_fail          (ans_fail),
+    .o_sch_ans_valid     (sch_ans_valid),
+    .o_sch_ans_ep        (sch_ans_ep),
+    .o_sch_ans_tag       (sch_ans_tag),
+    .o_sch_ans_status    (sch_ans_status),
+    .o_sch_ans_lb_status (sch_ans_lb_status),
+    .o_irq_overflow      (irq_overflow)
   );
 
   // ===========================================================================
@@ -59,6 +69,18 @@ module kd_rsp_sink_formal
   logic [RSP_PTR_W-1:0]    m_pend_r;
   logic [RSP_PTR_W-1:0]    m_level_r;
   logic [DATA_W-1:0]       m_drops_r;
+  logic [EP_ID_W-1:0]      m_ep_r;
+  logic [DATA_W-1:0]       m_tag_r;
+  logic [DATA_W-1:0]       m_status_r;
+  logic [LB_ST_W-1:0]      m_lb_r;
+  logic                    m_sch_r;
+  logic [EP_ID_W-1:0]      m_sch_ep_r;
+  logic [DATA_W-1:0]       m_sch_tag_r;
+  logic [DATA_W-1:0]       m_sch_status_r;
+  logic [LB_ST_W-1:0]      m_sch_lb_r;
+  logic                    m_sch_end;
+  logic [DATA_W-1:0]       m_end_status;
+  logic [LB_ST_W-1:0]      m_end_lb;
   resp_hdr_t               m_hdr;
   logic                    m_ends;
   logic                    m_hdr_bad;
@@ -77,6 +99,12 @@ module kd_rsp_sink_formal
   assign m_good_end = m_valid_r && m_in_pkt_r && m_ends && !m_flit_r.abort && !m_bad_r
                    && !m_over && (m_cnt_r + PKT_LEN_W'(1) == m_len_r);
 
+  // A good end with bit 31 of its TAG word set goes to the scheduler. STATUS
+  // (word 1) or LB_STATUS (word 8) may be the word that ends the packet.
+  assign m_sch_end    = m_good_end && m_tag_r[SCHED_TAG_BIT];
+  assign m_end_status = (m_cnt_r == PKT_LEN_W'(1)) ? m_flit_r.data : m_status_r;
+  assign m_end_lb     = (m_cnt_r == PKT_LEN_W'(8)) ? m_flit_r.data[LB_ST_W-1:0] : m_lb_r;
+
   assign offset       = i_reg_req.addr[REG_OFFSET_W-1:0];
   assign m_pop        = i_reg_valid && !i_reg_req.write && (offset == NET_RSP_DATA)
                      && (m_level_r != '0);
@@ -94,6 +122,15 @@ module kd_rsp_sink_formal
       m_pend_r   <= '0;
       m_level_r  <= '0;
       m_drops_r  <= '0;
+      m_ep_r     <= '0;
+      m_tag_r    <= '0;
+      m_status_r <= '0;
+      m_lb_r     <= '0;
+      m_sch_r        <= 1'b0;
+      m_sch_ep_r     <= '0;
+      m_sch_tag_r    <= '0;
+      m_sch_status_r <= '0;
+      m_sch_lb_r     <= '0;
     end else begin
       m_valid_r <= i_ring_valid && ring_ready;
       m_flit_r  <= i_ring_flit;
@@ -106,8 +143,20 @@ module kd_rsp_sink_formal
         m_len_r    <= m_hdr.length;
         m_cnt_r    <= '0;
         m_pend_r   <= (!m_ends && m_hdr_fit && !m_hdr_bad) ? RSP_PTR_W'(1) : '0;
+        m_ep_r     <= m_hdr.ep_id;
+        m_status_r <= '0;
+        m_lb_r     <= '0;
       end else if (m_valid_r) begin
         m_cnt_r <= m_cnt_r + PKT_LEN_W'(1);
+        if (m_cnt_r == '0) begin
+          m_tag_r <= m_flit_r.data;
+        end
+        if (m_cnt_r == PKT_LEN_W'(1)) begin
+          m_status_r <= m_flit_r.data;
+        end
+        if (m_cnt_r == PKT_LEN_W'(8)) begin
+          m_lb_r <= m_flit_r.data[LB_ST_W-1:0];
+        end
         if (m_over) begin
           m_bad_r <= 1'b1;
         end
@@ -122,6 +171,15 @@ module kd_rsp_sink_formal
       // Visible words and drops
       m_level_r <= m_level_r - RSP_PTR_W'(m_pop)
                  + ((m_good_end && m_fit_r) ? m_pend_r + RSP_PTR_W'(1) : '0);
+      // Scheduler tap
+      m_sch_r <= m_sch_end;
+      if (m_sch_end) begin
+        m_sch_ep_r     <= m_ep_r;
+        m_sch_tag_r    <= m_tag_r;
+        m_sch_status_r <= m_end_status;
+        m_sch_lb_r     <= m_end_lb;
+      end
+
       if (m_drop_clear) begin
         m_drops_r <= '0;
       end else if (m_good_end && !m_fit_r && (m_drops_r != '1)) begin
@@ -158,6 +216,14 @@ module kd_rsp_sink_formal
       assert (u_dut.drop_count_r == m_drops_r);
       assert (m_level_r <= RSP_PTR_W'(RSP_FIFO_DEPTH));
 
+      // One tap pulse per good answer marked for the scheduler, with its
+      // endpoint, TAG, STATUS and LB_STATUS
+      assert (sch_ans_valid == m_sch_r);
+      assert (sch_ans_ep == m_sch_ep_r);
+      assert (sch_ans_tag == m_sch_tag_r);
+      assert (sch_ans_status == m_sch_status_r);
+      assert (sch_ans_lb_status == m_sch_lb_r);
+
       // Inductive strengthening
       assert (u_dut.in_valid_r == m_valid_r);
       assert (u_dut.in_flit_r == m_flit_r);
@@ -169,6 +235,15 @@ module kd_rsp_sink_formal
         assert (u_dut.pk_len_r == m_len_r);
         assert (u_dut.pk_cnt_r == m_cnt_r);
         assert (dut_open == m_pend_r);
+        assert (u_dut.pk_ep_r == m_ep_r);
+        assert (u_dut.pk_status_r == m_status_r);
+        assert (u_dut.pk_lb_status_r == m_lb_r);
+        if (!m_bad_r) begin
+          assert (m_len_r >= PKT_LEN_W'(2));
+        end
+        if (m_cnt_r != '0) begin
+          assert (u_dut.pk_tag_r == m_tag_r);
+        end
         if (m_fit_r) begin
           assert (32'(m_level_r) + 32'(m_len_r) + 1 <= RSP_FIFO_DEPTH);
           assert (32'(m_pend_r) <= 32'(m_len_r) + 1);

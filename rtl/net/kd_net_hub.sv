@@ -78,6 +78,13 @@ module kd_net_hub
   output logic [NUM_EPS-1:0]            o_ans_match,
   output logic [NUM_EPS-1:0]            o_ans_fail,
 
+  // BIST scheduler answers
+  output logic                          o_sch_ans_valid,
+  output logic [EP_ID_W-1:0]            o_sch_ans_ep,
+  output logic [FLIT_W-1:0]             o_sch_ans_tag,
+  output logic [FLIT_W-1:0]             o_sch_ans_status,
+  output logic [LB_ST_W-1:0]            o_sch_ans_lb_status,
+
   // Interrupt events
   output logic                          o_irq_fetch_error,
   output logic                          o_irq_rsp_overflow
@@ -196,21 +203,26 @@ module kd_net_hub
   // Response sink and NET registers
   // ===========================================================================
   kd_rsp_sink u_sink (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_reg_valid     (i_net_reg_valid),
-    .i_reg_req       (i_reg_req),
-    .o_reg_rsp_valid (o_net_reg_rsp_valid),
-    .o_reg_rsp       (o_net_reg_rsp),
-    .o_group         (group),
-    .i_ring_valid    (i_ring_valid),
-    .o_ring_ready    (ring_ready),
-    .i_ring_flit     (i_ring_flit),
-    .i_sync_tag      (i_sync_tag),
-    .i_sync_tag_load (i_sync_tag_load),
-    .o_ans_match     (o_ans_match),
-    .o_ans_fail      (o_ans_fail),
-    .o_irq_overflow  (o_irq_rsp_overflow)
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_reg_valid         (i_net_reg_valid),
+    .i_reg_req           (i_reg_req),
+    .o_reg_rsp_valid     (o_net_reg_rsp_valid),
+    .o_reg_rsp           (o_net_reg_rsp),
+    .o_group             (group),
+    .i_ring_valid        (i_ring_valid),
+    .o_ring_ready        (ring_ready),
+    .i_ring_flit         (i_ring_flit),
+    .i_sync_tag          (i_sync_tag),
+    .i_sync_tag_load     (i_sync_tag_load),
+    .o_ans_match         (o_ans_match),
+    .o_ans_fail          (o_ans_fail),
+    .o_sch_ans_valid     (o_sch_ans_valid),
+    .o_sch_ans_ep        (o_sch_ans_ep),
+    .o_sch_ans_tag       (o_sch_ans_tag),
+    .o_sch_ans_status    (o_sch_ans_status),
+    .o_sch_ans_lb_status (o_sch_ans_lb_status),
+    .o_irq_overflow      (o_irq_rsp_overflow)
   );
 
 endmodule

@@ -27,6 +27,13 @@ module kd_rsp_sink
   output logic [NUM_EPS-1:0]                  o_ans_match,
   output logic [NUM_EPS-1:0]                  o_ans_fail,
 
+  // BIST scheduler answers
+  output logic                                o_sch_ans_valid,
+  output logic [EP_ID_W-1:0]                  o_sch_ans_ep,
+  output logic [FLIT_W-1:0]                   o_sch_ans_tag,
+  output logic [FLIT_W-1:0]                   o_sch_ans_status,
+  output logic [LB_ST_W-1:0]                  o_sch_ans_lb_status,
+
   output logic                                o_irq_overflow
 );
 
@@ -61,7 +68,8 @@ module kd_rsp_sink
   logic [PKT_LEN_W-1:0]   pk_cnt_r;
   logic [EP_ID_W-1:0]     pk_ep_r;
   logic [DATA_W-1:0]      pk_tag_r;
-  logic                   pk_fail_r;
+  logic [DATA_W-1:0]      pk_status_r;
+  logic [LB_ST_W-1:0]     pk_lb_status_r;
 
   logic [RSP_PTR_W-1:0]   wr_ptr_r;
   logic [RSP_PTR_W-1:0]   commit_ptr_r;
@@ -85,6 +93,8 @@ module kd_rsp_sink
   logic                   bad;
   logic                   answer;
   logic                   answer_fail;
+  logic [DATA_W-1:0]      answer_status;
+  logic [LB_ST_W-1:0]     answer_lb_status;
 
   assign hdr       = resp_hdr_t'(in_flit_r.data);
   assign is_hdr    = in_valid_r && !in_pkt_r;
@@ -107,30 +117,37 @@ module kd_rsp_sink
   assign drop     = pkt_ok && !pk_fit_r;
   assign rollback = bad;
   assign answer   = pkt_ok;
-  assign answer_fail = (pk_cnt_r == PKT_LEN_W'(RESP_STATUS)) ? in_flit_r.data[RESP_ST_FAIL_BIT]
-                                                              : pk_fail_r;
+
+  // The last word of a short answer arrives in the cycle the packet ends
+  assign answer_status    = (pk_cnt_r == PKT_LEN_W'(RESP_STATUS)) ? in_flit_r.data
+                                                                   : pk_status_r;
+  assign answer_lb_status = (pk_cnt_r == PKT_LEN_W'(RESP_LB_STATUS)) ? in_flit_r.data[LB_ST_W-1:0]
+                                                                      : pk_lb_status_r;
+  assign answer_fail      = answer_status[RESP_ST_FAIL_BIT];
 
   assign store = (is_hdr && !flit_ends && !hdr_bad && hdr_fit)
               || (is_word && in_pkt_r && pk_fit_r && !pk_bad_r && !word_over);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      in_pkt_r  <= 1'b0;
-      pk_bad_r  <= 1'b0;
-      pk_fit_r  <= 1'b0;
-      pk_len_r  <= '0;
-      pk_cnt_r  <= '0;
-      pk_ep_r   <= '0;
-      pk_tag_r  <= '0;
-      pk_fail_r <= 1'b0;
+      in_pkt_r       <= 1'b0;
+      pk_bad_r       <= 1'b0;
+      pk_fit_r       <= 1'b0;
+      pk_len_r       <= '0;
+      pk_cnt_r       <= '0;
+      pk_ep_r        <= '0;
+      pk_tag_r       <= '0;
+      pk_status_r    <= '0;
+      pk_lb_status_r <= '0;
     end else if (is_hdr) begin
-      in_pkt_r  <= !flit_ends;
-      pk_bad_r  <= hdr_bad;
-      pk_fit_r  <= hdr_fit && !hdr_bad;
-      pk_len_r  <= hdr.length;
-      pk_cnt_r  <= '0;
-      pk_ep_r   <= hdr.ep_id;
-      pk_fail_r <= 1'b0;
+      in_pkt_r       <= !flit_ends;
+      pk_bad_r       <= hdr_bad;
+      pk_fit_r       <= hdr_fit && !hdr_bad;
+      pk_len_r       <= hdr.length;
+      pk_cnt_r       <= '0;
+      pk_ep_r        <= hdr.ep_id;
+      pk_status_r    <= '0;
+      pk_lb_status_r <= '0;
     end else if (is_word) begin
       pk_cnt_r <= pk_cnt_r + PKT_LEN_W'(1);
       if (word_over) begin
@@ -140,7 +157,10 @@ module kd_rsp_sink
         pk_tag_r <= in_flit_r.data;
       end
       if (pk_cnt_r == PKT_LEN_W'(RESP_STATUS)) begin
-        pk_fail_r <= in_flit_r.data[RESP_ST_FAIL_BIT];
+        pk_status_r <= in_flit_r.data;
+      end
+      if (pk_cnt_r == PKT_LEN_W'(RESP_LB_STATUS)) begin
+        pk_lb_status_r <= in_flit_r.data[LB_ST_W-1:0];
       end
       if (flit_ends) begin
         in_pkt_r <= 1'b0;
@@ -231,6 +251,43 @@ module kd_rsp_sink
 
   assign o_ans_match = match_r;
   assign o_ans_fail  = match_fail_r;
+
+  // ===========================================================================
+  // Scheduler answers
+  // ===========================================================================
+  logic                 sch_answer;
+  logic                 sch_valid_r;
+  logic [EP_ID_W-1:0]   sch_ep_r;
+  logic [DATA_W-1:0]    sch_tag_r;
+  logic [DATA_W-1:0]    sch_status_r;
+  logic [LB_ST_W-1:0]   sch_lb_status_r;
+
+  assign sch_answer = answer && pk_tag_r[SCHED_TAG_BIT];
+
+  // Loaded at the edge that updates the summaries, stored or dropped alike
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sch_valid_r     <= 1'b0;
+      sch_ep_r        <= '0;
+      sch_tag_r       <= '0;
+      sch_status_r    <= '0;
+      sch_lb_status_r <= '0;
+    end else begin
+      sch_valid_r <= sch_answer;
+      if (sch_answer) begin
+        sch_ep_r        <= pk_ep_r;
+        sch_tag_r       <= pk_tag_r;
+        sch_status_r    <= answer_status;
+        sch_lb_status_r <= answer_lb_status;
+      end
+    end
+  end
+
+  assign o_sch_ans_valid     = sch_valid_r;
+  assign o_sch_ans_ep        = sch_ep_r;
+  assign o_sch_ans_tag       = sch_tag_r;
+  assign o_sch_ans_status    = sch_status_r;
+  assign o_sch_ans_lb_status = sch_lb_status_r;
 
   // ===========================================================================
   // Counts
@@ -373,6 +430,18 @@ module kd_rsp_sink
   a_drop_counted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (drop && !drop_count_write && (drop_count_r != '1)) |=>
       (drop_count_r == $past(drop_count_r) + DATA_W'(1)));
+
+  // One tap pulse per scheduler-tagged answer, with its summary
+  a_tap_per_answer : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (answer && pk_tag_r[SCHED_TAG_BIT]) |=> o_sch_ans_valid);
+  a_tap_only_answer : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sch_ans_valid |-> $past(answer && pk_tag_r[SCHED_TAG_BIT]));
+  a_tap_pulse : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sch_ans_valid |=> !o_sch_ans_valid);
+  a_tap_marked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sch_ans_valid |-> o_sch_ans_tag[SCHED_TAG_BIT]);
+  a_tap_answered : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_sch_ans_valid |-> answered_r[o_sch_ans_ep]);
 `endif
 
 endmodule

@@ -383,6 +383,11 @@ module kd_top
   logic                 sch_ready;
   logic [FLIT_W-1:0]    sch_data;
   logic                 sch_last;
+  logic                 sch_ans_valid;
+  logic [EP_ID_W-1:0]   sch_ans_ep;
+  logic [FLIT_W-1:0]    sch_ans_tag;
+  logic [FLIT_W-1:0]    sch_ans_status;
+  logic [LB_ST_W-1:0]   sch_ans_lb_status;
 
   kd_net_hub u_net_hub (
     .i_clk                 (i_clk),
@@ -440,6 +445,11 @@ module kd_top
     .i_sync_tag_load       (sync_tag_load),
     .o_ans_match           (ans_match),
     .o_ans_fail            (ans_fail),
+    .o_sch_ans_valid       (sch_ans_valid),
+    .o_sch_ans_ep          (sch_ans_ep),
+    .o_sch_ans_tag         (sch_ans_tag),
+    .o_sch_ans_status      (sch_ans_status),
+    .o_sch_ans_lb_status   (sch_ans_lb_status),
     .o_irq_fetch_error     (fetch_irq_error),
     .o_irq_rsp_overflow    (rsp_irq_overflow)
   );
@@ -555,7 +565,8 @@ module kd_top
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic sch_unused;
-  assign sch_unused = ^{sch_req_ready, sch_ready};
+  assign sch_unused = ^{sch_req_ready, sch_ready, sch_ans_valid, sch_ans_ep, sch_ans_tag,
+                        sch_ans_status, sch_ans_lb_status};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

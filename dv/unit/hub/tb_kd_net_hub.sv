@@ -153,6 +153,11 @@ module tb_kd_net_hub;
     .i_sync_tag_load       (sync_tag_load),
     .o_ans_match           (ans_match),
     .o_ans_fail            (ans_fail),
+    .o_sch_ans_valid       (),
+    .o_sch_ans_ep          (),
+    .o_sch_ans_tag         (),
+    .o_sch_ans_status      (),
+    .o_sch_ans_lb_status   (),
     .o_irq_fetch_error     (irq_fetch_error),
     .o_irq_rsp_overflow    (irq_rsp_overflow)
   );
