@@ -137,7 +137,7 @@ package kd_pkg;
   localparam int unsigned LOCK_FUSE_BIT      = 2;
 
   // Interrupt causes
-  localparam int unsigned IRQ_W = 15;
+  localparam int unsigned IRQ_W = 17;
   typedef enum int unsigned {
     IRQ_PROC_HALT     = 0,
     IRQ_PROC_ERROR    = 1,
@@ -147,7 +147,9 @@ package kd_pkg;
     IRQ_MBIST_FAIL0   = 8,
     IRQ_FUSE_CRC      = 12,
     IRQ_FUSE_PROGRAM  = 13,
-    IRQ_ICT_DONE      = 14
+    IRQ_ICT_DONE      = 14,
+    IRQ_SCHED_DONE    = 15,
+    IRQ_SCHED_ERROR   = 16
   } irq_cause_e;
 
   // ===========================================================================
