@@ -5,6 +5,7 @@ rtl/pkg/kd_net_pkg.sv
 rtl/pkg/kd_mbist_pkg.sv
 rtl/pkg/kd_fuse_pkg.sv
 rtl/pkg/kd_ict_pkg.sv
+rtl/pkg/kd_sched_pkg.sv
 rtl/common/kd_sync.sv
 rtl/common/kd_rst_sync.sv
 rtl/common/kd_fifo.sv
@@ -47,4 +48,10 @@ rtl/ict/kd_ict_lanes.sv
 rtl/ict/kd_ict_regs.sv
 rtl/ict/kd_ict_seq.sv
 rtl/ict/kd_ict_table.sv
+rtl/sched/kd_bist_sched_regs.sv
+rtl/sched/kd_bist_sched_jobs.sv
+rtl/sched/kd_bist_sched_timer.sv
+rtl/sched/kd_bist_sched_admit.sv
+rtl/sched/kd_bist_sched_pkt.sv
+rtl/sched/kd_bist_sched.sv
 rtl/top/kd_top.sv

@@ -68,7 +68,7 @@ package kd_ctl_pkg;
   // ===========================================================================
   // Register bus
   // ===========================================================================
-  localparam int unsigned NUM_BLOCKS = 10;
+  localparam int unsigned NUM_BLOCKS = 11;
   localparam int unsigned BLOCK_W    = REG_ADDR_W - REG_OFFSET_W;
   localparam int unsigned ALIGN_W    = $clog2(STRB_W);
 

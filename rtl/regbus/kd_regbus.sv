@@ -208,6 +208,12 @@ module kd_regbus
       passed_r[m] <= 2'd2);
   end
 
+  // While locked only GLOBAL is reached, and only through the three allowed
+  // addresses
+  a_locked_global_only : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((state_r == BUS_DECODE) && i_lock && !refuse) |->
+      lock_allows(req_r.addr) && (blk_hit == (NUM_BLOCKS'(1) << int'(BLOCK_GLOBAL))));
+
   a_decode_follows_grant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take |=> (state_r == BUS_DECODE));
   a_resp_then_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -143,6 +143,7 @@ module kd_top
   localparam int unsigned BLK_MBIST0 = int'(BLOCK_MBIST0);
   localparam int unsigned BLK_FUSE   = int'(BLOCK_FUSE);
   localparam int unsigned BLK_ICT    = int'(BLOCK_ICT);
+  localparam int unsigned BLK_SCHED  = int'(BLOCK_SCHED);
 
   logic     [NUM_MASTERS-1:0]  m_valid;
   reg_req_t [NUM_MASTERS-1:0]  m_req;
@@ -262,6 +263,8 @@ module kd_top
   logic                  proc_irq_error;
   logic                  fetch_irq_error;
   logic                  rsp_irq_overflow;
+  logic                  sched_irq_done;
+  logic                  sched_irq_error;
 
   kd_glb_regs #(
     .MFR_ID (MFR_ID)
@@ -299,6 +302,8 @@ module kd_top
     irq_event[IRQ_FUSE_CRC]                = fuse_irq_crc;
     irq_event[IRQ_FUSE_PROGRAM]            = fuse_irq_program;
     irq_event[IRQ_ICT_DONE]                = ict_irq_done;
+    irq_event[IRQ_SCHED_DONE]              = sched_irq_done;
+    irq_event[IRQ_SCHED_ERROR]             = sched_irq_error;
   end
 
   assign o_lock = lock;
@@ -463,30 +468,46 @@ module kd_top
   logic [NUM_MBIST-1:0]              fuse_rb_valid;
   logic [NUM_MBIST-1:0][DATA_W-1:0]  fuse_rb_data;
   logic                              fuse_busy;
+  logic                              fuse_prog_block;
+
+  logic [NUM_MBIST-1:0]              mb_start_valid;
+  logic [NUM_MBIST-1:0]              mb_start_ready;
+  logic [COLLARS_PER_MBIST-1:0]      mb_mem_sel;
+  logic [NUM_MBIST-1:0]              mb_abort;
+  logic [NUM_MBIST-1:0]              mb_end;
+  eng_end_e [NUM_MBIST-1:0]          mb_end_result;
+  logic [NUM_MBIST-1:0]              mb_own;
 
   for (genvar c = 0; c < NUM_MBIST; c++) begin : g_mbist
     kd_mbist_ctrl u_mbist (
-      .i_clk           (i_clk),
-      .i_rst_n         (rst_n),
-      .i_lock          (lock),
-      .i_reg_valid     (blk_valid[BLK_MBIST0 + c]),
-      .i_reg_req       (blk_req),
-      .o_reg_rsp_valid (blk_rsp_valid[BLK_MBIST0 + c]),
-      .o_reg_rsp       (blk_rsp[BLK_MBIST0 + c]),
-      .o_mop           (o_mop[c]),
-      .i_mfail         (i_mfail[c]),
-      .i_mrb_valid     (i_mrb_valid[c]),
-      .i_mrb_data      (i_mrb_data[c]),
-      .i_ext_mop_valid (fuse_mop_valid[c]),
-      .o_ext_mop_ready (fuse_mop_ready[c]),
-      .i_ext_mop       (fuse_mop),
-      .o_ext_rb_valid  (fuse_rb_valid[c]),
-      .o_ext_rb_data   (fuse_rb_data[c]),
-      .i_hold          (fuse_busy),
-      .o_done          (mbist_done[c]),
-      .o_fail          (mbist_fail[c]),
-      .o_irq_done      (mbist_irq_done[c]),
-      .o_irq_fail      (mbist_irq_fail[c])
+      .i_clk               (i_clk),
+      .i_rst_n             (rst_n),
+      .i_lock              (lock),
+      .i_reg_valid         (blk_valid[BLK_MBIST0 + c]),
+      .i_reg_req           (blk_req),
+      .o_reg_rsp_valid     (blk_rsp_valid[BLK_MBIST0 + c]),
+      .o_reg_rsp           (blk_rsp[BLK_MBIST0 + c]),
+      .o_mop               (o_mop[c]),
+      .i_mfail             (i_mfail[c]),
+      .i_mrb_valid         (i_mrb_valid[c]),
+      .i_mrb_data          (i_mrb_data[c]),
+      .i_ext_mop_valid     (fuse_mop_valid[c]),
+      .o_ext_mop_ready     (fuse_mop_ready[c]),
+      .i_ext_mop           (fuse_mop),
+      .o_ext_rb_valid      (fuse_rb_valid[c]),
+      .o_ext_rb_data       (fuse_rb_data[c]),
+      .i_hold              (fuse_busy),
+      .i_sched_start_valid (mb_start_valid[c]),
+      .o_sched_start_ready (mb_start_ready[c]),
+      .i_sched_mem_sel     (mb_mem_sel),
+      .i_sched_abort       (mb_abort[c]),
+      .o_sched_end         (mb_end[c]),
+      .o_sched_end_result  (mb_end_result[c]),
+      .i_sched_own         (mb_own[c]),
+      .o_done              (mbist_done[c]),
+      .o_fail              (mbist_fail[c]),
+      .o_irq_done          (mbist_irq_done[c]),
+      .o_irq_fail          (mbist_irq_fail[c])
     );
   end
 
@@ -516,6 +537,7 @@ module kd_top
     .o_boot_done     (fuse_boot_done),
     .o_boot_error    (fuse_boot_error),
     .o_busy          (fuse_busy),
+    .i_prog_block    (fuse_prog_block),
     .o_func_rst_n    (o_func_rst_n),
     .o_irq_crc       (fuse_irq_crc),
     .o_irq_program   (fuse_irq_program)
@@ -527,6 +549,12 @@ module kd_top
   logic [kd_pkg::D2D_LANES-1:0]       d2d_tx;
   logic                               d2d_test_en;
   logic [kd_pkg::D2D_SPARE_LANES-1:0] d2d_remap_valid;
+  logic                               ict_start_valid;
+  logic                               ict_start_ready;
+  logic                               ict_abort;
+  logic                               ict_end;
+  eng_end_e                           ict_end_result;
+  logic                               ict_own;
 
   // The lanes return to the mission path as soon as reset asserts, not at
   // the next edge
@@ -535,38 +563,70 @@ module kd_top
   assign o_d2d_remap_valid = d2d_remap_valid & {kd_pkg::D2D_SPARE_LANES{rst_n}};
 
   kd_ict u_ict (
-    .i_clk             (i_clk),
-    .i_rst_n           (rst_n),
-    .i_lock            (lock),
-    .i_reg_valid       (blk_valid[BLK_ICT]),
-    .i_reg_req         (blk_req),
-    .o_reg_rsp_valid   (blk_rsp_valid[BLK_ICT]),
-    .o_reg_rsp         (blk_rsp[BLK_ICT]),
-    .o_d2d_tx          (d2d_tx),
-    .o_d2d_test_en     (d2d_test_en),
-    .i_d2d_rx          (i_d2d_rx),
-    .o_d2d_remap_valid (d2d_remap_valid),
-    .o_d2d_remap_lane  (o_d2d_remap_lane),
-    .o_done            (ict_done),
-    .o_fail            (ict_fail),
-    .o_irq_done        (ict_irq_done)
+    .i_clk               (i_clk),
+    .i_rst_n             (rst_n),
+    .i_lock              (lock),
+    .i_reg_valid         (blk_valid[BLK_ICT]),
+    .i_reg_req           (blk_req),
+    .o_reg_rsp_valid     (blk_rsp_valid[BLK_ICT]),
+    .o_reg_rsp           (blk_rsp[BLK_ICT]),
+    .o_d2d_tx            (d2d_tx),
+    .o_d2d_test_en       (d2d_test_en),
+    .i_d2d_rx            (i_d2d_rx),
+    .o_d2d_remap_valid   (d2d_remap_valid),
+    .o_d2d_remap_lane    (o_d2d_remap_lane),
+    .i_sched_start_valid (ict_start_valid),
+    .o_sched_start_ready (ict_start_ready),
+    .i_sched_abort       (ict_abort),
+    .o_sched_end         (ict_end),
+    .o_sched_end_result  (ict_end_result),
+    .i_sched_own         (ict_own),
+    .o_done              (ict_done),
+    .o_fail              (ict_fail),
+    .o_irq_done          (ict_irq_done)
   );
 
   // ===========================================================================
   // BIST scheduler
   // ===========================================================================
-  // The scheduler is not yet part of this build: its packet source stays idle
-  assign sch_run       = 1'b0;
-  assign sch_req_valid = 1'b0;
-  assign sch_req       = '0;
-  assign sch_valid     = 1'b0;
-  assign sch_data      = '0;
-  assign sch_last      = 1'b0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic sch_unused;
-  assign sch_unused = ^{sch_req_ready, sch_ready, sch_ans_valid, sch_ans_ep, sch_ans_tag,
-                        sch_ans_status, sch_ans_lb_status};
-  /* verilator lint_on UNUSEDSIGNAL */
+  kd_bist_sched u_sched (
+    .i_clk             (i_clk),
+    .i_rst_n           (rst_n),
+    .i_lock            (lock),
+    .i_reg_valid       (blk_valid[BLK_SCHED]),
+    .i_reg_req         (blk_req),
+    .o_reg_rsp_valid   (blk_rsp_valid[BLK_SCHED]),
+    .o_reg_rsp         (blk_rsp[BLK_SCHED]),
+    .o_mb_start_valid  (mb_start_valid),
+    .i_mb_start_ready  (mb_start_ready),
+    .o_mb_mem_sel      (mb_mem_sel),
+    .o_mb_abort        (mb_abort),
+    .i_mb_end          (mb_end),
+    .i_mb_end_result   (mb_end_result),
+    .o_mb_own          (mb_own),
+    .o_ict_start_valid (ict_start_valid),
+    .i_ict_start_ready (ict_start_ready),
+    .o_ict_abort       (ict_abort),
+    .i_ict_end         (ict_end),
+    .i_ict_end_result  (ict_end_result),
+    .o_ict_own         (ict_own),
+    .i_fuse_busy       (fuse_busy),
+    .o_fuse_prog_block (fuse_prog_block),
+    .o_net_run         (sch_run),
+    .o_net_req_valid   (sch_req_valid),
+    .i_net_req_ready   (sch_req_ready),
+    .o_net_req         (sch_req),
+    .o_net_valid       (sch_valid),
+    .i_net_ready       (sch_ready),
+    .o_net_data        (sch_data),
+    .o_net_last        (sch_last),
+    .i_ans_valid       (sch_ans_valid),
+    .i_ans_ep          (sch_ans_ep),
+    .i_ans_tag         (sch_ans_tag),
+    .i_ans_status      (sch_ans_status),
+    .i_ans_lb_status   (sch_ans_lb_status),
+    .o_irq_done        (sched_irq_done),
+    .o_irq_error       (sched_irq_error)
+  );
 
 endmodule

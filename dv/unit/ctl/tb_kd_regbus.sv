@@ -12,7 +12,7 @@ module tb_kd_regbus;
   // Parameters and clock
   // ===========================================================================
   localparam int unsigned CLK_PERIOD_PS = 2604;
-  localparam int unsigned NBLK          = 10;
+  localparam int unsigned NBLK          = 11;
   localparam longint      WATCHDOG      = 2_000_000;
   localparam logic [10:0] MFR           = 11'h0A5;
   localparam logic [1:0]  INST          = 2'd1;
@@ -588,7 +588,7 @@ module tb_kd_regbus;
   task automatic t_errors();
     test_name = "apb_errors";
     // Each answers PSLVERR through the model
-    expect_rd(16'h0A00, 32'h0, "unmapped block");
+    expect_rd(16'h0B00, 32'h0, "unmapped block");
     expect_rd(16'hFF00, 32'h0, "unmapped block FF");
     expect_rd(16'h0020, 32'h0, "unmapped global offset");
     expect_rd(16'h01F4, 32'h0, "block error offset");
@@ -670,7 +670,7 @@ module tb_kd_regbus;
     if (irq !== 1'b0) fail("o_irq after clear");
     // Strobed enable write
     wr(16'h0014, 32'hFFFF_FF00, 4'b0010);
-    expect_rd(16'h0014, 32'h7F10, "IRQ_ENABLE byte 1");
+    expect_rd(16'h0014, 32'hFF10 & ((32'h1 << IRQ_W) - 1), "IRQ_ENABLE byte 1");
     @(negedge clk);
     irq_event = 15'h4000;
     @(negedge clk);
