@@ -4,20 +4,23 @@
 # =============================================================================
 """Reads the block bases (reg_block_e), the interrupt causes (irq_cause_e),
 every `localparam logic [REG_OFFSET_W-1:0] NAME = 8'hXX;`, the endpoint
-CONFIG indices (ep_reg_e), the response words (resp_word_e) and the
-endpoint control and status bit numbers of the RTL packages, and writes the
-C register header. Run from the repository root."""
+CONFIG indices (ep_reg_e), the response words (resp_word_e), the endpoint
+control and status bit numbers and the BIST scheduler's register fields,
+READ tag layout, job kinds and states of the RTL packages, and writes the C
+register header. Run from the repository root."""
 import re
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 PREFIX_BLOCK = {"GLB": "GLOBAL", "PROC": "PROC", "FETCH": "FETCH", "NET": "NET",
-                "MB": "MBIST0", "FUSE": "FUSE", "ICT": "ICT"}
+                "MB": "MBIST0", "FUSE": "FUSE", "ICT": "ICT", "SCH": "SCHED"}
 
 
-# Bit numbers and field widths of the endpoint CONFIG words and of the answer
-BIT_PREFIXES = ("EP_CTRL_", "LB_CTRL_", "LB_ST_", "RESP_ST_")
+# Bit numbers and field widths of the endpoint CONFIG words, of the answer
+# and of the scheduler's registers and READ tag
+BIT_PREFIXES = ("EP_CTRL_", "LB_CTRL_", "LB_ST_", "RESP_ST_", "SCH_CTRL_", "SCH_ST_", "SCH_JC_",
+                "SCH_JS_", "SCHED_TAG_", "SCH_TAG_")
 
 
 def enum_members(text, name):
@@ -59,13 +62,18 @@ def main():
     out += ["", "/* Endpoint CONFIG register indices, the first word of each CONFIG pair */"]
     for name, value in enum_members(text, "ep_reg_e"):
         out.append(f"#define KD_{name} 0x{value:X}u")
-    out += ["", "/* Endpoint CTRL and LB_CTRL bits, answer STATUS and LB_STATUS bits and widths */"]
+    out += ["", "/* Endpoint CTRL and LB_CTRL bits, answer STATUS and LB_STATUS bits and widths,"
+            " scheduler register fields and READ tag bits */"]
     params = re.findall(r"localparam int unsigned\s+(\w+)\s*=\s*(\d+)\s*;", text)
     for prefix in BIT_PREFIXES:
         bits = [(name, value) for name, value in params if name.startswith(prefix)]
         if not bits:
             sys.exit(f"no {prefix} bit numbers in rtl/pkg")
         for name, value in bits:
+            out.append(f"#define KD_{name} {value}u")
+    out += ["", "/* Scheduler job kinds, job states and batch states */"]
+    for enum in ("sched_kind_e", "sched_job_state_e", "sched_batch_e"):
+        for name, value in enum_members(text, enum):
             out.append(f"#define KD_{name} {value}u")
     out += ["", "/* Response words after the header flit */"]
     words = re.search(r"localparam int unsigned\s+RESP_WORDS\s*=\s*(\d+)\s*;", text)

@@ -15,6 +15,7 @@
 #define KD_MBIST3_BASE 0x0700u
 #define KD_FUSE_BASE 0x0800u
 #define KD_ICT_BASE 0x0900u
+#define KD_SCHED_BASE 0x0A00u
 #define KD_MBIST_BASE(c) (KD_MBIST0_BASE + ((c) << 8))
 
 /* Registers: block base plus offset */
@@ -104,6 +105,25 @@
 #define KD_PROC_SYNC_TAG (KD_PROC_BASE + 0x34u)
 #define KD_PROC_SYNC (KD_PROC_BASE + 0x38u)
 #define KD_PROC_GPR0 (KD_PROC_BASE + 0x40u)
+#define KD_SCH_CTRL (KD_SCHED_BASE + 0x00u)
+#define KD_SCH_STATUS (KD_SCHED_BASE + 0x04u)
+#define KD_SCH_COUNT_A (KD_SCHED_BASE + 0x08u)
+#define KD_SCH_COUNT_B (KD_SCHED_BASE + 0x0Cu)
+#define KD_SCH_BUDGET (KD_SCHED_BASE + 0x10u)
+#define KD_SCH_STAGGER (KD_SCHED_BASE + 0x14u)
+#define KD_SCH_LOAD (KD_SCHED_BASE + 0x18u)
+#define KD_SCH_PEAK (KD_SCHED_BASE + 0x1Cu)
+#define KD_SCH_CYCLE (KD_SCHED_BASE + 0x20u)
+#define KD_SCH_STATES_LO (KD_SCHED_BASE + 0x24u)
+#define KD_SCH_STATES_HI (KD_SCHED_BASE + 0x28u)
+#define KD_SCH_JOB_SEL (KD_SCHED_BASE + 0x30u)
+#define KD_SCH_JOB_CTRL (KD_SCHED_BASE + 0x34u)
+#define KD_SCH_JOB_MASK (KD_SCHED_BASE + 0x38u)
+#define KD_SCH_JOB_WEIGHT (KD_SCHED_BASE + 0x3Cu)
+#define KD_SCH_JOB_TIMEOUT (KD_SCHED_BASE + 0x40u)
+#define KD_SCH_JOB_STATE (KD_SCHED_BASE + 0x44u)
+#define KD_SCH_JOB_START (KD_SCHED_BASE + 0x48u)
+#define KD_SCH_JOB_END (KD_SCHED_BASE + 0x4Cu)
 
 /* Interrupt causes, bit numbers in IRQ_STATUS and IRQ_ENABLE */
 #define KD_IRQ_PROC_HALT 0u
@@ -115,6 +135,8 @@
 #define KD_IRQ_FUSE_CRC 12u
 #define KD_IRQ_FUSE_PROGRAM 13u
 #define KD_IRQ_ICT_DONE 14u
+#define KD_IRQ_SCHED_DONE 15u
+#define KD_IRQ_SCHED_ERROR 16u
 
 /* Endpoint CONFIG register indices, the first word of each CONFIG pair */
 #define KD_EP_REG_CHAINS 0x0u
@@ -130,7 +152,7 @@
 #define KD_EP_REG_LB_MASK_HI 0xAu
 #define KD_EP_REG_LB_CTRL 0xBu
 
-/* Endpoint CTRL and LB_CTRL bits, answer STATUS and LB_STATUS bits and widths */
+/* Endpoint CTRL and LB_CTRL bits, answer STATUS and LB_STATUS bits and widths, scheduler register fields and READ tag bits */
 #define KD_EP_CTRL_W 2u
 #define KD_EP_CTRL_CLEAR_LOGS_BIT 0u
 #define KD_EP_CTRL_CLEAR_COUNT_BIT 1u
@@ -152,6 +174,50 @@
 #define KD_RESP_ST_ABORT_BIT 2u
 #define KD_RESP_ST_MERGE_LSB 8u
 #define KD_RESP_ST_MERGE_W 8u
+#define KD_SCH_CTRL_RUN_BIT 0u
+#define KD_SCH_CTRL_ABORT_BIT 1u
+#define KD_SCH_CTRL_RELEASE_BIT 2u
+#define KD_SCH_CTRL_W 3u
+#define KD_SCH_ST_BATCH_LSB 0u
+#define KD_SCH_ST_FAIL_STOP_BIT 2u
+#define KD_SCH_ST_ERROR_BIT 3u
+#define KD_SCH_ST_HELD_BIT 4u
+#define KD_SCH_ST_BATCH_NUM_LSB 8u
+#define KD_SCH_JC_KIND_LSB 0u
+#define KD_SCH_JC_TARGET_LSB 4u
+#define KD_SCH_JC_CONTINUE_BIT 8u
+#define KD_SCH_JC_COMPARE_BIT 9u
+#define KD_SCH_JC_BARRIER_BIT 12u
+#define KD_SCH_JC_STOP_BIT 13u
+#define KD_SCH_JS_HELD_BIT 4u
+#define KD_SCH_JS_BATCH_LSB 8u
+#define KD_SCHED_TAG_BIT 31u
+#define KD_SCH_TAG_JOB_LSB 0u
+#define KD_SCH_TAG_STOP_BIT 4u
+#define KD_SCH_TAG_BATCH_LSB 8u
+
+/* Scheduler job kinds, job states and batch states */
+#define KD_KIND_NONE 0u
+#define KD_KIND_MARCH 1u
+#define KD_KIND_ICT 2u
+#define KD_KIND_LBIST 3u
+#define KD_JOB_EMPTY 0u
+#define KD_JOB_IDLE 1u
+#define KD_JOB_PENDING 2u
+#define KD_JOB_RUNNING 3u
+#define KD_JOB_STOPPING 4u
+#define KD_JOB_PASSED 8u
+#define KD_JOB_FAILED 9u
+#define KD_JOB_ABORTED 10u
+#define KD_JOB_ERROR 11u
+#define KD_JOB_TIMED_OUT 12u
+#define KD_JOB_LOST 13u
+#define KD_JOB_SKIPPED 14u
+#define KD_JOB_REFUSED 15u
+#define KD_BATCH_IDLE 0u
+#define KD_BATCH_RUNNING 1u
+#define KD_BATCH_DONE 2u
+#define KD_BATCH_ABORTED 3u
 
 /* Response words after the header flit */
 #define KD_RESP_WORDS 11u
