@@ -1406,7 +1406,7 @@
     apb_xfer(1'b0, glb_addr(GLB_ID), '0, '0, 3'b000, rdata, err, waits);
     check_eq({err, rdata}, {1'b0, idcode(2'd0)}, "ID read");
     check_eq(waits, 5, "wait states of a GLOBAL register");
-    apb_xfer(1'b0, 16'h0A00, '0, '0, 3'b000, rdata, err, waits);
+    apb_xfer(1'b0, 16'h0B00, '0, '0, 3'b000, rdata, err, waits);
     check_eq({err, rdata}, {1'b1, 32'h0}, "unmapped block read");
     check_eq(waits, 3, "wait states of a bus refusal");
     apb_xfer(1'b1, 16'h0002, 32'h1, 4'hF, 3'b000, rdata, err, waits);
@@ -1480,7 +1480,7 @@
     apb_expect(glb_addr(GLB_IRQ_STATUS), 32'h0, "IRQ_STATUS cleared");
     check_eq(`KD_Q0.irq, 1'b0, "o_irq idle");
     apb_wr_ok(glb_addr(GLB_IRQ_ENABLE), 32'hFFFF_FFFF);
-    apb_expect(glb_addr(GLB_IRQ_ENABLE), 32'h7FFF, "IRQ_ENABLE width");
+    apb_expect(glb_addr(GLB_IRQ_ENABLE), (32'h1 << IRQ_W) - 1, "IRQ_ENABLE width");
     apb_wr_ok(glb_addr(GLB_IRQ_ENABLE), 32'(1) << IRQ_PROC_HALT);
     run_one(enc(OP_NOP), 16'h1);
     apb_expect(glb_addr(GLB_IRQ_STATUS), 32'(1) << IRQ_PROC_HALT, "halt cause");
