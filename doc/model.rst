@@ -15,8 +15,9 @@ with two Murphi models, run by Rumur 2025.02.02 (Debian package ``rumur``).
   review DR-4). It is a model of the messages. Each rule firing is one clock
   edge of one domain.
 * ``model/root_order.m``: the order of packets at the network root, pattern
-  fetch against inline sends (design review DR-5). It is a model of the
-  pipeline. Each rule firing is one i_clk cycle.
+  fetch against inline sends (design review DR-5) and the BIST scheduler's
+  packets against both after RUN (BS-2). It is a model of the pipeline.
+  Each rule firing is one i_clk cycle.
 
 Both models were written from ``doc/interface/control.rst`` sections 2 and 4,
 ``doc/interface/fetch_net.rst`` sections 2 and 3, ``doc/interface/proc.rst``
@@ -229,8 +230,8 @@ The unit test ``func_reset`` of ``ctl-tap`` covers the neighbouring case: a
 capture during the reset shows busy 1, and an update after the reset ends
 whose capture fell in it is dropped with overrun.
 
-3. Network root order (DR-5)
-============================
+3. Network root order (DR-5, BS-2)
+==================================
 
 3.1 What is modelled
 --------------------
@@ -254,11 +255,18 @@ registers before the edge, then all registers load, as in the RTL.
   outstanding and the packet is closed. The processor sees
   ``o_fetch_error`` one edge after the error, aborts one edge later,
   withdraws an ENQ, completes an inline send in progress, and stops.
-* Root: request selection as in ``kd_net_root.sv`` (fetch first; inline
-  only between packets, no fetch request waiting and fetch idle), header
-  flit, mask flit, payload from the source of the request, and the central
-  stage, which loads only when free. The output buffers keep order, so only
-  their room matters; it is free or not at each cycle.
+* Root: request selection as in ``kd_net_root.sv`` (scheduler first once
+  the drain flag is clear, then fetch; inline only between packets, no
+  fetch request waiting and fetch idle), the drain flag, header flit, mask
+  flit, payload from the source of the request, and the central stage,
+  which loads only when free. The output buffers keep order, so only their
+  room matters; it is free or not at each cycle.
+* Scheduler (configuration ``root-order-sched`` only): RUN is written once
+  per run at any cycle, since any bus master can write it, so it can fall
+  while the processor presents an item. The run pulse comes in the next
+  cycle. The scheduler raises its request at any later cycle, the cycle of
+  the run pulse included, and after the root takes it presents its one
+  payload word, with gaps.
 * After a run ends (every item sent, or halted on the error, all queues
   empty) the model starts again, so a stuck state shows as a deadlock.
 
@@ -270,6 +278,9 @@ which it leaves the root.
 
 * Order: packets leave in program order. An id may be skipped only after a
   read error (a flushed descriptor).
+* Order after RUN: the scheduler's header follows the header of every item
+  presented before RUN, accepted or still waiting, unless a read error has
+  flushed it.
 * Whole and not interleaved: after a header come its mask flit, then its
   payload words in order with ``last`` on the final one, all from the same
   packet, before the next header. An abort flit ends a packet only after a
@@ -296,6 +307,13 @@ which it leaves the root.
    run ends at it.
 5. Restart after a run stands for the clear of ``FETCH_CTRL`` and a new
    program.
+6. The scheduler sends one packet of one word per run. Order depends only
+   on when its request is taken, so a longer packet or a second one adds
+   states and no case. ``root-order-sched`` has 3 items and no read error
+   to stay within five minutes. With the read error on and 3 items it was
+   run once by hand, from an earlier version of the model in which the
+   processor wrote RUN between items and the packet length was free:
+   no error, 254,025 states, 516 s.
 
 3.4 What it leaves out
 ----------------------
@@ -309,6 +327,9 @@ which it leaves the root.
 * Destination masks and replication to four routers: a flit leaves the
   central stage when all selected buffers have room, one free choice.
 * Functional reset.
+* The scheduler's withdrawal of its request (at the lock or an ABORT). The
+  root takes a request only in the cycle it is valid, so a withdrawn one is
+  never taken.
 
 3.5 Results
 -----------
@@ -321,11 +342,20 @@ Configuration          Result  States    Run time
 root-order             PASS    36,988    13 s
 root-order-no-error    PASS    24,240    11 s
 root-order-large       PASS    182,637   69 s
+root-order-sched       PASS    72,304    104 s
 =====================  ======  ========  ==========
+
+``root-order-sched`` was added with the scheduler source and run with
+``root-order``, which gave the same state count as before.
 
 ``root-order`` is the model as committed (read error on). The RTL rule of
 fetch_net.rst 3.2 keeps packets in program order, whole and not
-interleaved, and never deadlocks, in all three configurations.
+interleaved, and never deadlocks, in all four configurations. With the
+scheduler, the drain of fetch_net.rst 3.5 keeps its packet behind every
+packet requested before RUN. Both terms of the drain that the model can
+break are needed: without the drain flag the scheduler's packet overtakes a
+queued descriptor, and without the inline term it overtakes an inline send
+that was waiting for fetch to go idle when RUN was written.
 
 Seeded faults (section 4) show which terms the order rests on. Dropping
 ``o_fetch_idle`` from the inline rule, or the empty descriptor queue from
@@ -358,9 +388,15 @@ mut-inline-ignores-idle          inline rule without fetch idle (DR-5)     order
 mut-idle-ignores-desc-queue      fetch idle ignores the descriptor queue   order
 mut-no-flush-on-error            queues not flushed on error               deadlock
 mut-abort-flit-not-last          abort flit without ``last``               whole packet
+mut-sched-ignores-drain          scheduler taken while the drain flag is   order after RUN
+                                 set (BS-2)
+mut-drain-ignores-inline         drain flag clears with an inline request  order after RUN
+                                 waiting
 ===============================  ========================================  =============================================
 
-All ten were caught in the run of this target.
+The first ten were caught in the run of this target. The two scheduler
+faults, run on ``root-order-sched``, were caught when they were added, as
+was ``mut-inline-ignores-idle`` again.
 
 5. Commands
 ===========

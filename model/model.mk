@@ -14,7 +14,8 @@ MODEL_THREADS ?= 2
 
 # Configurations: a model source with some const values changed
 MODEL_CONFIGS ?= regacc regacc-no-func-reset regacc-done-rule \
-                 regacc-busy-strict root-order root-order-no-error root-order-large
+                 regacc-busy-strict root-order root-order-no-error root-order-large \
+                 root-order-sched
 # The done-rule and strict busy-rule configurations keep the counterexamples
 # of the host rule: each must still find its error
 
@@ -22,7 +23,8 @@ MODEL_CONFIGS ?= regacc regacc-no-func-reset regacc-done-rule \
 MODEL_MUTANTS ?= mut-tlr-clears-toggle mut-busy-ignores-pending mut-busy-ignores-reset \
                  mut-update-ignores-busy \
                  mut-ack-taken-when-not-pending mut-ack-sync-stuck mut-inline-ignores-idle \
-                 mut-idle-ignores-desc-queue mut-no-flush-on-error mut-abort-flit-not-last
+                 mut-idle-ignores-desc-queue mut-no-flush-on-error mut-abort-flit-not-last \
+                 mut-sched-ignores-drain mut-drain-ignores-inline
 
 # Shell helper: run_cfg NAME SOURCE SED-EDIT THREADS EXPECT (pass or error)
 # The regacc models run on one thread so a counterexample is a shortest one
@@ -73,6 +75,9 @@ model:
 	      's/READ_ERROR : true/READ_ERROR : false/' $(MODEL_THREADS) pass;; \
 	    root-order-large) run_cfg $$cfg root_order \
 	      's/NPROG  : 4/NPROG  : 5/; s/QDEPTH : 2/QDEPTH : 3/; s/MAXW   : 6/MAXW   : 8/' $(MODEL_THREADS) pass;; \
+	    root-order-sched) run_cfg $$cfg root_order \
+	      's/SCHED  : false/SCHED  : true/; s/NPROG  : 4/NPROG  : 3/; s/READ_ERROR : true/READ_ERROR : false/' \
+	      $(MODEL_THREADS) pass;; \
 	    *) echo "FAIL model-$$cfg (unknown configuration)";; \
 	  esac; \
 	done
@@ -103,6 +108,12 @@ model-mutants:
 	      's/^    q_clear(dq);$$/    dq.n := dq.n;/' $(MODEL_THREADS) error;; \
 	    mut-abort-flit-not-last) run_cfg $$mut root_order \
 	      's/out_w.last  := true;/out_w.last  := false;/' $(MODEL_THREADS) error;; \
+	    mut-sched-ignores-drain) run_cfg $$mut root_order \
+	      's/SCHED  : false/SCHED  : true/; s/NPROG  : 4/NPROG  : 3/; s/READ_ERROR : true/READ_ERROR : false/; s/sch_first  := s_st = S_REQ \& !drain \& !sch_run;/sch_first  := s_st = S_REQ \& !sch_run;/' \
+	      $(MODEL_THREADS) error;; \
+	    mut-drain-ignores-inline) run_cfg $$mut root_order \
+	      's/SCHED  : false/SCHED  : true/; s/NPROG  : 4/NPROG  : 3/; s/READ_ERROR : true/READ_ERROR : false/; s/drain_done := fetch_idle \& proc != P_IREQ \&/drain_done := fetch_idle \&/' \
+	      $(MODEL_THREADS) error;; \
 	    *) echo "FAIL model-$$mut (unknown mutant)";; \
 	  esac; \
 	done

@@ -1,5 +1,5 @@
 -- =============================================================================
--- root_order.m : network root packet order, fetch against inline (DR-5)
+-- root_order.m : network root packet order: fetch, inline and scheduler
 -- =============================================================================
 -- One rule firing is one i_clk cycle: every value is computed from the
 -- registers before the edge, then every register is loaded, as in the RTL.
@@ -7,8 +7,10 @@
 -- stage), kd_pfetch.sv (descriptor queue, request and unpack queues, burst
 -- issue, idle) and kd_pfetch_unpack.sv (word sequencer, open flag), as given
 -- in fetch_net.rst sections 2.3, 2.4, 2.6 and 3.2, and the processor's
--- reaction to a fetch error (proc.rst 7.3). Words travel as ghost
--- (packet id, index, last) so the checker sees which packet each flit is.
+-- reaction to a fetch error (proc.rst 7.3), and the scheduler as the
+-- root's third source with the drain after RUN (fetch_net.rst 3.5). Words
+-- travel as ghost (packet id, index, last) so the checker sees which packet
+-- each flit is.
 
 -- =============================================================================
 -- Sizes
@@ -19,6 +21,7 @@ const
   QDEPTH : 2;   -- descriptor queue, request queue and unpack queue
   MAXW   : 6;   -- words in flight: QDEPTH queued packets and one active
   READ_ERROR : true;   -- one AXI read error per run may occur
+  SCHED  : false;      -- one scheduler RUN and packet per run may occur
 
 type
   id_t   : 0..NPROG-1;
@@ -37,6 +40,7 @@ type
   end;
   word_t : record
     abort : boolean;
+    sch   : boolean;   -- a scheduler word; id is then 0
     id    : id_t;      -- undefined in an abort flit
     idx   : idx_t;
     last  : boolean;
@@ -44,7 +48,8 @@ type
   proc_t : enum { P_NEXT, P_ENQ, P_IREQ, P_IDATA, P_STOP };
   fst_t  : enum { F_RUN, F_DRAIN, F_HALT };
   root_t : enum { R_IDLE, R_MASK, R_DATA };
-  src_t  : enum { SRC_FETCH, SRC_INLINE };
+  src_t  : enum { SRC_FETCH, SRC_INLINE, SRC_SCHED };
+  sch_t  : enum { S_NONE, S_WAIT, S_REQ, S_DATA, S_DONE };
 
 var
   -- Processor (kd_proc_core ENQ and inline send, one item at a time)
@@ -77,9 +82,17 @@ var
   r_id     : id_t;      -- ghost, undefined in R_IDLE
   r_len    : len_t;     -- undefined in R_IDLE
   seq_vld  : boolean;
+  drain    : boolean;   -- drain_r
+  -- Scheduler (one RUN and one packet)
+  sch_run  : boolean;   -- i_sch_run in this cycle
+  s_st     : sch_t;
+  s_len    : len_t;     -- undefined in S_NONE
+  s_idx    : idx_t;     -- next word, undefined outside S_DATA
+  s_before : pc_t;      -- program items presented before RUN
   -- Checker
   exp_id   : pc_t;      -- next packet id to leave the root
   c_open   : boolean;
+  c_sch    : boolean;   -- the open packet is the scheduler's
   c_id     : id_t;      -- undefined unless c_open
   c_len    : len_t;
   c_mask   : boolean;   -- mask flit still due
@@ -117,6 +130,7 @@ end;
 procedure emit_hdr(id : id_t; len : len_t);
 begin
   assert !c_open "header inside another packet";
+  c_sch := false;
   assert id >= exp_id "packet after a later one (out of program order)";
   -- Only descriptors flushed by a read error may be skipped; otherwise a
   -- skipped id is an earlier packet still to come, so order is broken
@@ -127,6 +141,20 @@ begin
   c_mask := true;
   c_next := 0;
   exp_id := id + 1;
+end;
+
+-- A scheduler packet follows every packet presented before its RUN; only
+-- descriptors flushed by a read error may be missing
+procedure emit_hdr_sched(len : len_t);
+begin
+  assert !c_open "header inside another packet";
+  assert exp_id >= s_before | err_seen "scheduler packet overtook a packet requested before RUN";
+  c_open := true;
+  c_sch  := true;
+  c_id   := 0;
+  c_len  := len;
+  c_mask := true;
+  c_next := 0;
 end;
 
 procedure emit_mask(id : id_t; last : boolean);
@@ -146,14 +174,14 @@ procedure emit_data(w : word_t);
 begin
   assert c_open & !c_mask "payload outside a packet";
   if w.abort then
-    assert err_seen & w.last "abort flit without an error";
+    assert err_seen & w.last & !c_sch "abort flit without an error";
     c_open := false;
     undefine c_id;
     undefine c_len;
     undefine c_next;
     return;
   end;
-  assert w.id = c_id "payload of another packet (interleaved)";
+  assert w.sch = c_sch & w.id = c_id "payload of another packet (interleaved)";
   assert w.idx = c_next "payload word skipped or repeated";
   assert w.last = (w.idx = c_len - 1) "payload last bit wrong";
   if w.last then
@@ -202,8 +230,15 @@ begin
   undefine r_id;
   undefine r_len;
   seq_vld := false;
+  drain := false;
+  sch_run := false;
+  s_st := S_NONE;
+  undefine s_len;
+  undefine s_idx;
+  s_before := 0;
   exp_id := 0;
   c_open := false;
+  c_sch := false;
   undefine c_id;
   undefine c_len;
   c_mask := false;
@@ -221,12 +256,16 @@ end;
 -- =============================================================================
 -- obuf: the selected router buffers have room; ar: the burst issues (ARREADY
 -- and buffer space); arr: one word arrives; go: the processor presents its
--- next item (or the next inline word); inl/len: the item presented
+-- next item (or the next inline word); inl/len: the item presented; srun:
+-- RUN is written (by any bus master, so at any time); sgo: the scheduler
+-- raises its request or presents its next word
 ruleset obuf : boolean; ar : boolean; arr : boolean; bad : boolean;
-        go : boolean; inl : boolean; len : len_t do
+        go : boolean; inl : boolean; len : len_t; srun : boolean; sgo : boolean do
 rule "cycle"
   -- Item choice matters only when the processor can present one
   ((go & pc < NPROG) | (!inl & len = 0))
+  & (srun -> (SCHED & s_st = S_NONE))
+  & (sgo -> (s_st = S_WAIT | s_st = S_DATA))
   & (bad -> (READ_ERROR & fstate = F_RUN & arr & rd_words > 0 & !err_seen))
 ==>
 var
@@ -237,6 +276,10 @@ var
   seq_free   : boolean;
   take_fetch : boolean;
   take_inl   : boolean;
+  take_sch   : boolean;
+  sch_first  : boolean;
+  drain_done : boolean;
+  sch_w      : word_t;
   data_vld   : boolean;
   data_take  : boolean;
   out_take   : boolean;
@@ -260,19 +303,32 @@ begin
   fetch_idle := idle();
   seq_push   := seq_vld & obuf;
   seq_free   := !seq_vld | seq_push;
-  take_fetch := rstate = R_IDLE & seq_free & run & pq.n > 0;
-  take_inl   := rstate = R_IDLE & seq_free & pq.n = 0 & fetch_idle
+  sch_first  := s_st = S_REQ & !drain & !sch_run;
+  take_sch   := rstate = R_IDLE & seq_free & sch_first;
+  take_fetch := rstate = R_IDLE & seq_free & !sch_first & run & pq.n > 0;
+  take_inl   := rstate = R_IDLE & seq_free & !sch_first & pq.n = 0 & fetch_idle
                 & proc = P_IREQ;
+  drain_done := fetch_idle & proc != P_IREQ & !(rstate != R_IDLE & src != SRC_SCHED);
+  if s_st = S_DATA & sgo then
+    sch_w.abort := false;
+    sch_w.sch  := true;
+    sch_w.id   := 0;
+    sch_w.idx  := s_idx;
+    sch_w.last := (s_idx = s_len - 1);
+  end;
   if proc = P_IDATA & go then
     inl_w.abort := false;
+    inl_w.sch  := false;
     inl_w.id   := p_id;
     inl_w.idx  := p_idx;
     inl_w.last := (p_idx = p_len - 1);
   end;
   if src = SRC_FETCH then
     data_vld := out_vld;
-  else
+  elsif src = SRC_INLINE then
     data_vld := proc = P_IDATA & go;
+  else
+    data_vld := s_st = S_DATA & sgo;
   end;
   data_take  := rstate = R_DATA & seq_free & data_vld;
   out_take   := data_take & src = SRC_FETCH;
@@ -284,7 +340,14 @@ begin
   -- Root: request selection, header, mask and payload into the central stage
   load := false;
   if rstate = R_IDLE then
-    if take_fetch | take_inl then
+    if take_sch then
+      emit_hdr_sched(s_len);
+      src    := SRC_SCHED;
+      r_id   := 0;
+      r_len  := s_len;
+      rstate := R_MASK;
+      load   := true;
+    elsif take_fetch | take_inl then
       if take_fetch then
         head := pq.e[0];
         src  := SRC_FETCH;
@@ -317,6 +380,13 @@ begin
       if src = SRC_FETCH then
         emit_data(out_w);
         if out_w.last then
+          rstate := R_IDLE;
+          undefine r_id;
+          undefine r_len;
+        end;
+      elsif src = SRC_SCHED then
+        emit_data(sch_w);
+        if sch_w.last then
           rstate := R_IDLE;
           undefine r_id;
           undefine r_len;
@@ -382,6 +452,7 @@ begin
   if run then
     if word_load then
       out_w.abort := false;
+      out_w.sch   := false;
       out_vld := true;
     elsif out_take then
       out_vld := false;
@@ -396,6 +467,7 @@ begin
     out_vld := true;
     undefine out_w;
     out_w.abort := true;
+    out_w.sch   := false;
     out_w.last  := true;
   else
     -- A word of a packet the root has not taken is withdrawn
@@ -468,6 +540,41 @@ begin
     end;
   end;
 
+  -- Drain flag, set by the run pulse, cleared once nothing requested before
+  -- it is left outside the root
+  if sch_run then
+    drain := true;
+  elsif drain & drain_done then
+    drain := false;
+  end;
+  sch_run := false;
+
+  -- Scheduler: RUN is a register write, so the run pulse comes in the next
+  -- cycle. Every item presented so far, taken or not, precedes the batch.
+  -- The request follows at a free time, then its words with gaps.
+  if srun then
+    sch_run  := true;
+    s_st     := S_WAIT;
+    s_len    := 1;
+    s_before := pc;
+  elsif s_st = S_WAIT & sgo then
+    s_st := S_REQ;
+  elsif take_sch then
+    if s_len = 0 then
+      s_st := S_DONE;
+    else
+      s_st  := S_DATA;
+      s_idx := 0;
+    end;
+  elsif data_take & src = SRC_SCHED then
+    if sch_w.last then
+      s_st := S_DONE;
+      undefine s_idx;
+    else
+      s_idx := s_idx + 1;
+    end;
+  end;
+
   -- Processor: next item at the earliest in the cycle after acceptance
   -- ENQ is withdrawn on abort
   p_free := desc_push | (proc = P_ENQ & abort_p);
@@ -523,6 +630,7 @@ rule "restart"
   & !c_open & !seq_vld & rstate = R_IDLE & fstate != F_DRAIN
   & dq.n = 0 & pq.n = 0 & uq.n = 0 & !ag_act
   & !u_act & !out_vld & !p_open & rd_words = 0 & bf_words = 0
+  & (s_st = S_NONE | s_st = S_DONE) & !sch_run
 ==>
 begin
   init();
@@ -541,7 +649,8 @@ liveness "program completes"
   ((pc = NPROG & proc = P_NEXT) | proc = P_STOP) & (exp_id = NPROG | err_seen)
   & !c_open & !seq_vld & rstate = R_IDLE & fstate != F_DRAIN
   & dq.n = 0 & pq.n = 0 & uq.n = 0 & !ag_act
-  & !u_act & !out_vld & !p_open & rd_words = 0 & bf_words = 0;
+  & !u_act & !out_vld & !p_open & rd_words = 0 & bf_words = 0
+  & (s_st = S_NONE | s_st = S_DONE) & !sch_run;
 
 -- Reached situations, so a pass is not vacuous (a cover not hit is an error)
 cover "inline waits while a fetched packet's data is outstanding"
@@ -554,3 +663,11 @@ cover "abort flit presented to the root"
   !READ_ERROR | (out_vld & rstate = R_DATA & out_w.abort);
 cover "inline waits while the fetch drains"
   !READ_ERROR | (proc = P_IREQ & fstate = F_DRAIN);
+cover "scheduler request held by the drain while a descriptor is read"
+  !SCHED | (s_st = S_REQ & drain & rd_words > 0);
+cover "scheduler request held by the drain while an inline send waits"
+  !SCHED | (s_st = S_REQ & drain & proc = P_IREQ);
+cover "scheduler packet sent while a fetch request waits"
+  !SCHED | (rstate = R_DATA & src = SRC_SCHED & pq.n > 0);
+cover "scheduler packet sent while an inline send waits"
+  !SCHED | (rstate != R_IDLE & src = SRC_SCHED & proc = P_IREQ);
