@@ -64,6 +64,7 @@
 #define KD_MB_LATE_MASK(c) (KD_MBIST_BASE(c) + 0x38u)
 #define KD_MB_UCODE0(c) (KD_MBIST_BASE(c) + 0x40u)
 #define KD_MB_UCODE15(c) (KD_MBIST_BASE(c) + 0x7Cu)
+#define KD_MB_MEM_SEL(c) (KD_MBIST_BASE(c) + 0x80u)
 #define KD_FETCH_STATUS (KD_FETCH_BASE + 0x00u)
 #define KD_FETCH_ERR_ADDR_LO (KD_FETCH_BASE + 0x04u)
 #define KD_FETCH_ERR_ADDR_HI (KD_FETCH_BASE + 0x08u)
