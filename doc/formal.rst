@@ -123,7 +123,9 @@ collar-repair       prove    induction             abc pdr         1
 ict-clear           prove    induction             abc pdr         12
 ==================  =======  ====================  ==============  ========
 
-The whole run took 3 minutes 17 seconds.
+The whole run took 3 minutes 17 seconds. The rsp-sink proof was later
+extended to the scheduler answer tap. Run alone with the regbus proof on a
+loaded machine, both passed, in 8 s and 22 s.
 
 2.3 Assumptions
 ---------------
