@@ -590,6 +590,7 @@ package kd_sched_ref_pkg;
       logic [7:0]  offset;
       logic [31:0] wdata;
       int          sel;
+      bit          held_before [SCHED_JOBS];
 
       now = in.cycle;
       if (!in.rst_n) begin
@@ -598,6 +599,7 @@ package kd_sched_ref_pkg;
       end
       lock = in.lock;
       ld   = load();
+      foreach (jobs[j]) held_before[j] = jobs[j].held;
       foreach (jobs[j]) begin
         end_now[j]       = 1'b0;
         end_result[j]    = 0;
@@ -750,15 +752,13 @@ package kd_sched_ref_pkg;
         end
       end
 
-      // ABORT stops every running job and the one taken now
+      // ABORT stops every running job and the one taken now. A job that
+      // times out in the same cycle stops by its timeout.
       if (abort_acc) begin
         foreach (jobs[j]) begin
-          if (((jobs[j].state == JS_RUNNING) && !end_now[j]) || (j == take_job)) begin
-            if (stop_now[j]) note($sformatf("ABORT in the timeout cycle of job %0d", j));
-            else begin
-              stop_now[j]   = 1'b1;
-              stop_abort[j] = 1'b1;
-            end
+          if ((((jobs[j].state == JS_RUNNING) && !end_now[j]) || (j == take_job)) && !stop_now[j]) begin
+            stop_now[j]   = 1'b1;
+            stop_abort[j] = 1'b1;
           end
         end
       end
@@ -956,11 +956,10 @@ package kd_sched_ref_pkg;
             ev.cycle  = now;
             ev.result = JS_SKIPPED;
             ends.push_back(ev);
-            if (batch_end && !abort_acc && !sof_fail && !lock) skipped_at_end = 1'b1;
+            if (batch_end) skipped_at_end = 1'b1;
           end
         end
       end
-      if (batch_end && abort_acc) note("ABORT in the batch end cycle");
       if (skipped_at_end) error_event = 1'b1;
       if (sof_fail && (batch_state == BS_RUNNING)) stopped_on_fail = 1'b1;
 
@@ -993,7 +992,8 @@ package kd_sched_ref_pkg;
       if (error_event) job_error = 1'b1;
       irq_error_r = error_event;
 
-      // RUN
+      // RUN: an entry that held a charge in the RUN cycle stays out of the
+      // batch, even when a late report or RELEASE frees it at this edge
       net_run_r = 1'b0;
       if (run_acc) begin
         batch_state     = BS_RUNNING;
@@ -1010,7 +1010,7 @@ package kd_sched_ref_pkg;
         foreach (jobs[j]) begin
           int kind;
           kind = kind_of(j);
-          if ((kind == KIND_NONE) || jobs[j].held) continue;
+          if ((kind == KIND_NONE) || held_before[j]) continue;
           jobs[j].start_bc = '0;
           jobs[j].end_bc   = '0;
           if ((kind > KIND_LBIST) || ((kind != KIND_MARCH) && (target_of(j) != 0))
@@ -1023,8 +1023,6 @@ package kd_sched_ref_pkg;
         end
       end
 
-      // RELEASE with RUN acts in the same edge, after the entries it held
-      // were left out of the batch
       if (release_acc) foreach (jobs[j]) jobs[j].held = 1'b0;
 
       eligible_r  = eligible_next;
