@@ -353,6 +353,9 @@ module kd_sched_tb;
     peak_other_q <= (model.load() > int'(model.peak)) ? longint'(model.load()) : longint'(model.peak);
 
     model.step(in);
+    if (model.load() > int'(model.budget)) begin
+      mismatch($sformatf("model LOAD %0d above BUDGET %0d", model.load(), model.budget));
+    end
 
     // Weights of the starts just taken, for the budget monitor
     while (takes_seen < model.takes.size()) begin

@@ -491,7 +491,29 @@
     read_back();
     check(!model.any_held(), "lock released the held charge");
 
+    // Lock in each cycle of a start packet and its READ: the packet is
+    // completed with no READ after it, and a request not yet taken drops
+    u_net.word_ready_pct = 40;
+    u_net.req_ready_pct  = 60;
+    for (int k = 0; k < 10; k++) begin
+      clear_table();
+      tbl[0] = job_lbist(32'h0000_00F0, 100);
+      tbl[1] = job_lbist(32'h0000_0F00, 100, 60);
+      for (int e = 4; e < 12; e++) u_net.push_ep_plan(e, 1'b0, 40, 1'b0, 3);
+      write_table();
+      run_batch();
+      wait_take(0);
+      wait_cycles(k);
+      i_lock = 1'b1;
+      wait_cycles(1);
+      i_lock = 1'b0;
+      wait_cycles(40);
+      read_back();
+    end
+
     // The next batch runs normally
+    u_net.word_ready_pct = 80;
+    u_net.req_ready_pct  = 70;
     clear_table();
     tbl[0] = job_march(0, 32'h1, 100);
     tbl[1] = job_lbist(32'h3, 100);
@@ -683,6 +705,78 @@
       expect_result(1, JS_ABORTED, "aborted beside the report");
     end
 
+    // Timeout and ABORT in one cycle: the job stops by its timeout
+    begin
+      longint s;
+      clear_table();
+      tbl[0] = job_march(1, 32'h1, 100, 100);
+      u_mb1.ready_drop_pct = 0;
+      mb_plan(1, 1000, ENG_PASS, 3);
+      tbl[1] = job_ict(100);
+      u_ict.push_plan(1000, ENG_PASS, 2);
+      write_table();
+      run_batch();
+      wait_take(0);
+      s = take_cycle(0);
+      wait_until(s + 100 - 1);
+      wr_ok(SR_CTRL, 32'h1 << CMD_ABORT);
+      wait_batch("timeout and ABORT");
+      read_back();
+      expect_result(0, JS_TIMED_OUT, "timeout and ABORT in one cycle");
+      expect_result(1, JS_ABORTED, "aborted beside the timeout");
+    end
+
+    // Batch end and ABORT in one cycle, with a job skipped at the end
+    // because a lost charge holds its engine
+    begin
+      longint s;
+      clear_table();
+      tbl[2] = job_ict(100, 40);
+      u_ict.push_plan(-1, ENG_PASS, -1);
+      batch("lost before the batch end meeting");
+      expect_result(2, JS_LOST, "lost interconnect job");
+      clear_table();
+      tbl[0] = job_march(0, 32'h1, 100);
+      u_mb0.ready_drop_pct = 0;
+      mb_plan(0, 150, ENG_PASS);
+      tbl[1] = job_ict(100);
+      write_table();
+      run_batch();
+      wait_take(0);
+      s = take_cycle(0);
+      wait_until(s + 150 + 3 - 1);
+      wr_ok(SR_CTRL, 32'h1 << CMD_ABORT);
+      wait_batch("batch end and ABORT");
+      read_back();
+      expect_result(1, JS_SKIPPED, "skipped at the batch end meeting ABORT");
+      check(model.batch_state == BS_ABORTED, "batch end meeting ABORT ends aborted");
+      kill_lost_engines();
+      wr_ok(SR_CTRL, 32'h1 << CMD_RELEASE);
+    end
+
+    // A late report in the RUN cycle releases the charge; the lost entry
+    // stays out of the batch
+    begin
+      longint s;
+      clear_table();
+      tbl[3] = job_march(2, 32'h1, 700, 40);
+      u_mb2.ready_drop_pct = 0;
+      mb_plan(2, 1200, ENG_PASS, -1);
+      batch("lost before the RUN meeting");
+      expect_result(3, JS_LOST, "lost march job");
+      s = take_cycle(3);
+      clear_table();
+      tbl[4] = job_march(1, 32'h1, 500);
+      write_table();
+      wait_until(s + 1200 + 2 - 1);
+      run_batch();
+      wait_batch("late report at RUN");
+      read_back();
+      expect_result(3, JS_LOST, "lost job at the RUN meeting");
+      check(!model.jobs[3].held, "late report at RUN released the charge");
+      expect_result(4, JS_PASSED, "job after the late report at RUN");
+    end
+
     // Stray reports: idle engines, and an engine report in the take cycle
     clear_table();
     tbl[0] = job_march(3, 32'h1, 100);
@@ -835,11 +929,11 @@
         end else if (k == 4) begin
           if (!u_ict.running && (model.holder(KIND_ICT, 0) < 0)) u_ict.stray_end(eng_end_e'(rnd_range(0, 2)));
         end else begin
-          int          j;
+          // A tag of another batch, so that no segment still running loses
+          // its job, which would leave its power unaccounted
           logic [31:0] t;
-          j = rnd_range(0, 15);
-          t = tag_of(j, chance(50));
-          if (chance(50)) t[TAG_BATCH_LSB+:8] = t[TAG_BATCH_LSB+:8] + 8'(rnd_range(1, 3));
+          t = tag_of(rnd_range(0, 15), chance(50));
+          t[TAG_BATCH_LSB+:8] = t[TAG_BATCH_LSB+:8] + 8'(rnd_range(1, 3));
           u_net.stray_answer(rnd_range(0, 31), t, 7'(rnd_range(0, 127)));
         end
       end
@@ -852,11 +946,13 @@
         wr_ok(SR_CTRL, 32'h1 << CMD_RELEASE);
       end
     end else if (ev <= 30) begin
-      // Writes that answer error
+      // Writes that answer error while the batch runs; the model decides,
+      // because the batch may end just before them
+      bit error;
       wait_cycles(rnd_range(1, 100));
       if (batch_running()) begin
-        wr_err(SR_JOB_WEIGHT, 32'h1, "table write during a random batch");
-        wr_err(SR_BUDGET, 32'd5, "BUDGET during a random batch");
+        wr(SR_JOB_WEIGHT, 32'h1, error);
+        wr(SR_BUDGET, 32'd5, error);
       end
     end
   endtask

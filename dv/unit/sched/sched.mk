@@ -19,12 +19,12 @@ SCHED_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 # Test name and seed pairs of the CI subset; random runs SCHED_CI_BATCHES
 SCHED_TESTS      ?= basic:1 results:2 refuse:3 stagger:4 barrier:5 stop_on_fail:6 lost:7 \
                     abort:8 lock:9 reset:10 regs:11 meet:12 fuse:13 sof_abort_lock:14 \
-                    random:101 random:102
-SCHED_CI_BATCHES ?= 40
+                    random:101 random:102 random:103 random:104
+SCHED_CI_BATCHES ?= 100
 
 # The schedule target: at least 500 seeded batches
-SCHED_SCHEDULE_SEEDS   ?= 201 202 203 204 205
-SCHED_SCHEDULE_BATCHES ?= 110
+SCHED_SCHEDULE_SEEDS   ?= 201 202 203 204 205 206 207 208 209 210
+SCHED_SCHEDULE_BATCHES ?= 100
 
 .PHONY: test-sched sched-schedule sched-build
 
