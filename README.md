@@ -143,6 +143,7 @@ The main make targets are listed in the following table.
 | `comp-gen`, `comp-encode`, `comp-detect` | Compressed-mode generator, encoding and detection targets on the endpoint bench; `comp-ci` runs a seeded subset of each in `make test` |
 | `perf-comp` | Shift rate of compressed patterns broadcast to 32 endpoints; a shorter case runs in `test-scan` |
 | `test-ep-lbist`, `lbist-sig`, `lbist-detect`, `lbist-unknown`, `lbist-ref` | Logic BIST endpoint bench, its signature, detection and unknowns targets, and the reference model on the specification's worked example; `lbist-ci` runs every case on one seed in `make test` |
+| `test-sched`, `sched-schedule` | BIST scheduler unit bench: directed cases and four seeds of 100 random batches, and the schedule target on ten seeds of 100 batches. Every output is compared with the reference model in every cycle, and a monitor checks the budget and the start spacing from the engines' ports |
 | `lbist-example` | The worked example of the endpoint specification, section 4.6, computed from the document, also run by `make test` |
 | `scan-lbist`, `perf-lbist`, `lbist-field` | Logic BIST quadrant tests, the segment and answer time target, and the field-use program on three seeds; short forms run in `test-scan` |
 | `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, seven to thirteen per unit |
@@ -662,6 +663,12 @@ rows at a time.
 - On a processor abort or a fetch error, an inline SEND or NSYNC packet in
   progress is completed before the processor stops. Only lock withdraws it at
   once.
+- Two differences between the scheduler RTL and its specification fail
+  scheduler cases, listed in `dv/known_issues.txt`. JOB_STATE bits 15:8
+  read zero after a table write or RUN, where section 2.4 keeps the batch
+  number of the last start. This field is checked on a line of its own in
+  every case (`sched-<case>-job-batch`). STATUS bit 2 stays clear when the
+  lock ends a stop-on-fail job aborted, where sections 2.1 and 6.2 set it.
 - The interconnect engine's unit reference model was written by its
   designer; the whole-quadrant interconnect tests use an independent model.
 
