@@ -473,7 +473,6 @@ module kd_sched_tb;
   function automatic void seed_rng(int unsigned seed);
     rng_state = seed * 32'h9E3779B9 + 32'h7F4A7C15;
     if (rng_state == 0) rng_state = 1;
-    void'($urandom(seed));
   endfunction
 
   function automatic int unsigned rnd();
