@@ -575,9 +575,12 @@ module kd_sched_tb;
     reg_access(1'b0, offset, '0, data, error);
   endtask
 
+  // Inputs change one time step after an edge, never at it
   task automatic wait_cycles(int n);
-    repeat (n) @(posedge i_clk);
-    #1;
+    repeat (n) begin
+      @(posedge i_clk);
+      #1;
+    end
   endtask
 
   // Wait until cycle c has begun
