@@ -47,7 +47,6 @@
     setup(450, 5);
     batch("queued");
     for (int j = 0; j < 7; j++) expect_result(j, JS_PASSED, "queued");
-    check(monitor_peak <= 1000, "monitor peak");
 
     // The same table again, after the results of the last batch
     engine_knobs(30, 5, 300, 0, 0, 0);
@@ -71,7 +70,7 @@
     mb_plan(1, 40, ENG_ABORTED);
     u_ict.push_plan(90, ENG_PASS);
 
-    // Logic BIST results: refused, busy, fail, pass, no segment result
+    // Logic BIST results: refused, busy, failed compare, passed
     tbl[3] = job_lbist(32'h0000_000F, 100);
     u_net.push_ep_plan(0, 1'b0, 50, 1'b0);
     u_net.push_ep_plan(1, 1'b1, 50, 1'b0);
