@@ -991,6 +991,8 @@ module kd_sched_tb;
       "barrier":      test_barrier();
       "stop_on_fail": test_stop_on_fail();
       "sof_abort_lock": test_sof_abort_lock();
+      "release_idle": test_release_running(1'b0);
+      "release_held": test_release_running(1'b1);
       "lost":         test_lost();
       "abort":        test_abort();
       "lock":         test_lock();

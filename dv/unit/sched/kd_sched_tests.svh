@@ -400,6 +400,37 @@
   endtask
 
   // ===========================================================================
+  // RELEASE while a logic BIST job waits for its answers
+  // ===========================================================================
+  // With held set, a lost March job of the batch before holds a charge that
+  // the RELEASE frees; without it the RELEASE frees nothing
+  task automatic test_release_running(bit held);
+    quiet_engines();
+    setup(1000, 0);
+    if (held) begin
+      clear_table();
+      tbl[0] = job_march(0, 32'hFF, 300, 40);
+      mb_plan(0, -1, ENG_PASS, -1);
+      batch("lost before the RELEASE");
+      expect_result(0, JS_LOST, "lost march job");
+    end
+    clear_table();
+    tbl[1] = job_lbist(32'h0000_0003, 100);
+    u_net.push_ep_plan(0, 1'b0, 100, 1'b0);
+    u_net.push_ep_plan(1, 1'b0, 400, 1'b0);
+    write_table();
+    run_batch();
+    wait_take(1);
+    wait_cycles(250);
+    check(model.jobs[1].pending == 32'h2, "one endpoint still pending at the RELEASE");
+    kill_lost_engines();
+    wr_ok(SR_CTRL, 32'h1 << CMD_RELEASE);
+    wait_batch("RELEASE beside a running job");
+    read_back();
+    expect_result(1, JS_PASSED, "job answered after the RELEASE");
+  endtask
+
+  // ===========================================================================
   // ABORT
   // ===========================================================================
   task automatic test_abort();

@@ -19,6 +19,7 @@ SCHED_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 # Test name and seed pairs of the CI subset; random runs SCHED_CI_BATCHES
 SCHED_TESTS      ?= basic:1 results:2 refuse:3 stagger:4 barrier:5 stop_on_fail:6 lost:7 \
                     abort:8 lock:9 reset:10 regs:11 meet:12 fuse:13 sof_abort_lock:14 \
+                    release_idle:15 release_held:16 \
                     random:101 random:102 random:103 random:104
 SCHED_CI_BATCHES ?= 100
 

@@ -663,12 +663,15 @@ rows at a time.
 - On a processor abort or a fetch error, an inline SEND or NSYNC packet in
   progress is completed before the processor stops. Only lock withdraws it at
   once.
-- Two differences between the scheduler RTL and its specification fail
+- Three differences between the scheduler RTL and its specification fail
   scheduler cases, listed in `dv/known_issues.txt`. JOB_STATE bits 15:8
   read zero after a table write or RUN, where section 2.4 keeps the batch
   number of the last start. This field is checked on a line of its own in
   every case (`sched-<case>-job-batch`). STATUS bit 2 stays clear when the
   lock ends a stop-on-fail job aborted, where sections 2.1 and 6.2 set it.
+  A RELEASE that frees a lost March job clears the pending endpoints of a
+  running logic BIST job that fall under the March job's memory-select
+  mask, so that job never ends and the batch hangs (`release_held`).
 - The interconnect engine's unit reference model was written by its
   designer; the whole-quadrant interconnect tests use an independent model.
 
