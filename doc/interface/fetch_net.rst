@@ -461,8 +461,25 @@ perf     Broadcast of six descriptors of 6,000 words (64 chains of 1,000
 =======  ====================================================================
 
 The AXI4 slave model checks ARLEN, ARSIZE, ARBURST, ARID, alignment, the
-4 KB rule, at most 16 outstanding bursts and RREADY in every cycle. The
-router models check that a presented flit is held until taken.
+4 KB rule, at most 16 outstanding bursts, an address held until ARREADY and
+RREADY in every cycle. The router models check that a presented flit is
+held until taken.
+
+The bench sees the hub only at its ports and through the FETCH and NET
+registers, so it runs unchanged on the synthesis netlist (``make
+gls-units``). Two cases need the root at a chosen point, and the bench finds
+that point from the flits the routers have taken. The root holds at most
+eight flits for one router: the central stage, the output FIFO and the link
+stage (section 3.3).
+
+* In the error test between packets, router 0 takes nothing and packet A is
+  eight flits long. Once ``o_fetch_idle`` shows that the root has taken A's
+  last word, the root has no room for B's header, so B's failing first beat
+  arrives between packets. A flit of B at router 0 fails the test.
+* In the lock test, the lock rises when router 0 has taken a packet's header
+  and more than eight of its flits are still owed, so the root has not taken
+  its last word. That packet must be the first one cut, and it must end
+  with an abort flit.
 
 6.1 Measured results
 --------------------

@@ -38,14 +38,17 @@ module tb_hub_axi_slave
     longint                due;
   } burst_t;
 
-  burst_t   q[$];
-  longint   cycle;
-  int       outstanding;
-  int       beat;
-  int       errors;
-  int       max_outstanding;
-  int       bursts;
-  int       error_beats;
+  burst_t                q[$];
+  longint                cycle;
+  int                    outstanding;
+  int                    beat;
+  int                    errors;
+  int                    max_outstanding;
+  int                    bursts;
+  int                    error_beats;
+  logic                  ar_held_r;
+  logic [AXI_ADDR_W-1:0] ar_addr_r;
+  logic [7:0]            ar_len_r;
 
   function automatic logic [AXI_DATA_W-1:0] beat_data(input logic [AXI_ADDR_W-1:0] a);
     logic [AXI_DATA_W-1:0] d;
@@ -73,8 +76,18 @@ module tb_hub_axi_slave
       rdata       <= '0;
       rresp       <= 2'b00;
       rlast       <= 1'b0;
+      ar_held_r   <= 1'b0;
     end else begin
       cycle <= cycle + 1;
+
+      // An offered address stays until taken
+      if (ar_held_r && (!arvalid || araddr != ar_addr_r || arlen != ar_len_r)) begin
+        $error("AXI: address withdrawn or changed before ARREADY");
+        errors++;
+      end
+      ar_held_r <= arvalid && !arready;
+      ar_addr_r <= araddr;
+      ar_len_r  <= arlen;
 
       // Read address channel and burst rules
       if (arvalid && arready) begin

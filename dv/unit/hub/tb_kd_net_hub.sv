@@ -28,16 +28,11 @@ module tb_kd_net_hub;
   always @(posedge clk) begin
     cyc <= cyc + 1;
     if (cyc > watchdog_limit) begin
-      $display("state: fetch %0d idle %0d root %0d src %0d seq %0d sel %b obuf %b inl_req %0d inl_valid %0d desc_valid %0d desc_ready %0d",
-               u_dut.u_pfetch.state_r, fetch_idle, u_dut.u_root.state_r, u_dut.u_root.src_r,
-               u_dut.u_root.seq_valid_r, u_dut.u_root.seq_sel_r, u_dut.u_root.obuf_ready,
-               inl_req_valid, inl_valid, desc_valid, desc_ready);
-      $display("fetch: dq %0d ag %0d pq %0d uq %0d busy %0d open %0d out %0d",
-               u_dut.u_pfetch.dq_valid, u_dut.u_pfetch.ag_active_r, u_dut.u_pfetch.pq_valid,
-               u_dut.u_pfetch.uq_valid, u_dut.u_pfetch.unp_busy, u_dut.u_pfetch.pkt_open, u_dut.u_pfetch.o_valid);
-      $display("unpack: active %0d left %0d widx %0d bq %0d inflight %0d avail %0d free %0d",
-               u_dut.u_pfetch.u_unpack.active_r, u_dut.u_pfetch.u_unpack.left_r, u_dut.u_pfetch.u_unpack.widx_r,
-               u_dut.u_pfetch.u_unpack.bq_count, u_dut.u_pfetch.u_unpack.rd_inflight_r, u_dut.u_pfetch.avail_r, u_dut.u_pfetch.free_r);
+      $display("ports: idle %0d error %0d desc %0d/%0d inline req %0d/%0d data %0d/%0d net %b/%b ring %0d/%0d",
+               fetch_idle, fetch_error, desc_valid, desc_ready, inl_req_valid, inl_req_ready,
+               inl_valid, inl_ready, net_valid, net_ready, ring_valid, ring_ready);
+      $display("models: flits taken %0d %0d %0d %0d, bursts outstanding %0d, arvalid %0d",
+               got_size(0), got_size(1), got_size(2), got_size(3), u_axi.outstanding, arvalid);
       $fatal(1, "FAIL %s: watchdog after %0d cycles", test, cyc);
     end
   end
@@ -225,6 +220,7 @@ module tb_kd_net_hub;
   int irq_ovf_count;
   int fetch_pending;
   int net_pending;
+  int axi_error_beats;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -235,6 +231,7 @@ module tb_kd_net_hub;
     end else begin
       if (irq_fetch_error) irq_fetch_count++;
       if (irq_rsp_overflow) irq_ovf_count++;
+      if (rvalid && rready && rresp != 2'b00) axi_error_beats++;
       // An inline packet may start only when fetch is idle
       if (inl_req_valid && inl_req_ready && !fetch_idle) begin
         fail("inline request accepted while fetch is not idle");
@@ -411,6 +408,23 @@ module tb_kd_net_hub;
     end
     if (!allow_abort && k != exp_q.size()) fail("not every packet delivered");
   endtask
+
+  // The root holds at most this many flits for one router: its central
+  // stage, the output FIFO and the two-entry link stage
+  localparam int ROOT_HOLD = 1 + ROOT_OBUF_DEPTH + 2;
+
+  // Packet of exp_q in progress on router r and its flits taken so far
+  function automatic void stream_position(input int r, output int p, output int taken);
+    int gi;
+    gi = 0;
+    for (p = 0; p < exp_q.size(); p++) begin
+      if (exp_q[p].sel[r]) begin
+        if (got_size(r) - gi < exp_q[p].words.size()) break;
+        gi += exp_q[p].words.size();
+      end
+    end
+    taken = got_size(r) - gi;
+  endfunction
 
   // ===========================================================================
   // Processor model: descriptors and inline sends in program order
@@ -729,21 +743,13 @@ module tb_kd_net_hub;
     clear_got();
   endtask
 
-  // The router link holds the last word of packet A in the root's central
-  // stage, so the root is between packets when B's failing beat arrives
-  logic err_seen;
-  logic err_in_packet;
-
-  always @(posedge clk) begin
-    if (rst_n && u_dut.u_pfetch.rd_error) begin
-      err_seen      <= 1'b1;
-      err_in_packet <= u_dut.u_pfetch.pkt_open || u_dut.u_root.state_r != ROOT_IDLE;
-    end
-  end
-
+  // Router 0 takes nothing, and packet A fills the root's hold for it, so
+  // once the root has taken A's last word (fetch idle) it cannot accept B's
+  // request. B's failing first beat then arrives between packets.
   task automatic t_error_between();
     int          k;
     int          irq0;
+    int          errors0;
     int          waited;
     logic [31:0] d;
     fetch_desc_t a;
@@ -752,11 +758,11 @@ module tb_kd_net_hub;
     clear_got();
     reg_wr(1'b0, FETCH_CTRL, 32'h2);
     irq0 = irq_fetch_count;
-    err_seen = 1'b0;
+    errors0 = axi_error_beats;
     ready_pct = '{0, 100, 100, 100};
     a = rand_desc(8, 1'b0);
     a.addr[3:0] = 4'h0;
-    a.length = 20'd6;
+    a.length = 20'(ROOT_HOLD - 2);
     a.spec.dest_mode = DEST_UNICAST;
     a.spec.dest_id = 5'd0;
     b = a;
@@ -764,20 +770,20 @@ module tb_kd_net_hub;
     b.length = 20'd8;
     push_desc(a);
     waited = 0;
-    while (!(u_dut.u_root.state_r == ROOT_IDLE && u_dut.u_root.seq_valid_r
-             && !u_dut.u_pfetch.pkt_open) && waited < 2000) begin
+    while (!fetch_idle && waited < 2000) begin
       @(negedge clk);
       waited++;
     end
-    if (waited >= 2000) fail("packet A never parked in the root");
+    if (!fetch_idle) fail("the root never took the last word of packet A");
     err_addr = desc_first_beat(b);
     err_en   = 1'b1;
     push_desc_no_pkt(b);
     while (!fetch_error) @(negedge clk);
-    if (!err_seen) fail("read error not seen");
-    if (err_in_packet) fail("read error arrived inside a packet; the between-packets case was not reached");
-    do reg_rd(1'b0, FETCH_STATUS, d); while (d[FST_DRAINING_BIT]);
+    if (axi_error_beats != errors0 + 1) begin
+      fail($sformatf("%0d error beats at the AXI port, expected 1", axi_error_beats - errors0));
+    end
     ready_pct = '{70, 50, 90, 30};
+    do reg_rd(1'b0, FETCH_STATUS, d); while (d[FST_DRAINING_BIT]);
     wait_idle();
     err_en = 1'b0;
     if (d != (32'h8 | 32'h1 | (32'h2 << FST_RRESP_LSB))) begin
@@ -785,7 +791,11 @@ module tb_kd_net_hub;
     end
     reg_expect(1'b0, FETCH_ERR_ADDR_LO, err_addr[31:0]);
     if (irq_fetch_count != irq0 + 1) fail($sformatf("%0d error events", irq_fetch_count - irq0));
-    // A arrives whole and nothing follows it: no abort flit
+    // A arrives whole and nothing follows it: no abort flit. A flit of B
+    // means the root accepted B before the error arrived.
+    if (got_size(0) > exp_q[0].words.size()) begin
+      fail("packet B reached router 0; the between-packets case was not reached");
+    end
     check_streams(1'b0, k);
     reg_expect(1'b0, FETCH_ACCEPTED, 32'd2);
     reg_expect(1'b0, FETCH_COMPLETED, 32'd1);
@@ -838,12 +848,13 @@ module tb_kd_net_hub;
     x.length = 20'd1500;
     x.spec.dest_mode = DEST_BROADCAST;
     push_desc(x);
+    // A header taken by router 0 shows that the root has accepted the request
     waited = 0;
-    while (!u_dut.u_pfetch.pkt_open && waited < 5000) begin
+    while (got_size(0) == 0 && waited < 5000) begin
       @(negedge clk);
       waited++;
     end
-    if (!u_dut.u_pfetch.pkt_open) fail("packet never opened");
+    if (got_size(0) == 0) fail("packet never opened");
     bad = rand_desc(300, 1'b0);
     bad.spec.dest_mode = DEST_MASK;
     bad_addr = {bad.addr[AXI_ADDR_W-1:2], 2'b00};
@@ -866,7 +877,9 @@ module tb_kd_net_hub;
   // Lock mid-packet: abort flit, LOCK_ABORT, refusal, recovery
   task automatic t_lock();
     int          k;
-    bit          root_busy;
+    int          lock_pkt;
+    int          taken;
+    int          waited;
     bit          aborted;
     logic [31:0] d;
     pkt_spec_t   s;
@@ -882,17 +895,29 @@ module tb_kd_net_hub;
         end
       end
       begin
+        // Lock where router 0 has taken a packet's header and more of the
+        // packet is still owed than the root can hold, so the root has not
+        // yet taken its last word
         repeat (300 + $urandom_range(400)) @(negedge clk);
+        waited = 0;
+        stream_position(0, lock_pkt, taken);
+        while (!(taken > 0 && lock_pkt < exp_q.size()
+                 && exp_q[lock_pkt].words.size() - taken > ROOT_HOLD)
+               && waited < 20000) begin
+          @(negedge clk);
+          waited++;
+          stream_position(0, lock_pkt, taken);
+        end
+        if (waited >= 20000) fail("router 0 was never inside a packet");
         lock = 1'b1;
-        root_busy = (u_dut.u_root.state_r != ROOT_IDLE);
       end
     join
     wait_idle();
     check_streams(1'b1, k);
     aborted = 1'b0;
     for (int i = 0; i < got_size(0); i++) if (got_at(0, i).abort) aborted = 1'b1;
-    if (root_busy && !aborted) fail("lock during a packet sent no abort flit");
-    if (k == desc_count) fail("lock came after every packet");
+    if (!aborted) fail("lock during a packet sent no abort flit");
+    if (k != lock_pkt) fail($sformatf("packet %0d was the first cut, expected %0d", k, lock_pkt));
     $display("lock test: first incomplete packet %0d of %0d, abort flit %0d", k, desc_count, aborted);
     if (fetch_error || irq_fetch_count != 0) fail("lock abort raised the read error");
     reg_rd(1'b0, FETCH_STATUS, d);
@@ -1717,6 +1742,7 @@ module tb_kd_net_hub;
     void'($value$plusargs("WD=%d", watchdog_limit));
     irq_fetch_count = 0;
     irq_ovf_count   = 0;
+    axi_error_beats = 0;
     fetch_pending   = 0;
     net_pending     = 0;
     desc_count      = 0;
