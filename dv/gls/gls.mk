@@ -17,7 +17,7 @@ GLS_VFLAGS   := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -
                 -Wno-style -Wno-SPECIFYIGN -Wno-MULTIDRIVEN --x-assign unique --x-initial unique
 
 # Unit runs: bench top, bench files, tests, plusargs per test ($$t) and seed ($$s)
-GLS_UNITS ?= kd_net_router kd_scan_ep kd_scan_ep-lbist kd_proc_top kd_mbist_ctrl kd_ict
+GLS_UNITS ?= kd_net_router kd_scan_ep kd_scan_ep-lbist kd_proc_top kd_mbist_ctrl kd_ict kd_net_hub
 GLS_BENCH_kd_net_router := tb_kd_net_router
 GLS_FILES_kd_net_router := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv dv/unit/far/tb_far_pkg.sv \
                            dv/unit/far/tb_kd_net_router.sv
@@ -67,6 +67,16 @@ GLS_TESTS_kd_ict        := thesis regs directed spare unrep toomany abort reset 
                            random perf
 GLS_ARGS_kd_ict         := +TEST=$$t +SEED=$$s +CASES=$(GLS_ICT_CASES)
 GLS_OPT_kd_ict          := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# The hub bench reaches the fetch and root through their ports and the
+# FETCH and NET registers only
+GLS_BENCH_kd_net_hub    := tb_kd_net_hub
+GLS_FILES_kd_net_hub    := rtl/pkg/kd_pkg.sv rtl/pkg/kd_net_pkg.sv dv/unit/hub/tb_hub_pkg.sv \
+                           dv/unit/hub/tb_hub_axi_slave.sv dv/unit/hub/tb_hub_router_sink.sv \
+                           dv/unit/hub/tb_kd_net_hub.sv
+GLS_TESTS_kd_net_hub    := regs fetch order mask error format lock sink rsp_bad_count rsp_len_wrap \
+                           reset perf
+GLS_ARGS_kd_net_hub     := +TEST=$$t +SEED=$$s
 
 # kd_top under JTAG, APB and processor traffic
 GLS_TOP_SRC  := rtl/pkg/kd_pkg.sv rtl/pkg/kd_proc_pkg.sv dv/tb/kd_asm_pkg.sv dv/tb/kd_apb_bfm.sv \

@@ -514,6 +514,7 @@ wall-clock on the shared machine while a layout was running.
 | `gls-units` (Verilator) | tb_kd_scan_ep, every case of the uncompressed bench | kd_scan_ep of this revision with logic BIST, synthesized by its layout run | 1, 2 | PASS | 7 to 9 s each |
 | `gls-units` (Verilator) | tb_kd_scan_ep_lbist, its ten cases with `+quick=1` (`kd_scan_ep-lbist`) | the same netlist | 1, 2 | PASS, 20 of 20 | up to 2 s each after a 14 min build |
 | `gls-units` (Verilator) | kd_ict_tb: thesis, regs, directed, spare, unrep, toomany, abort, reset, reset_first, and random and perf with 20 cases each | kd_ict of the release, restructured, synthesized by its layout run | 1, 2 | PASS, 22 of 22 | up to 13 s each |
+| `gls-units` (Verilator) | tb_kd_net_hub: regs, fetch, order, mask, error, format, lock, sink, rsp_bad_count, rsp_len_wrap, reset, perf | kd_net_hub of this revision, synthesized by its layout run, 24,750 cells | 1, 2 | PASS, 24 of 24 | up to 96 s each (rsp_len_wrap, 1,048,638 cycles) after a 12 min build, 0.8 GB |
 
 The collar layouts have no `gls-units` run, because the collar has no
 bench of its own. The March unit bench keeps its collars in RTL around the
@@ -521,8 +522,8 @@ controller netlist.
 
 The unit runs use the synthesis netlist of each layout run (`1_2_yosys.v`),
 not the routed one, and start their flops at zero rather than from random
-values. The interconnect bench sees the netlist only at its ports and
-registers, as it sees the RTL.
+values. The interconnect and hub benches see the netlist only at their
+ports and registers, as they see the RTL.
 
 ### Formal proofs
 
@@ -630,9 +631,6 @@ rows at a time.
   `mem_full_depth` (164,945 cycles, 315 s) runs only in `make
   test-mem-full`. The same 16,384×144 geometry runs at full depth in `make
   test` on the March unit bench (`full_depth`).
-- kd_net_hub is not in `gls-units`, because its unit bench reads state
-  inside the fetch and the root (`u_dut.u_pfetch`, `u_dut.u_root`) that the
-  flat netlist does not keep.
 - kd_top netlist gate-level runs use Icarus and a short top-level test
   (`kd_gls_top`), because Verilator's front end does not finish on the flat
   netlist.
