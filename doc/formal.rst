@@ -242,7 +242,9 @@ both close:
 2. A miter harness compares every output of the module with those of the
    mutated module under that assumption, and ABC ``dprove`` must report the
    miter equivalent. The harness stops comparing from the first cycle that
-   breaks the assumption.
+   breaks the assumption. It connects both copies by ``.*``, so a port
+   added to the module stops the elaboration, and the proof fails, until
+   the harness declares that port. The compare must then name it too.
 
 Together the two parts show that no input of the whole design makes the
 mutant visible. Both copies in the miter start with all storage at zero, as
@@ -258,13 +260,63 @@ M057    ``kd_ict_table``, reset value of    ict-clear     After a reset, no entr
 ======  ==================================  ============  ====================================
 
 The M057 miter (``dv/mutants/kd_ict_table_miter.sv``) runs at the package
-sizes, 528 lanes and 64 table entries. On the table before its entries
-moved behind one read port per field, the row's two proofs took about 4
-minutes together, the same miter reported a difference in eight cycles for
-a mutant that sets ``grouped_r`` on a clear, and the driver proof failed
-when the sequencer's clear at start was removed. On the present table the
-two proofs took 546 s on a loaded machine. The two negative checks were not
-repeated on it.
+sizes, 528 lanes and 64 table entries, and compares all 16 outputs of the
+table. On the table before its entries moved behind one read port per field,
+the row's two proofs took about 4 minutes together. On the present table
+``dv/mutants/run_mutants.py M057`` reported the row survived and proved
+equivalent in 845 s on a loaded machine, which includes the row's test and
+both driver proofs. The miter alone took 494 s, 307 s of it in ``dprove``.
+
+3.1 Negative checks
+-------------------
+
+The negative checks show that each part of the M057 proof fails when the
+design really differs. Each difference below was planted in a copy of
+``kd_ict_table`` in a scratch folder outside the project, renamed
+``kd_ict_table_gate`` as the runner does, and put through the runner's own
+Yosys script and ``dprove -F 2`` with its 1,200 s limit. The copy without a
+change was run as well, as a control. The group word and the read-port
+select of the remap pass are parts of the table that the restructuring
+changed. Two of the differences show at an output only after a group pass
+on two entries, about 70 cycles from reset. For those two ``dprove`` gave
+no answer within its limit, so the proof failed without a counterexample.
+ABC ``bmc3`` on the same miters reached only 16 cycles in 5,400 s. Instead,
+a directed Verilator simulation of the miter with the same copy (two
+entries, a group pass, a clear and two new entries, with window reads
+between, and a clear before the first entry as the assumption requires)
+showed the miter output rising in the cycle given, and staying low with the
+unchanged copy. The three other differences were found within three cycles
+of the all-zero start, where the environment is free until the first reset.
+
+The results on the shared machine are given in the following table. Times
+include the Yosys elaboration, with other builds running.
+
+=============================  ====================  ==========================  ============
+Planted difference             Seen at               ``dprove`` (time)           Simulation
+=============================  ====================  ==========================  ============
+None (the table against        none                  Equivalent (191 s)          stays low
+itself)
+M057, reset value of           none                  Equivalent (494 s)
+``grouped_r`` 0 to 1
+``grouped_r`` set to 1 on a    ``o_rd_entry`` group  No answer in 1,200 s        cycle 73
+clear                          and member fields
+Group word written as member   ``o_rd_entry`` group  No answer in 1,200 s        cycle 68
+then group                     and member fields
+Remap pass reads the entry     ``o_remap_lane``      Not equivalent, frame 3
+at the pass index, not at                            (153 s)
+the spare count
+Spare taken when its index     ``o_remap_valid``     Not equivalent, frame 3
+equals ``i_s``                                       (152 s)
+Window entry valid when its    ``o_rd_valid``        Not equivalent, frame 1
+index equals the count                               (150 s)
+=============================  ====================  ==========================  ============
+
+The driver proof was run on a copy of the RTL in which the sequencer no
+longer clears the table at start (``tb_clear`` held low in the idle state,
+so only an abort clears it). ``abc pdr`` found an assertion of the ict-clear
+harness violated in frame 3, and the proof failed. SymbiYosys reported it as
+ERROR rather than FAIL, because converting the trace (``yosys-witness``)
+stopped on an internal assertion, and the runner counts either as a failure.
 
 4. Equivalence checks
 =====================

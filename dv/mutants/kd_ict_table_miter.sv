@@ -26,111 +26,35 @@ module kd_ict_table_miter
   output logic                                          o_bad
 );
 
-  logic [ICT_CNT_W-1:0]                          gold_count;
-  logic                                          gold_cmd_ready;
-  logic                                          gold_cmd_done;
-  logic                                          gold_set_valid;
-  logic [D2D_LANE_W-1:0]                         gold_set_lane;
-  logic [D2D_LANE_W-1:0]                         gold_pick_lane;
-  logic [ICT_CNT_W-1:0]                          gold_groups;
-  logic [ICT_CNT_W-1:0]                          gold_kmax;
-  logic [ICT_CNT_W-1:0]                          gold_shorts;
-  logic [ICT_CNT_W-1:0]                          gold_opens;
-  logic [ICT_CNT_W-1:0]                          gold_uncl;
-  logic                                          gold_unrepairable;
-  logic [D2D_SPARE_LANES-1:0]                    gold_remap_valid;
-  logic [D2D_SPARE_LANES-1:0][D2D_LANE_W-1:0]    gold_remap_lane;
-  logic                                          gold_rd_valid;
-  ict_entry_t                                    gold_rd_entry;
+  // ===========================================================================
+  // The table and its copy
+  // ===========================================================================
+  // Both copies connect by .*, so a port added to the table stops the
+  // elaboration until it is declared here. Add it to the compare as well.
+  for (genvar copy = 0; copy < 2; copy++) begin : g_copy
+    logic [ICT_CNT_W-1:0]                          o_count;
+    logic                                          o_cmd_ready;
+    logic                                          o_cmd_done;
+    logic                                          o_set_valid;
+    logic [D2D_LANE_W-1:0]                         o_set_lane;
+    logic [D2D_LANE_W-1:0]                         o_pick_lane;
+    logic [ICT_CNT_W-1:0]                          o_groups;
+    logic [ICT_CNT_W-1:0]                          o_kmax;
+    logic [ICT_CNT_W-1:0]                          o_shorts;
+    logic [ICT_CNT_W-1:0]                          o_opens;
+    logic [ICT_CNT_W-1:0]                          o_uncl;
+    logic                                          o_unrepairable;
+    logic [D2D_SPARE_LANES-1:0]                    o_remap_valid;
+    logic [D2D_SPARE_LANES-1:0][D2D_LANE_W-1:0]    o_remap_lane;
+    logic                                          o_rd_valid;
+    ict_entry_t                                    o_rd_entry;
 
-  logic [ICT_CNT_W-1:0]                          gate_count;
-  logic                                          gate_cmd_ready;
-  logic                                          gate_cmd_done;
-  logic                                          gate_set_valid;
-  logic [D2D_LANE_W-1:0]                         gate_set_lane;
-  logic [D2D_LANE_W-1:0]                         gate_pick_lane;
-  logic [ICT_CNT_W-1:0]                          gate_groups;
-  logic [ICT_CNT_W-1:0]                          gate_kmax;
-  logic [ICT_CNT_W-1:0]                          gate_shorts;
-  logic [ICT_CNT_W-1:0]                          gate_opens;
-  logic [ICT_CNT_W-1:0]                          gate_uncl;
-  logic                                          gate_unrepairable;
-  logic [D2D_SPARE_LANES-1:0]                    gate_remap_valid;
-  logic [D2D_SPARE_LANES-1:0][D2D_LANE_W-1:0]    gate_remap_lane;
-  logic                                          gate_rd_valid;
-  ict_entry_t                                    gate_rd_entry;
-
-  kd_ict_table u_gold (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_clear        (i_clear),
-    .i_inv          (i_inv),
-    .i_s            (i_s),
-    .i_add_valid    (i_add_valid),
-    .i_add_lane     (i_add_lane),
-    .i_add_resp     (i_add_resp),
-    .i_add_seen0    (i_add_seen0),
-    .i_add_seen1    (i_add_seen1),
-    .i_cmd_valid    (i_cmd_valid),
-    .i_cmd          (i_cmd),
-    .i_drive        (i_drive),
-    .i_store        (i_store),
-    .i_vec          (i_vec),
-    .i_pick_bit     (i_pick_bit),
-    .i_rd_idx       (i_rd_idx),
-    .o_count        (gold_count),
-    .o_cmd_ready    (gold_cmd_ready),
-    .o_cmd_done     (gold_cmd_done),
-    .o_set_valid    (gold_set_valid),
-    .o_set_lane     (gold_set_lane),
-    .o_pick_lane    (gold_pick_lane),
-    .o_groups       (gold_groups),
-    .o_kmax         (gold_kmax),
-    .o_shorts       (gold_shorts),
-    .o_opens        (gold_opens),
-    .o_uncl         (gold_uncl),
-    .o_unrepairable (gold_unrepairable),
-    .o_remap_valid  (gold_remap_valid),
-    .o_remap_lane   (gold_remap_lane),
-    .o_rd_valid     (gold_rd_valid),
-    .o_rd_entry     (gold_rd_entry)
-  );
-
-  kd_ict_table_gate u_gate (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_clear        (i_clear),
-    .i_inv          (i_inv),
-    .i_s            (i_s),
-    .i_add_valid    (i_add_valid),
-    .i_add_lane     (i_add_lane),
-    .i_add_resp     (i_add_resp),
-    .i_add_seen0    (i_add_seen0),
-    .i_add_seen1    (i_add_seen1),
-    .i_cmd_valid    (i_cmd_valid),
-    .i_cmd          (i_cmd),
-    .i_drive        (i_drive),
-    .i_store        (i_store),
-    .i_vec          (i_vec),
-    .i_pick_bit     (i_pick_bit),
-    .i_rd_idx       (i_rd_idx),
-    .o_count        (gate_count),
-    .o_cmd_ready    (gate_cmd_ready),
-    .o_cmd_done     (gate_cmd_done),
-    .o_set_valid    (gate_set_valid),
-    .o_set_lane     (gate_set_lane),
-    .o_pick_lane    (gate_pick_lane),
-    .o_groups       (gate_groups),
-    .o_kmax         (gate_kmax),
-    .o_shorts       (gate_shorts),
-    .o_opens        (gate_opens),
-    .o_uncl         (gate_uncl),
-    .o_unrepairable (gate_unrepairable),
-    .o_remap_valid  (gate_remap_valid),
-    .o_remap_lane   (gate_remap_lane),
-    .o_rd_valid     (gate_rd_valid),
-    .o_rd_entry     (gate_rd_entry)
-  );
+    if (copy == 0) begin : g_gold
+      kd_ict_table u_table (.*);
+    end else begin : g_gate
+      kd_ict_table_gate u_table (.*);
+    end
+  end
 
   // ===========================================================================
   // Environment: a clear between every reset and the next entry
@@ -159,22 +83,22 @@ module kd_ict_table_miter
   logic differ;
 
   assign differ = (
-                 (gold_count != gate_count) ||
-                 (gold_cmd_ready != gate_cmd_ready) ||
-                 (gold_cmd_done != gate_cmd_done) ||
-                 (gold_set_valid != gate_set_valid) ||
-                 (gold_set_lane != gate_set_lane) ||
-                 (gold_pick_lane != gate_pick_lane) ||
-                 (gold_groups != gate_groups) ||
-                 (gold_kmax != gate_kmax) ||
-                 (gold_shorts != gate_shorts) ||
-                 (gold_opens != gate_opens) ||
-                 (gold_uncl != gate_uncl) ||
-                 (gold_unrepairable != gate_unrepairable) ||
-                 (gold_remap_valid != gate_remap_valid) ||
-                 (gold_remap_lane != gate_remap_lane) ||
-                 (gold_rd_valid != gate_rd_valid) ||
-                 (gold_rd_entry != gate_rd_entry));
+                 (g_copy[0].o_count != g_copy[1].o_count) ||
+                 (g_copy[0].o_cmd_ready != g_copy[1].o_cmd_ready) ||
+                 (g_copy[0].o_cmd_done != g_copy[1].o_cmd_done) ||
+                 (g_copy[0].o_set_valid != g_copy[1].o_set_valid) ||
+                 (g_copy[0].o_set_lane != g_copy[1].o_set_lane) ||
+                 (g_copy[0].o_pick_lane != g_copy[1].o_pick_lane) ||
+                 (g_copy[0].o_groups != g_copy[1].o_groups) ||
+                 (g_copy[0].o_kmax != g_copy[1].o_kmax) ||
+                 (g_copy[0].o_shorts != g_copy[1].o_shorts) ||
+                 (g_copy[0].o_opens != g_copy[1].o_opens) ||
+                 (g_copy[0].o_uncl != g_copy[1].o_uncl) ||
+                 (g_copy[0].o_unrepairable != g_copy[1].o_unrepairable) ||
+                 (g_copy[0].o_remap_valid != g_copy[1].o_remap_valid) ||
+                 (g_copy[0].o_remap_lane != g_copy[1].o_remap_lane) ||
+                 (g_copy[0].o_rd_valid != g_copy[1].o_rd_valid) ||
+                 (g_copy[0].o_rd_entry != g_copy[1].o_rd_entry));
 
   assign o_bad = differ && !broken;
 

@@ -641,9 +641,6 @@ rows at a time.
   rose in Capture-DR and cleared before Update-DR would let a second access
   start while one is in flight. The lock clears only at power-on reset, so
   this cannot happen in the block.
-- The M057 proof compares the interconnect table's outputs listed in its
-  miter harness, so an output added to the table later is not compared until
-  the harness lists it.
 - The compressed mode's abort error bit, set by a lock abort, cannot be read
   at quadrant level, because only power-on reset unlocks and it clears the
   logs. The quadrant lock test checks the chain state instead, and the
