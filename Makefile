@@ -144,6 +144,7 @@ include syn/pnr/pnr.mk
 include dv/gls/gls.mk
 include model/model.mk
 include formal/equiv_mbist.mk
+include formal/equiv_ep_parse.mk
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate test bugs applied to copies of the RTL

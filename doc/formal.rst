@@ -313,6 +313,44 @@ difference in frame 420, after the log fills, in about 4 minutes. With the
 answer condition of the register block changed from AND to OR, it found the
 difference in frame 1.
 
+4.2 Endpoint parser
+-------------------
+
+The kind functions of ``kd_scan_ep_parse`` (``first_kind`` and
+``next_kind``) assign a result in their arms and return once at the end.
+Before, each arm returned, and Verilator 5.052 counts no branch point for an
+if arm that ends in ``return``. ``make equiv-ep-parse`` proves that the
+rewrite left the behaviour at the parser ports unchanged. It runs on its own,
+outside ``make formal`` and CI, and needs a clone with history.
+
+The check reads ``kd_scan_ep_parse.sv`` of the last commit before the
+rewrite (``EQUIV_EP_PARSE_REV``) with ``git show`` and builds the miter as in
+section 4.1, with the current packages for both forms. ABC ``dprove -F 2``
+proves the miter output constant. Every input is free in every cycle, reset
+included, and every flop of both copies starts at zero. The chain mask
+register ``block_r`` has no reset, so the proof assumes that it starts equal
+in both copies. Every SHIFT clears it before its compares read it.
+
+The result on the shared machine is given in the following table.
+
+=================  ======  =========  =======================================  =====
+Miter              Flops   AND nodes  Result                                   Time
+=================  ======  =========  =======================================  =====
+kd_scan_ep_parse,  449     10,063     Equivalent. Latch correspondence and     4 s
+old and new                           induction reduce the miter to a
+                                      constant
+=================  ======  =========  =======================================  =====
+
+The check was also run against two deliberate faults in the new RTL. With
+the found flag left out of ``next_kind``, so that the last present kind wins
+over the first, dprove found the difference in frame 3. With the mask-only
+arm of ``first_kind`` returning 1 instead of 2, it found the difference in
+frame 2.
+
+The synthesized endpoint is the same logic before and after, so the
+synthesis, layout and gate-level figures of ``kd_scan_ep`` measured before
+the rewrite hold for it.
+
 5. Running
 ==========
 

@@ -232,26 +232,35 @@ module kd_scan_ep_parse
   // ===========================================================================
   // Next present kind
   // ===========================================================================
+  // One return at the end of each function, because Verilator's branch
+  // coverage does not count an if arm that ends in a return.
   function automatic logic [1:0] next_kind(input logic [1:0] cur, input logic [2:0] present);
     logic [1:0] cand;
-    cand = cur;
+    logic [1:0] kind;
+    logic       found;
+    cand  = cur;
+    kind  = cur;
+    found = 1'b0;
     for (int step = 0; step < 3; step++) begin
       cand = (cand == 2'd2) ? 2'd0 : cand + 2'd1;
-      if (present[cand]) begin
-        return cand;
+      if (present[cand] && !found) begin
+        kind  = cand;
+        found = 1'b1;
       end
     end
-    return cur;
+    return kind;
   endfunction
 
   function automatic logic [1:0] first_kind(input logic [1:0] present);
+    logic [1:0] kind;
     if (present[0]) begin
-      return 2'd0;
+      kind = 2'd0;
+    end else if (present[1]) begin
+      kind = 2'd1;
+    end else begin
+      kind = 2'd2;
     end
-    if (present[1]) begin
-      return 2'd1;
-    end
-    return 2'd2;
+    return kind;
   endfunction
 
   // ===========================================================================
