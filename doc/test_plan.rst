@@ -361,6 +361,11 @@ the saved PRPG state and the refusals from that section and uses only
 generator, phase shifter and compactor. Each bench extends the model's core
 class with its own core model's capture function.
 
+Every wait of the endpoint bench and the compressed-mode bench goes through
+the harness's ``wait_step``, which ends the run with the name of the wait
+when it passes 1,000,000 cycles, well before the cycle watchdog. The logic
+BIST bench bounds its own waits at 2,000,000 cycles in the same way.
+
 ``make lbist-ref`` runs the model alone on the worked example of section
 4.6 and checks every PRPG state, chain input, unload bit, compacted byte
 and MISR value, the saved state 0x5AAD745A, the signature 0x0098F1FF and the

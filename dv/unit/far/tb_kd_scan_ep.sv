@@ -275,6 +275,7 @@ module tb_kd_scan_ep;
     comp_chains_a mask;
     int           shifts;
     ref_logs_t    kept;
+    int unsigned  since;
     setup(64, 1000, 1'b0, 0, 1, 0);
     reload();
     sync_read();
@@ -292,7 +293,8 @@ module tb_kd_scan_ep;
     ref_restore(kept);
     r_abort = 1'b1;
     r_known = 1'b0;
-    while (u_core.shift_count < shifts + 300) @(posedge clk);
+    since = cycle;
+    while (u_core.shift_count < shifts + 300) wait_step("phase_lock: 300 shifts", since);
     lock <= 1'b1;
     r_locked = 1'b1;
     @(posedge clk);
@@ -328,8 +330,10 @@ module tb_kd_scan_ep;
     drop_capture();
     r_known = 1'b0;
     r_abort = 1'b1;
-    while (u_core.shift_count < shifts + r_l) @(posedge clk);
-    while (!u_core.in_seq) @(posedge clk);
+    since = cycle;
+    while (u_core.shift_count < shifts + r_l) wait_step("phase_lock: last shift", since);
+    since = cycle;
+    while (!u_core.in_seq) wait_step("phase_lock: capture sequence", since);
     repeat (100) @(posedge clk);
     shifts = u_core.cap_count;
     lock <= 1'b1;
@@ -346,6 +350,7 @@ module tb_kd_scan_ep;
     comp_chains_a expv;
     comp_chains_a mask;
     int           skipped_before;
+    int unsigned  since;
     setup(31, 33, 1'b0, 0, 0, 2);
     reload();
     make_expected(expv, 40);
@@ -354,16 +359,23 @@ module tb_kd_scan_ep;
     // READ then an immediate clear: the answer shows the logs before it.
     // The ring is idle first so neither answer is merged away.
     sync_read();
-    while (ring_q.size() != 0 || pass_q.size() != 0 || mon_in_pkt) @(posedge clk);
+    since = cycle;
+    while (ring_q.size() != 0 || pass_q.size() != 0 || mon_in_pkt) begin
+      wait_step("phase_snapshot: quiet ring", since);
+    end
     skipped_before = skipped;
     send_read(tag_next++);
     cfg1(32'h4, 32'h3);
     send_read(tag_next++);
-    while (ans_words.size() != 0) @(posedge clk);
+    since = cycle;
+    while (ans_words.size() != 0) wait_step("phase_snapshot: placement answers", since);
     if (skipped != skipped_before) fail("snapshot placement answers were merged");
 
     // Merge: with the ring stalled a newer READ replaces the waiting one
-    while (ring_q.size() != 0 || pass_q.size() != 0 || mon_in_pkt) @(posedge clk);
+    since = cycle;
+    while (ring_q.size() != 0 || pass_q.size() != 0 || mon_in_pkt) begin
+      wait_step("phase_snapshot: quiet ring before the merge", since);
+    end
     repeat (10) @(posedge clk);
     skipped_before = skipped;
     ring_ready_pct = 0;
@@ -375,7 +387,8 @@ module tb_kd_scan_ep;
     send_read(tag_next++);
     repeat (30) @(posedge clk);
     ring_ready_pct = 70;
-    while (ans_words.size() != 0) @(posedge clk);
+    since = cycle;
+    while (ans_words.size() != 0) wait_step("phase_snapshot: merged answers", since);
     if (skipped != skipped_before + 1) begin
       fail($sformatf("merge test skipped %0d answers, want 1", skipped - skipped_before));
     end
@@ -386,13 +399,15 @@ module tb_kd_scan_ep;
     for (int i = 0; i < 260; i++) send_read(tag_next++);
     wait_idle();
     ring_ready_pct = 70;
-    while (ans_words.size() != 0) @(posedge clk);
+    since = cycle;
+    while (ans_words.size() != 0) wait_step("phase_snapshot: saturated merge answers", since);
   endtask
 
   task automatic phase_fairness();
     int first_o;
     int last_o;
     int start;
+    int unsigned since;
     sync_read();
     record_order   = 1'b1;
     start          = order.len();
@@ -404,7 +419,10 @@ module tb_kd_scan_ep;
       send_read(tag_next++);
       repeat (9) @(posedge clk);
     end
-    while (ring_q.size() != 0 || ans_words.size() != 0) @(posedge clk);
+    since = cycle;
+    while (ring_q.size() != 0 || ans_words.size() != 0) begin
+      wait_step("phase_fairness: ring and answers", since);
+    end
     repeat (50) @(posedge clk);
     first_o = -1;
     last_o  = -1;
@@ -441,6 +459,7 @@ module tb_kd_scan_ep;
     comp_chains_a expv;
     int unsigned  x0;
     int unsigned  c0;
+    int unsigned  since;
     int           words;
     setup(64, 1000, 1'b0, 0, 0, 0);
     reload();
@@ -452,7 +471,8 @@ module tb_kd_scan_ep;
     c0 = cycle;
     send_shift(1, 1, 1, 0, stim, expv, stim, 0, 0);
     words = 3 * words_per_kind() + 2;
-    while (in_xfers < x0 + words) @(posedge clk);
+    since = cycle;
+    while (in_xfers < x0 + words) wait_step("phase_throughput: payload flits", since);
     $display("throughput: %0d flits in %0d cycles", words, cycle - c0);
     if ((cycle - c0) > words + words / 50 + 20) fail("endpoint below one flit per cycle");
     in_gap_pct = 10;

@@ -307,6 +307,7 @@ module tb_kd_scan_ep_comp;
     int unsigned first;
     int unsigned last;
     int          shifts;
+    int unsigned since;
     setup(64, 1000, 1'b0, 0, 0, 1'b1, 8, 8);
     cload();
     sync_read();
@@ -315,9 +316,11 @@ module tb_kd_scan_ep_comp;
     expect_fields(ex, m, '0);
     shifts = u_core.shift_count;
     send_cshift(1, 1, 1, 0, 1, {$urandom, $urandom}, rand_fields(r_w + r_l, r_ci), ex, m);
-    while (u_core.shift_count == shifts) @(posedge clk);
+    since = cycle;
+    while (u_core.shift_count == shifts) wait_step("gen_rate: first shift", since);
     first = cycle;
-    while (u_core.shift_count < shifts + r_l) @(posedge clk);
+    since = cycle;
+    while (u_core.shift_count < shifts + r_l) wait_step("gen_rate: last shift", since);
     last = cycle;
     $display("RATE %0d shifts in %0d cycles, CI = 8 with E, M and CMASK at full input rate",
              r_l, last - first + 1);
@@ -631,6 +634,7 @@ module tb_kd_scan_ep_comp;
     comp_field_a ex;
     comp_field_a m;
     int          none [$];
+    int unsigned since;
     for (int a = 0; a < 64; a++) begin
       sets.push_back('{a});
     end
@@ -668,7 +672,8 @@ module tb_kd_scan_ep_comp;
         fail($sformatf("reference misses erroneous chains %p", sets[i]));
       end
       send_read(tag_next++);
-      while (in_q.size() > 64) @(posedge clk);
+      since = cycle;
+      while (in_q.size() > 64) wait_step("detect_all: input queue", since);
     end
     sync_read();
     ring_ready_pct = 70;
@@ -692,6 +697,7 @@ module tb_kd_scan_ep_comp;
     comp_field_a ex;
     comp_field_a m;
     comp_field_a s_load;
+    int unsigned since;
     for (int u = 0; u < 64; u++) begin
       for (int c = 0; c < 64; c++) begin
         if (c != u) pairs.push_back('{u, c});
@@ -733,7 +739,8 @@ module tb_kd_scan_ep_comp;
         send_cshift(1, 1, 1, 0, 0, '0, rand_fields(r_w + r_l, r_ci), ex, m);
         if (last_fails != want) fail($sformatf("reference: chain %0d beside unknown %0d", c, u));
         send_read(tag_next++);
-        while (in_q.size() > 64) @(posedge clk);
+        since = cycle;
+        while (in_q.size() > 64) wait_step("detect_beside_unknown: input queue", since);
       end
     end
     sync_read();
@@ -784,6 +791,7 @@ module tb_kd_scan_ep_comp;
     int          most;
     comp_field_a ex;
     comp_field_a m;
+    int unsigned since;
     setup($urandom_range(1, 64), (region == 2) ? 200 : $urandom_range(2, 40), 1'($urandom),
           $urandom_range(2), $urandom_range(2), 1'b1, $urandom_range(1, 8),
           (region == 1) ? 63 : $urandom_range(0, 10));
@@ -808,10 +816,12 @@ module tb_kd_scan_ep_comp;
       if (how == 2) in_stop_at = in_xfers + 2 + cut;
       send_cshift(1, 1, 1, 1, 1, '0, rand_fields(r_w + r_l, r_ci), ex, m, 4);
       if (how == 2) begin
-        while (in_xfers < in_stop_at) @(posedge clk);
+        since = cycle;
+        while (in_xfers < in_stop_at) wait_step("abort_case: flits before the lock", since);
         repeat (40) @(posedge clk);
       end else begin
-        while (u_core.shift_count < shifts + 30) @(posedge clk);
+        since = cycle;
+        while (u_core.shift_count < shifts + 30) wait_step("abort_case: 30 shifts", since);
         most = r_l;
       end
       lock     <= 1'b1;
@@ -848,6 +858,7 @@ module tb_kd_scan_ep_comp;
     comp_field_a ex;
     comp_field_a m;
     int          caps;
+    int unsigned since;
     vary_rate = 1'b0;
     for (int region = 0; region < 3; region++) begin
       for (int how = 0; how < ((region == 2) ? 4 : 3); how++) begin
@@ -897,7 +908,8 @@ module tb_kd_scan_ep_comp;
     drop_capture();
     r_known = 1'b0;
     r_abort = 1'b1;
-    while (!u_core.in_seq) @(posedge clk);
+    since = cycle;
+    while (!u_core.in_seq) wait_step("test_abort: capture sequence", since);
     repeat (100) @(posedge clk);
     lock <= 1'b1;
     repeat (20) @(posedge clk);
@@ -933,7 +945,10 @@ module tb_kd_scan_ep_comp;
       ref_restore(kept);
       r_known = 1'b0;
       r_abort = 1'b1;
-      while (u_core.shift_count < shifts + r_l) @(posedge clk);
+      since = cycle;
+      while (u_core.shift_count < shifts + r_l) begin
+        wait_step("test_abort: last shift before the lock", since);
+      end
       lock <= 1'b1;
       repeat (20) @(posedge clk);
       lock <= 1'b0;
