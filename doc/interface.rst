@@ -135,8 +135,10 @@ receiver loads it. The receiver loads it two of its own clock edges after the
 first synchronizer stage samples the toggle, so a word that settles within
 one period of the receiving clock is stable in time, however fast the toggle
 arrives. The exceptions are listed in the following table. The first four
-apply only to a top that has both clocks. The last applies to every top with
-the die-to-die receive lanes (``kd_top`` and the ``kd_ict`` unit layout).
+apply only to a top that has both clocks. The last three apply to every top
+with the port they name. The die-to-die receive lanes are ports of ``kd_top``
+and of the ``kd_ict`` unit layout, and the sync inputs and the external TAP
+master's TDO are ports of ``kd_top`` and of the ``kd_proc_top`` unit layout.
 
 =======================  ==================  ==================================================
 Paths                    Exception           Reason
@@ -158,6 +160,15 @@ lanes                                        ``u_rx_sync``. The lanes come from 
                                              with no clock of ours. Timed as i_clk inputs, they
                                              took chains of hold buffers that congested the
                                              routing beside their pins.
+Sync inputs              false path          From ``i_sync`` into the first stage of
+                                             ``u_sync_in``. The inputs come from outside the
+                                             quadrant with no clock of ours.
+External TAP master TDO  false path          From ``i_xtdo`` into the first stage of
+                                             ``u_tdo_sync``. TDO has no fixed phase to i_clk.
+                                             The board round trip is budgeted in i_clk cycles
+                                             by the master's sample cycle (test processor
+                                             specification, section 5.2), not by an input
+                                             delay.
 =======================  ==================  ==================================================
 
 OpenSTA does not accept ``-datapath_only``. The maximum and minimum delays
@@ -167,21 +178,25 @@ the clock pair rather than on each held word, so a crossing path added later
 is timed and cannot pass unnoticed. The false paths select the first stages
 by name in the flat netlist (``u_tap.u_ack_sync.stage_r[0]``, for example),
 and the constraint file stops with an error when a pattern matches nothing.
-The synchronizers of the sync inputs, the external master's TDO and the
-die-to-die receive lanes are fed from pins and keep their port delays with no
-exception.
+The three asynchronous inputs keep their i_clk input delays. Each feeds only
+the first stage of its synchronizer, so after the false path no path from
+them is timed.
 
 ``make synth`` writes ``crossings.rpt`` beside each run's timing reports.
 It sorts every timed path between the clocks into four bounded sections
 (request word, answer word, instance strap, lock set) and gives the worst
 slack of each. For each of the three synchronizers it gives the first-stage
 flops, their sources on the other clock and the slack from the first stage to
-the second, which is the time left to resolve. The run fails when a section
-matches nothing, a path between the clocks belongs to no section or is timed
-by clock edges rather than the bound, or a first stage has a timed path from
-the other clock. Recovery is checked for this report only, so the lock set
-is not seen in the run's worst slack. ``make synth-sta`` repeats the timing
-and the report on the netlists of the last run.
+the second, which is the time left to resolve. For each asynchronous input
+that the top has, it gives the first-stage flops, how many of them the port
+reaches, the number of paths still timed from the port and the slack from
+the first stage to the second. The run fails when a section matches nothing,
+a path between the clocks belongs to no section or is timed by clock edges
+rather than the bound, a first stage has a timed path from the other clock,
+or an asynchronous input has a timed path or reaches no first-stage flop.
+Recovery is checked for this report only, so the lock set is not seen in the
+run's worst slack. ``make synth-sta`` repeats the timing and the report on
+the netlists of the last run.
 
 3. Top-level ports
 ==================

@@ -1,5 +1,5 @@
 # =============================================================================
-# crossings.tcl : worst path of each i_clk and TCK crossing
+# crossings.tcl : worst path of each clock and asynchronous crossing
 # =============================================================================
 # Sourced by sta.tcl after the SDC, with the report folder in $out.
 
@@ -20,6 +20,13 @@ set kd_syncs {
   request_toggle tck clk *u_req_sync.stage_r*
   answer_toggle  clk tck *u_ack_sync.stage_r*
   bist_status    clk tck *u_bist_sync.stage_r*
+}
+# Asynchronous inputs: name, port, first stage pattern. A top without the
+# port has no line.
+set kd_async {
+  d2d_rx   i_d2d_rx *u_rx_sync.stage_r*
+  sync_in  i_sync   *u_sync_in.stage_r*
+  xtap_tdo i_xtdo   *u_tdo_sync.stage_r*
 }
 
 proc kd_time {seconds} {
@@ -135,6 +142,51 @@ if {[llength $kd_clocks] == 4} {
   }
 
   set sta_recovery_removal_checks_enabled 0
+}
+
+# -----------------------------------------------------------------------------
+# Asynchronous inputs
+# -----------------------------------------------------------------------------
+foreach {name port pattern} $kd_async {
+  set ports [get_ports -quiet $port]
+  if {![llength $ports]} {
+    continue
+  }
+  set cells [get_cells -quiet $pattern]
+  if {![llength $cells]} {
+    puts $kd_rpt "async $name $port none"
+    continue
+  }
+
+  # First-stage flops that the port reaches
+  foreach reg [get_fanout -from $ports -flat -only_cells -endpoints_only] {
+    set reach([get_full_name $reg]) 1
+  }
+  set first {}
+  foreach cell $cells {
+    if {[info exists reach([get_full_name $cell])]} {
+      lappend first $cell
+    }
+  }
+  array unset reach
+
+  # Timed paths from the port, setup or hold: none while the false path holds
+  set timed [llength [find_timing_paths -from $ports -path_delay min_max \
+                        -group_path_count 100 -endpoint_path_count 1]]
+
+  if {![llength $first]} {
+    puts $kd_rpt "async $name $port first 0 timed $timed resolve none"
+    continue
+  }
+  set path_end [lindex [find_timing_paths -from $first -path_delay max -sort_by_slack \
+                          -group_path_count 1] 0]
+  if {$path_end eq ""} {
+    puts $kd_rpt "async $name $port first [llength $first] timed $timed resolve none"
+  } else {
+    puts $kd_rpt [format "async %s %s first %d timed %d resolve %s start %s end %s" \
+                    $name $port [llength $first] $timed [kd_time [$path_end slack]] \
+                    [kd_start_name $path_end] [get_full_name [$path_end pin]]]
+  }
 }
 
 puts $kd_rpt "end"

@@ -88,3 +88,15 @@ if {$has_tck} {
 if {[llength [get_ports -quiet i_d2d_rx*]]} {
   set_false_path -from [get_ports i_d2d_rx*] -to [kd_sync_first_stage {*u_rx_sync.stage_r*}]
 }
+
+# The sync inputs come from outside the quadrant with no clock of ours and
+# enter a two-flop synchronizer in the processor, like the lanes above.
+if {[llength [get_ports -quiet i_sync]]} {
+  set_false_path -from [get_ports i_sync] -to [kd_sync_first_stage {*u_sync_in.stage_r*}]
+}
+# The external TAP master's TDO comes back from the board with no fixed phase
+# to i_clk and enters a two-flop synchronizer. Its round trip is budgeted by
+# the master's programmable sample cycle, not by an i_clk input delay.
+if {[llength [get_ports -quiet i_xtdo]]} {
+  set_false_path -from [get_ports i_xtdo] -to [kd_sync_first_stage {*u_tdo_sync.stage_r*}]
+}

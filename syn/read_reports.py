@@ -3,9 +3,10 @@
 # read_reports.py : summarise synthesis and timing reports per run
 # =============================================================================
 """Read the reports `make synth` leaves under <synth_dir>/<run>/ and print a
-table, the ten worst paths per run, the crossings between i_clk and TCK and
-one PASS/FAIL line per run against the 2,604 ps clock. A missing report, a
-missing crossing section or a line no rule matches fails the run.
+table, the ten worst paths per run, the crossings between i_clk and TCK, the
+asynchronous inputs and one PASS/FAIL line per run against the 2,604 ps
+clock. A missing report, a missing crossing section or a line no rule
+matches fails the run.
 
 usage: read_reports.py <synth_dir> <run> [<run> ...]
 """
@@ -74,6 +75,9 @@ CROSS_RULES = {
     "sync": re.compile(r"^sync (?P<name>\S+) (?P<src>\S+) (?P<dst>\S+) "
                        r"(first (?P<first>\d+) sources (?P<sources>\d+) timed (?P<timed>\d+) "
                        r"resolve (?P<slack>-?[0-9.]+|none)( start (?P<start>\S+) end (?P<end>\S+))?|none)$"),
+    "async": re.compile(r"^async (?P<name>\S+) (?P<port>\S+) "
+                        r"(first (?P<first>\d+) timed (?P<timed>\d+) "
+                        r"resolve (?P<slack>-?[0-9.]+|none)( start (?P<start>\S+) end (?P<end>\S+))?|none)$"),
     "unlisted": re.compile(r"^unlisted (?P<src>\S+) (?P<dst>\S+) (?P<slack>-?[0-9.]+) "
                            r"(?P<start>\S+) (?P<end>\S+)$"),
     "unbounded": re.compile(r"^unbounded (?P<name>\S+) (?P<slack>-?[0-9.]+) "
@@ -138,9 +142,11 @@ def read_paths(path, errors):
 
 
 def read_crossings(path, errors):
-    """Crossing sections between i_clk and TCK. Every section must be found,
-    bounded paths must meet their bound, and synchronizer first stages must
-    have a source on the other clock and no timed path from it."""
+    """Crossing sections between i_clk and TCK and the asynchronous inputs.
+    Every section must be found, bounded paths must meet their bound,
+    synchronizer first stages must have a source on the other clock and no
+    timed path from it, and an asynchronous input must reach its first stage
+    and have no timed path."""
     rows = []
     text = read(path, errors)
     if text is None:
@@ -176,6 +182,10 @@ def read_crossings(path, errors):
                 errors.append(f"crossing {d['name']}: no first-stage source on {d['src']}")
             if kind == "sync" and int(d["timed"]) != 0:
                 errors.append(f"crossing {d['name']}: {d['timed']} timed paths into the first stage")
+            if kind == "async" and int(d["first"]) == 0:
+                errors.append(f"crossing {d['name']}: {d['port']} reaches no first-stage flop")
+            if kind == "async" and int(d["timed"]) != 0:
+                errors.append(f"crossing {d['name']}: {d['timed']} timed paths from {d['port']}")
     if clocks is None:
         errors.append(f"no clocks line in {path.name}")
     elif "tck" in clocks and not rows:
@@ -264,11 +274,14 @@ def main(argv):
         for p in r["reg2reg"][:N_PATHS]:
             print(f"  {p['slack']:8.1f}  {p.get('start', '?')} -> {p.get('end', '?')}")
         if r["crossings"]:
-            print(f"{run}: crossings between i_clk and TCK (slack ps)")
+            print(f"{run}: crossings between i_clk and TCK, and asynchronous inputs (slack ps)")
             for c in r["crossings"]:
                 if c["kind"] == "bounded":
                     print(f"  {c['name']:16} {c['src']}->{c['dst']}  bounded  {c['paths']:>3} paths "
                           f"{float(c['slack']):9.1f}  {c['start']} -> {c['end']}")
+                elif c["kind"] == "async":
+                    print(f"  {c['name']:16} {c['port']:8}  false    {c['first']:>3} flops "
+                          f"{float(c['slack']):9.1f}  {c['start']} -> {c['end']} (first to second stage)")
                 else:
                     print(f"  {c['name']:16} {c['src']}->{c['dst']}  false    {c['first']:>3} flops "
                           f"{float(c['slack']):9.1f}  {c['start']} -> {c['end']} (first to second stage)")

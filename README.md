@@ -292,14 +292,16 @@ exercise have the same RTL in this revision.
 | Line and branch coverage, every suite with the memory bench, before the compressed mode | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `coverage` |
 | SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
 | Mutants of the CI subset | killed or proved equivalent, at most two waived | 40 of 40 (38 killed, 2 proved), this revision; M023 and M054 waived outside the subset | `mutants-ci` |
-| Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,379.2 ps | `synth` |
+| Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,379.2 ps, on the release RTL and on this revision | `synth` |
 | Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 14 of 14 runs pass on the release RTL, and kd_scan_ep with logic BIST on this revision | `pnr` |
 
 Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock
 (`make synth`) gave the following. This is timing after synthesis, with
 ideal clocks and no wire parasitics. kd_top, kd_ict and kd_scan_ep in the
 compressed mode were synthesized on the release RTL, and kd_scan_ep again
-with logic BIST on this revision. kd_net_router and the collars were
+with logic BIST on this revision. kd_top was synthesized again on this
+revision, after the asynchronous inputs below were declared, and gave the
+same cells, area and worst slack in 693 s. kd_net_router and the collars were
 synthesized on the revision in which the data registers lost their reset,
 before the compressed mode, and not again since. The columns before give
 the revision in which every data register had a synchronous reset. For
@@ -321,11 +323,21 @@ clock, without clock latency, and false paths remain only into the first
 stage of each synchronizer (interface specification, section 2). OpenSTA
 has no `-datapath_only`, so the bound is a `set_max_delay
 -ignore_clock_latency` on the clock pair, which also times any crossing
-added later. `make synth` writes `crossings.rpt` for each run and fails a
-run when a synchronizer pattern matches nothing or a crossing path belongs
-to no listed section. `make synth-sta` repeats the timing and the crossing
-report on the last netlists. The kd_top crossings of the release RTL are
-given in the following table.
+added later. The sync inputs (`i_sync`), the external TAP master's TDO
+(`i_xtdo`) and the die-to-die receive lanes (`i_d2d_rx`) come from outside
+i_clk, and both constraint files declare them asynchronous into the first
+stage of their synchronizers. Until this revision the sync inputs and TDO
+were timed as i_clk inputs. `make synth` writes `crossings.rpt` for each
+run and fails a run when a synchronizer pattern matches nothing, a crossing
+path belongs to no listed section, or a path from an asynchronous input is
+still timed. `make synth-sta` repeats the timing and the crossing report on
+the last netlists.
+
+The kd_top crossings of this revision are given in the following table. The
+first seven rows have the same figures as on the release RTL. On the same
+netlist, the constraints of before leave 8 timed paths from `i_sync` and 2
+from `i_xtdo` (setup and hold of each bit), which the report fails, and give
+the same worst slack of +1,379.2 ps.
 
 | Crossing | Direction | Constraint | Paths or flops | Worst slack (ps) |
 |---|---|---|---|---|
@@ -336,9 +348,19 @@ given in the following table.
 | Request toggle, `u_req_sync` | TCK to i_clk | false into the first stage | 1 | +2,458.3 (first to second stage) |
 | Answer toggle, `u_ack_sync` | i_clk to TCK | false into the first stage | 1 | +20,703.8 |
 | BIST status, `u_bist_sync` | i_clk to TCK | false into the first stage | 12 | +20,703.8 |
+| Die-to-die receive lanes, `u_rx_sync` | pins to i_clk | false into the first stage | 528 | +2,458.3 (first to second stage) |
+| Sync inputs, `u_sync_in` | pins to i_clk | false into the first stage | 4 | +2,458.3 (first to second stage) |
+| External TAP master TDO, `u_tdo_sync` | pins to i_clk | false into the first stage | 1 | +2,458.3 (first to second stage) |
 
-No layout run has both clocks, so these exceptions are checked only in
-the synthesis of kd_top.
+No layout run has both clocks, so the exceptions between i_clk and TCK are
+checked only in the synthesis of kd_top. The sync inputs and TDO are ports
+of the kd_proc_top layout. It was laid out on the release RTL with both
+timed as i_clk inputs, which checks every path that the new constraints
+check and more, so its figures stand, and it was not laid out again. Timing
+of its synthesis netlist (`make synth SYNTH_RUNS=kd_proc_top:kd_proc_top:`,
+16,868 cells) with the layout constraint file applies both exceptions,
+leaves no timed path from the two ports and gives +1,367.7 ps, as the
+constraints of before do.
 
 ### Layout
 
