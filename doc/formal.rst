@@ -318,7 +318,7 @@ difference in frame 1.
 
 The kind functions of ``kd_scan_ep_parse`` (``first_kind`` and
 ``next_kind``) assign a result in their arms and return once at the end.
-Before, each arm returned, and Verilator 5.052 counts no branch point for an
+Before, each arm returned, and Verilator 5.052 does not count the hits of an
 if arm that ends in ``return``. ``make equiv-ep-parse`` proves that the
 rewrite left the behaviour at the parser ports unchanged. It runs on its own,
 outside ``make formal`` and CI, and needs a clone with history.
@@ -336,16 +336,16 @@ The result on the shared machine is given in the following table.
 =================  ======  =========  =======================================  =====
 Miter              Flops   AND nodes  Result                                   Time
 =================  ======  =========  =======================================  =====
-kd_scan_ep_parse,  449     10,063     Equivalent. Latch correspondence and     4 s
+kd_scan_ep_parse,  449     10,061     Equivalent. Latch correspondence and     3 s
 old and new                           induction reduce the miter to a
                                       constant
 =================  ======  =========  =======================================  =====
 
 The check was also run against two deliberate faults in the new RTL. With
 the found flag left out of ``next_kind``, so that the last present kind wins
-over the first, dprove found the difference in frame 3. With the mask-only
-arm of ``first_kind`` returning 1 instead of 2, it found the difference in
-frame 2.
+over the first, dprove found the difference in frame 3. With the two tests
+of ``first_kind`` in the other order, so that the expected kind takes
+priority over the stimulus kind, it found the difference in frame 2.
 
 The synthesized endpoint is the same logic before and after, so the
 synthesis, layout and gate-level figures of ``kd_scan_ep`` measured before

@@ -251,14 +251,16 @@ module kd_scan_ep_parse
     return kind;
   endfunction
 
+  // The lower kind is tested last, so it takes priority. Two plain ifs keep
+  // both tests as branch points, where an else-if chain gives line points.
   function automatic logic [1:0] first_kind(input logic [1:0] present);
     logic [1:0] kind;
+    kind = 2'd2;
+    if (present[1]) begin
+      kind = 2'd1;
+    end
     if (present[0]) begin
       kind = 2'd0;
-    end else if (present[1]) begin
-      kind = 2'd1;
-    end else begin
-      kind = 2'd2;
     end
     return kind;
   endfunction
