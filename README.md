@@ -156,6 +156,7 @@ The main make targets are listed in the following table.
 | `model` | Murphi models of the REGACC crossing and the root ordering, outside CI |
 | `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch, collar repair and the interconnect table clear (`doc/formal.rst`); run by `make ci` |
 | `equiv-mbist` | Sequential equivalence of the split March controller with its single-module form (`doc/formal.rst`, section 4.1), outside CI |
+| `equiv-ep-parse` | Sequential equivalence of the endpoint parser with its form before the kind functions returned once (`doc/formal.rst`, section 4.2), outside CI |
 | `synth-sta` | Timing and crossing report of the last synthesized netlists again, outside CI |
 
 ## Coverage
@@ -229,6 +230,16 @@ figures by unit are given in the following table.
 | `rtl/top` | 100.0% (1 of 1) | no branch points | 100.0% (1 of 1) | no branch points |
 | Total | 98.9% (1,002 of 1,013) | 97.6% (1,331 of 1,364) | 99.0% (1,094 of 1,105) | 98.0% (1,451 of 1,480) |
 
+The three branch points of `rtl/ep` that the `make ci` run left unhit are
+arms of the endpoint parser's kind functions that ended in `return`, whose
+hits Verilator 5.052 does not count. The functions now assign a result and
+return once, and the parser is proved equal to its earlier form (Formal
+proofs). A coverage build of the three suites that run the endpoint benches
+(`make COVERAGE=1 test-far comp-ci lbist-ci`) on this revision hit 193 of
+193 line points and 248 of 248 branch points of `rtl/ep`, the three arms
+780,902, 519 and 107,801 times, and all 49 endpoint cover points. The
+`make ci` columns above were not measured again.
+
 The memory bench hit no line or branch point that the other suites
 missed. Outside `rtl/ep`, `rtl/net` and `rtl/ict`, which later revisions changed,
 the same points stay unhit in both runs, because the March unit bench runs
@@ -289,6 +300,7 @@ exercise have the same RTL in this revision.
 | Logic BIST field use, three idle slots on a sync input, a start and two continues by broadcast CONFIG, SHIFTs to the other endpoints | final signatures equal the reference, SHIFT compares correct, the other endpoints shifting in every segment | passes, seeds 6 to 8 | `lbist-field` |
 | Detection: every set of one to three erroneous chains in a shift, unknowns blocked or masked with two opposite draws, a single erroneous bit beside them, and the two aliasing cases of the specification | all flagged, no false fail, aliasing cases not flagged as stated | 43,744 of 43,744 sets flagged; no false fail in 304 patterns with unknowns; 296 of 296 single bits flagged; both aliasing cases give no fail (this revision, seeds 1 and 2; the release RTL gave 309 and 291 of 291 with the bench of then) | `comp-detect` |
 | Line and branch coverage, every suite but the memory bench | at least 90% each | 99.0% of lines, 98.0% of branches, 209 of 209 cover points hit, this revision | `ci` (`cov-report`) |
+| Line and branch coverage of `rtl/ep`, the endpoint suites only, after the parser's kind functions were made to return once | at least 90% each | 100.0% of lines (193 of 193), 100.0% of branches (248 of 248), 49 of 49 endpoint cover points, this revision | `test-far`, `comp-ci`, `lbist-ci` with `COVERAGE=1` |
 | Line and branch coverage, every suite with the memory bench, before the compressed mode | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `coverage` |
 | SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
 | Mutants of the CI subset | killed or proved equivalent, at most two waived | 40 of 40 (38 killed, 2 proved), this revision; M023 and M054 waived outside the subset | `mutants-ci` |
@@ -583,6 +595,15 @@ equal to its single-module form at the commit before the split. A miter of
 the two flattened designs goes to ABC `dprove`, whose induction closed it
 in 45 s (`doc/formal.rst`, section 4.1).
 
+`make equiv-ep-parse` (outside CI) proves the endpoint parser
+`kd_scan_ep_parse` equal to its form before its kind functions were
+rewritten to return once, in the same way. ABC `dprove` closed the miter of
+449 flops in 3 s, and found the difference in frame 2 or 3 for each of two
+deliberate faults in the new functions (`doc/formal.rst`, section 4.2).
+Because the parser's logic is proved unchanged, the synthesis, layout and
+gate-level figures of kd_scan_ep with logic BIST, measured before the
+rewrite, stay valid for this revision.
+
 ### Suite times
 
 The clean-clone `.ci/run` of this revision, with an empty HOME, ended with
@@ -672,11 +693,9 @@ rows at a time.
   at quadrant level, because only power-on reset unlocks and it clears the
   logs. The quadrant lock test checks the chain state instead, and the
   endpoint bench reads the bit.
-- Three branch points of `rtl/ep` stay unhit: early returns in the
-  parser's kind functions, which Verilator 5.052 does not count when a
-  function arm ends in `return`. The saturation of the fail count is hit
-  only by the 6-bit build of the endpoint bench (`fail_sat` in `make
-  test-far`), because the shipped 32-bit count needs 2^32 failing bits.
+- The saturation of the endpoint's fail count is hit only by the 6-bit
+  build of the endpoint bench (`fail_sat` in `make test-far`), because the
+  shipped 32-bit count needs 2^32 failing bits.
 - Rows M023 and M054 of the mutant table survive and are waived with
   reasons in `dv/mutants/waivers.tsv`.
 - The analyser's repair record depends on the order of the failing reads.
