@@ -347,9 +347,11 @@ over the first, dprove found the difference in frame 3. With the two tests
 of ``first_kind`` in the other order, so that the expected kind takes
 priority over the stimulus kind, it found the difference in frame 2.
 
-The synthesized endpoint is the same logic before and after, so the
-synthesis, layout and gate-level figures of ``kd_scan_ep`` measured before
-the rewrite hold for it.
+The proof covers the parser's behaviour at its ports, so every result
+measured on the RTL of ``kd_scan_ep`` before the rewrite holds for it.
+Synthesis builds a different gate netlist from the rewritten functions, so
+the cells, area and slacks of a synthesized or laid-out ``kd_scan_ep`` are
+those of the netlist on which they were measured.
 
 5. Running
 ==========

@@ -307,18 +307,22 @@ exercise have the same RTL in this revision.
 | Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,379.2 ps, on the release RTL and on this revision | `synth` |
 | Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 14 of 14 runs pass on the release RTL, and kd_scan_ep with logic BIST on this revision | `pnr` |
 
-Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock
-(`make synth`) gave the following. This is timing after synthesis, with
-ideal clocks and no wire parasitics. kd_top, kd_ict and kd_scan_ep in the
+Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock (`make
+synth`) gave the following. This is timing after synthesis, with ideal
+clocks and no wire parasitics. kd_top, kd_ict and kd_scan_ep in the
 compressed mode were synthesized on the release RTL, and kd_scan_ep again
-with logic BIST on this revision. kd_top was synthesized again on this
-revision, after the asynchronous inputs below were declared, and gave the
-same cells, area and worst slack in 693 s. kd_net_router and the collars were
-synthesized on the revision in which the data registers lost their reset,
-before the compressed mode, and not again since. The columns before give
-the revision in which every data register had a synchronous reset. For
-kd_scan_ep with logic BIST they give the revision that the logic BIST work
-started from, which already sent the 11-word answer.
+with logic BIST. kd_top was synthesized again on this revision, after the
+asynchronous inputs below were declared, and gave the same cells, area and
+worst slack in 693 s. kd_scan_ep was synthesized again after the parser's
+kind functions were rewritten to return once (Formal proofs). Its logic is
+proved unchanged, but synthesis maps it to another netlist, whose worst
+path runs from the `i_ep_id` input to a bit buffer word. kd_net_router and
+the collars were synthesized on the revision in which the data registers
+lost their reset, before the compressed mode, and not again since. The
+columns before give the revision in which every data register had a
+synchronous reset. For kd_scan_ep with logic BIST they give the revision
+that the logic BIST work started from, which already sent the 11-word
+answer, and for the rewritten kind functions the row above.
 
 | Top | Cells | Area (µm²) | Worst slack (ps) | Cells before | Worst slack before (ps) |
 |---|---|---|---|---|---|
@@ -326,6 +330,7 @@ started from, which already sent the 11-word answer.
 | kd_ict | 43,481 | 7,042.3 (1,100 in 4 RAM macros) | +1,392.3 | | |
 | kd_scan_ep (compressed mode) | 24,274 | 3,282.4 | +1,237.8 | 23,528 | +1,308.2 |
 | kd_scan_ep with logic BIST | 26,415 | 3,610.2 | +1,296.5 | 23,968 | +1,209.6 |
+| kd_scan_ep, kind functions returning once | 26,428 | 3,616.1 | +1,217.4 | 26,415 | +1,296.5 |
 | kd_net_router | 11,355 | 1,610.3 | +1,528.1 | 12,834 | +1,506.7 |
 | kd_mem_collar 4,096×72 | 29,030 | 3,738.5 | +1,247.6 | 29,229 | +1,208.4 |
 | kd_mem_collar 16,384×144 | 34,580 | 4,449.5 | +1,166.2 | 34,527 | +1,121.8 |
@@ -403,12 +408,14 @@ every output for 130 ps of hold delay, and both stopped in clock tree
 synthesis when hold repair reached the resizer's buffer limit.
 
 The runs that finished are given in the following table. Slacks are in ps.
-Every run that finished has every net routed, no router DRC violation and no
-negative setup or hold slack at either corner. The RTL column says whether
-the run used the release RTL or that of this revision, which differ only
-in kd_scan_ep. kd_net_router was laid out before its simulation-only
-delivery assertions were added, which synthesis does not read, so its
-netlist is that of the release.
+Every run that finished has every net routed, no router DRC violation and
+no negative setup or hold slack at either corner. The RTL column says
+whether the run used the release RTL or that of this revision, which differ
+only in kd_scan_ep. The kd_scan_ep run of this revision was made before the
+parser's kind functions were rewritten to return once (Known issues).
+kd_net_router was laid out before its simulation-only delivery assertions
+were added, which synthesis does not read, so its netlist is that of the
+release.
 
 | Run | Cells | Area (µm²) | WC setup | WC hold | BC setup | BC hold | Wall time (s) | RTL |
 |---|---|---|---|---|---|---|---|---|
@@ -600,9 +607,10 @@ in 45 s (`doc/formal.rst`, section 4.1).
 rewritten to return once, in the same way. ABC `dprove` closed the miter of
 449 flops in 3 s, and found the difference in frame 2 or 3 for each of two
 deliberate faults in the new functions (`doc/formal.rst`, section 4.2).
-Because the parser's logic is proved unchanged, the synthesis, layout and
-gate-level figures of kd_scan_ep with logic BIST, measured before the
-rewrite, stay valid for this revision.
+Every result measured on the endpoint RTL before the rewrite therefore
+holds for this revision. The gate netlist is not the same (Measured
+results), so the layout and gate-level figures of kd_scan_ep with
+logic BIST belong to the netlist before the rewrite.
 
 ### Suite times
 
@@ -693,6 +701,10 @@ rows at a time.
   at quadrant level, because only power-on reset unlocks and it clears the
   logs. The quadrant lock test checks the chain state instead, and the
   endpoint bench reads the bit.
+- The kd_scan_ep layout and gate-level runs used the netlist before the
+  parser's kind functions were rewritten to return once. The rewritten RTL
+  is proved equal and was synthesized (+1,217.4 ps), but it was not laid out
+  or simulated at gate level.
 - The saturation of the endpoint's fail count is hit only by the 6-bit
   build of the endpoint bench (`fail_sat` in `make test-far`), because the
   shipped 32-bit count needs 2^32 failing bits.
