@@ -230,7 +230,7 @@ figures by unit are given in the following table.
 | `rtl/top` | 100.0% (1 of 1) | no branch points | 100.0% (1 of 1) | no branch points |
 | Total | 98.9% (1,002 of 1,013) | 97.6% (1,331 of 1,364) | 99.0% (1,094 of 1,105) | 98.0% (1,451 of 1,480) |
 
-The three branch points of `rtl/ep` that the `make ci` run left unhit are
+The three branch points of `rtl/ep` that the `make ci` run left unhit were
 arms of the endpoint parser's kind functions that ended in `return`, whose
 hits Verilator 5.052 does not count. The functions now assign a result and
 return once, and the parser is proved equal to its earlier form (Formal
