@@ -316,13 +316,15 @@ asynchronous inputs below were declared, and gave the same cells, area and
 worst slack in 693 s. kd_scan_ep was synthesized again after the parser's
 kind functions were rewritten to return once (Formal proofs). Its logic is
 proved unchanged, but synthesis maps it to another netlist, whose worst
-path runs from the `i_ep_id` input to a bit buffer word. kd_net_router and
-the collars were synthesized on the revision in which the data registers
-lost their reset, before the compressed mode, and not again since. The
-columns before give the revision in which every data register had a
-synchronous reset. For kd_scan_ep with logic BIST they give the revision
-that the logic BIST work started from, which already sent the 11-word
-answer, and for the rewritten kind functions the row above.
+path runs from the `i_ep_id` input to a bit buffer word. The commit before
+the rewrite, synthesized again by the same flow, gave the logic BIST row
+exactly, so the difference comes from the rewrite. kd_net_router and the
+collars were synthesized on the revision in which the data registers lost
+their reset, before the compressed mode, and not again since. The columns
+before give the revision in which every data register had a synchronous
+reset. For kd_scan_ep with logic BIST they give the revision that the logic
+BIST work started from, which already sent the 11-word answer, and for the
+rewritten kind functions the row above.
 
 | Top | Cells | Area (µm²) | Worst slack (ps) | Cells before | Worst slack before (ps) |
 |---|---|---|---|---|---|
