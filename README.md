@@ -157,6 +157,7 @@ The main make targets are listed in the following table.
 | `model` | Murphi models of the REGACC crossing and the root ordering, outside CI |
 | `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch, collar repair and the interconnect table clear (`doc/formal.rst`); run by `make ci` |
 | `equiv-mbist` | Sequential equivalence of the split March controller with its single-module form (`doc/formal.rst`, section 4.1), outside CI |
+| `equiv-ep-parse` | Sequential equivalence of the endpoint parser with its form before the kind functions returned once (`doc/formal.rst`, section 4.2), outside CI |
 | `synth-sta` | Timing and crossing report of the last synthesized netlists again, outside CI |
 
 ## Coverage
@@ -230,6 +231,16 @@ figures by unit are given in the following table.
 | `rtl/top` | 100.0% (1 of 1) | no branch points | 100.0% (1 of 1) | no branch points |
 | Total | 98.9% (1,002 of 1,013) | 97.6% (1,331 of 1,364) | 99.0% (1,094 of 1,105) | 98.0% (1,451 of 1,480) |
 
+The three branch points of `rtl/ep` that the `make ci` run left unhit were
+arms of the endpoint parser's kind functions that ended in `return`, whose
+hits Verilator 5.052 does not count. The functions now assign a result and
+return once, and the parser is proved equal to its earlier form (Formal
+proofs). A coverage build of the three suites that run the endpoint benches
+(`make COVERAGE=1 test-far comp-ci lbist-ci`) on this revision hit 193 of
+193 line points and 248 of 248 branch points of `rtl/ep`, the three arms
+780,902, 519 and 107,801 times, and all 49 endpoint cover points. The
+`make ci` columns above were not measured again.
+
 The memory bench hit no line or branch point that the other suites
 missed. Outside `rtl/ep`, `rtl/net` and `rtl/ict`, which later revisions changed,
 the same points stay unhit in both runs, because the March unit bench runs
@@ -290,22 +301,31 @@ exercise have the same RTL in this revision.
 | Logic BIST field use, three idle slots on a sync input, a start and two continues by broadcast CONFIG, SHIFTs to the other endpoints | final signatures equal the reference, SHIFT compares correct, the other endpoints shifting in every segment | passes, seeds 6 to 8 | `lbist-field` |
 | Detection: every set of one to three erroneous chains in a shift, unknowns blocked or masked with two opposite draws, a single erroneous bit beside them, and the two aliasing cases of the specification | all flagged, no false fail, aliasing cases not flagged as stated | 43,744 of 43,744 sets flagged; no false fail in 304 patterns with unknowns; 296 of 296 single bits flagged; both aliasing cases give no fail (this revision, seeds 1 and 2; the release RTL gave 309 and 291 of 291 with the bench of then) | `comp-detect` |
 | Line and branch coverage, every suite but the memory bench | at least 90% each | 99.0% of lines, 98.0% of branches, 209 of 209 cover points hit, this revision | `ci` (`cov-report`) |
+| Line and branch coverage of `rtl/ep`, the endpoint suites only, after the parser's kind functions were made to return once | at least 90% each | 100.0% of lines (193 of 193), 100.0% of branches (248 of 248), 49 of 49 endpoint cover points, this revision | `test-far`, `comp-ci`, `lbist-ci` with `COVERAGE=1` |
 | Line and branch coverage, every suite with the memory bench, before the compressed mode | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `coverage` |
 | SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
 | Mutants of the CI subset | killed or proved equivalent, at most two waived | 40 of 40 (38 killed, 2 proved), this revision; M023 and M054 waived outside the subset | `mutants-ci` |
-| Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,379.2 ps | `synth` |
+| Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,379.2 ps, on the release RTL and on this revision | `synth` |
 | Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 14 of 14 runs pass on the release RTL, and kd_scan_ep with logic BIST on this revision | `pnr` |
 
-Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock
-(`make synth`) gave the following. This is timing after synthesis, with
-ideal clocks and no wire parasitics. kd_top, kd_ict and kd_scan_ep in the
+Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock (`make
+synth`) gave the following. This is timing after synthesis, with ideal
+clocks and no wire parasitics. kd_top, kd_ict and kd_scan_ep in the
 compressed mode were synthesized on the release RTL, and kd_scan_ep again
-with logic BIST on this revision. kd_net_router and the collars were
-synthesized on the revision in which the data registers lost their reset,
-before the compressed mode, and not again since. The columns before give
-the revision in which every data register had a synchronous reset. For
-kd_scan_ep with logic BIST they give the revision that the logic BIST work
-started from, which already sent the 11-word answer.
+with logic BIST. kd_top was synthesized again on this revision, after the
+asynchronous inputs below were declared, and gave the same cells, area and
+worst slack in 693 s. kd_scan_ep was synthesized again after the parser's
+kind functions were rewritten to return once (Formal proofs). Its logic is
+proved unchanged, but synthesis maps it to another netlist, whose worst
+path runs from the `i_ep_id` input to a bit buffer word. The commit before
+the rewrite, synthesized again by the same flow, gave the logic BIST row
+exactly, so the difference comes from the rewrite. kd_net_router and the
+collars were synthesized on the revision in which the data registers lost
+their reset, before the compressed mode, and not again since. The columns
+before give the revision in which every data register had a synchronous
+reset. For kd_scan_ep with logic BIST they give the revision that the logic
+BIST work started from, which already sent the 11-word answer, and for the
+rewritten kind functions the row above.
 
 | Top | Cells | Area (µm²) | Worst slack (ps) | Cells before | Worst slack before (ps) |
 |---|---|---|---|---|---|
@@ -313,6 +333,7 @@ started from, which already sent the 11-word answer.
 | kd_ict | 43,481 | 7,042.3 (1,100 in 4 RAM macros) | +1,392.3 | | |
 | kd_scan_ep (compressed mode) | 24,274 | 3,282.4 | +1,237.8 | 23,528 | +1,308.2 |
 | kd_scan_ep with logic BIST | 26,415 | 3,610.2 | +1,296.5 | 23,968 | +1,209.6 |
+| kd_scan_ep, kind functions returning once | 26,428 | 3,616.1 | +1,217.4 | 26,415 | +1,296.5 |
 | kd_net_router | 11,355 | 1,610.3 | +1,528.1 | 12,834 | +1,506.7 |
 | kd_mem_collar 4,096×72 | 29,030 | 3,738.5 | +1,247.6 | 29,229 | +1,208.4 |
 | kd_mem_collar 16,384×144 | 34,580 | 4,449.5 | +1,166.2 | 34,527 | +1,121.8 |
@@ -322,11 +343,21 @@ clock, without clock latency, and false paths remain only into the first
 stage of each synchronizer (interface specification, section 2). OpenSTA
 has no `-datapath_only`, so the bound is a `set_max_delay
 -ignore_clock_latency` on the clock pair, which also times any crossing
-added later. `make synth` writes `crossings.rpt` for each run and fails a
-run when a synchronizer pattern matches nothing or a crossing path belongs
-to no listed section. `make synth-sta` repeats the timing and the crossing
-report on the last netlists. The kd_top crossings of the release RTL are
-given in the following table.
+added later. The sync inputs (`i_sync`), the external TAP master's TDO
+(`i_xtdo`) and the die-to-die receive lanes (`i_d2d_rx`) come from outside
+i_clk, and both constraint files declare them asynchronous into the first
+stage of their synchronizers. Until this revision the sync inputs and TDO
+were timed as i_clk inputs. `make synth` writes `crossings.rpt` for each
+run and fails a run when a synchronizer pattern matches nothing, a crossing
+path belongs to no listed section, or a path from an asynchronous input is
+still timed. `make synth-sta` repeats the timing and the crossing report on
+the last netlists.
+
+The kd_top crossings of this revision are given in the following table. The
+first seven rows have the same figures as on the release RTL. On the same
+netlist, the constraints of before leave 8 timed paths from `i_sync` and 2
+from `i_xtdo` (setup and hold of each bit), which the report fails, and give
+the same worst slack of +1,379.2 ps.
 
 | Crossing | Direction | Constraint | Paths or flops | Worst slack (ps) |
 |---|---|---|---|---|
@@ -337,9 +368,19 @@ given in the following table.
 | Request toggle, `u_req_sync` | TCK to i_clk | false into the first stage | 1 | +2,458.3 (first to second stage) |
 | Answer toggle, `u_ack_sync` | i_clk to TCK | false into the first stage | 1 | +20,703.8 |
 | BIST status, `u_bist_sync` | i_clk to TCK | false into the first stage | 12 | +20,703.8 |
+| Die-to-die receive lanes, `u_rx_sync` | pins to i_clk | false into the first stage | 528 | +2,458.3 (first to second stage) |
+| Sync inputs, `u_sync_in` | pins to i_clk | false into the first stage | 4 | +2,458.3 (first to second stage) |
+| External TAP master TDO, `u_tdo_sync` | pins to i_clk | false into the first stage | 1 | +2,458.3 (first to second stage) |
 
-No layout run has both clocks, so these exceptions are checked only in
-the synthesis of kd_top.
+No layout run has both clocks, so the exceptions between i_clk and TCK are
+checked only in the synthesis of kd_top. The sync inputs and TDO are ports
+of the kd_proc_top layout. It was laid out on the release RTL with both
+timed as i_clk inputs, which checks every path that the new constraints
+check and more, so its figures stand, and it was not laid out again. Timing
+of its synthesis netlist (`make synth SYNTH_RUNS=kd_proc_top:kd_proc_top:`,
+16,868 cells) with the layout constraint file applies both exceptions,
+leaves no timed path from the two ports and gives +1,367.7 ps, as the
+constraints of before do.
 
 ### Layout
 
@@ -370,12 +411,14 @@ every output for 130 ps of hold delay, and both stopped in clock tree
 synthesis when hold repair reached the resizer's buffer limit.
 
 The runs that finished are given in the following table. Slacks are in ps.
-Every run that finished has every net routed, no router DRC violation and no
-negative setup or hold slack at either corner. The RTL column says whether
-the run used the release RTL or that of this revision, which differ only
-in kd_scan_ep. kd_net_router was laid out before its simulation-only
-delivery assertions were added, which synthesis does not read, so its
-netlist is that of the release.
+Every run that finished has every net routed, no router DRC violation and
+no negative setup or hold slack at either corner. The RTL column says
+whether the run used the release RTL or that of this revision, which differ
+only in kd_scan_ep. The kd_scan_ep run of this revision was made before the
+parser's kind functions were rewritten to return once (Known issues).
+kd_net_router was laid out before its simulation-only delivery assertions
+were added, which synthesis does not read, so its netlist is that of the
+release.
 
 | Run | Cells | Area (µm²) | WC setup | WC hold | BC setup | BC hold | Wall time (s) | RTL |
 |---|---|---|---|---|---|---|---|---|
@@ -515,6 +558,7 @@ wall-clock on the shared machine while a layout was running.
 | `gls-units` (Verilator) | tb_kd_scan_ep, every case of the uncompressed bench | kd_scan_ep of this revision with logic BIST, synthesized by its layout run | 1, 2 | PASS | 7 to 9 s each |
 | `gls-units` (Verilator) | tb_kd_scan_ep_lbist, its ten cases with `+quick=1` (`kd_scan_ep-lbist`) | the same netlist | 1, 2 | PASS, 20 of 20 | up to 2 s each after a 14 min build |
 | `gls-units` (Verilator) | kd_ict_tb: thesis, regs, directed, spare, unrep, toomany, abort, reset, reset_first, and random and perf with 20 cases each | kd_ict of the release, restructured, synthesized by its layout run | 1, 2 | PASS, 22 of 22 | up to 13 s each |
+| `gls-units` (Verilator) | tb_kd_net_hub: regs, fetch, order, mask, error, format, lock, sink, rsp_bad_count, rsp_len_wrap, reset, perf | kd_net_hub of this revision, synthesized by its layout run, 24,750 cells | 1, 2 | PASS, 24 of 24 | up to 96 s each (rsp_len_wrap, 1,048,638 cycles) after a 12 min build, 0.8 GB |
 
 The collar layouts have no `gls-units` run, because the collar has no
 bench of its own. The March unit bench keeps its collars in RTL around the
@@ -522,8 +566,8 @@ controller netlist.
 
 The unit runs use the synthesis netlist of each layout run (`1_2_yosys.v`),
 not the routed one, and start their flops at zero rather than from random
-values. The interconnect bench sees the netlist only at its ports and
-registers, as it sees the RTL.
+values. The interconnect and hub benches see the netlist only at their
+ports and registers, as they see the RTL.
 
 ### Formal proofs
 
@@ -561,6 +605,16 @@ the reduced sizes.
 equal to its single-module form at the commit before the split. A miter of
 the two flattened designs goes to ABC `dprove`, whose induction closed it
 in 45 s (`doc/formal.rst`, section 4.1).
+
+`make equiv-ep-parse` (outside CI) proves the endpoint parser
+`kd_scan_ep_parse` equal to its form before its kind functions were
+rewritten to return once, in the same way. ABC `dprove` closed the miter of
+449 flops in 3 s, and found the difference in frame 2 or 3 for each of two
+deliberate faults in the new functions (`doc/formal.rst`, section 4.2).
+Every result measured on the endpoint RTL before the rewrite therefore
+holds for this revision. The gate netlist is not the same (Measured
+results), so the layout and gate-level figures of kd_scan_ep with
+logic BIST belong to the netlist before the rewrite.
 
 ### Suite times
 
@@ -631,9 +685,6 @@ rows at a time.
   `mem_full_depth` (164,945 cycles, 315 s) runs only in `make
   test-mem-full`. The same 16,384×144 geometry runs at full depth in `make
   test` on the March unit bench (`full_depth`).
-- kd_net_hub is not in `gls-units`, because its unit bench reads state
-  inside the fetch and the root (`u_dut.u_pfetch`, `u_dut.u_root`) that the
-  flat netlist does not keep.
 - kd_top netlist gate-level runs use Icarus and a short top-level test
   (`kd_gls_top`), because Verilator's front end does not finish on the flat
   netlist.
@@ -644,18 +695,17 @@ rows at a time.
   rose in Capture-DR and cleared before Update-DR would let a second access
   start while one is in flight. The lock clears only at power-on reset, so
   this cannot happen in the block.
-- The M057 proof compares the interconnect table's outputs listed in its
-  miter harness, so an output added to the table later is not compared until
-  the harness lists it.
 - The compressed mode's abort error bit, set by a lock abort, cannot be read
   at quadrant level, because only power-on reset unlocks and it clears the
   logs. The quadrant lock test checks the chain state instead, and the
   endpoint bench reads the bit.
-- Three branch points of `rtl/ep` stay unhit: early returns in the
-  parser's kind functions, which Verilator 5.052 does not count when a
-  function arm ends in `return`. The saturation of the fail count is hit
-  only by the 6-bit build of the endpoint bench (`fail_sat` in `make
-  test-far`), because the shipped 32-bit count needs 2^32 failing bits.
+- The kd_scan_ep layout and gate-level runs used the netlist before the
+  parser's kind functions were rewritten to return once. The rewritten RTL
+  is proved equal and was synthesized (+1,217.4 ps), but it was not laid out
+  or simulated at gate level.
+- The saturation of the endpoint's fail count is hit only by the 6-bit
+  build of the endpoint bench (`fail_sat` in `make test-far`), because the
+  shipped 32-bit count needs 2^32 failing bits.
 - Rows M023 and M054 of the mutant table survive and are waived with
   reasons in `dv/mutants/waivers.tsv`.
 - The analyser's repair record depends on the order of the failing reads.
