@@ -309,11 +309,8 @@ which it leaves the root.
    program.
 6. The scheduler sends one packet of one word per run. Order depends only
    on when its request is taken, so a longer packet or a second one adds
-   states and no case. ``root-order-sched`` has 3 items and no read error
-   to stay within five minutes. With the read error on and 3 items it was
-   run once by hand, from an earlier version of the model in which the
-   processor wrote RUN between items and the packet length was free:
-   no error, 254,025 states, 516 s.
+   states and no case. ``root-order-sched`` has 3 items, with the read
+   error on, to stay within five minutes.
 
 3.4 What it leaves out
 ----------------------
@@ -342,7 +339,7 @@ Configuration          Result  States    Run time
 root-order             PASS    36,988    13 s
 root-order-no-error    PASS    24,240    11 s
 root-order-large       PASS    182,637   69 s
-root-order-sched       PASS    72,304    104 s
+root-order-sched       PASS    113,852   78 s
 =====================  ======  ========  ==========
 
 ``root-order-sched`` was added with the scheduler source and run with
@@ -395,8 +392,8 @@ mut-drain-ignores-inline         drain flag clears with an inline request  order
 ===============================  ========================================  =============================================
 
 The first ten were caught in the run of this target. The two scheduler
-faults, run on ``root-order-sched``, were caught when they were added, as
-was ``mut-inline-ignores-idle`` again.
+faults, run on the ``root-order-sched`` configuration, were caught when
+they were added.
 
 5. Commands
 ===========

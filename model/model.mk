@@ -76,8 +76,7 @@ model:
 	    root-order-large) run_cfg $$cfg root_order \
 	      's/NPROG  : 4/NPROG  : 5/; s/QDEPTH : 2/QDEPTH : 3/; s/MAXW   : 6/MAXW   : 8/' $(MODEL_THREADS) pass;; \
 	    root-order-sched) run_cfg $$cfg root_order \
-	      's/SCHED  : false/SCHED  : true/; s/NPROG  : 4/NPROG  : 3/; s/READ_ERROR : true/READ_ERROR : false/' \
-	      $(MODEL_THREADS) pass;; \
+	      's/SCHED  : false/SCHED  : true/; s/NPROG  : 4/NPROG  : 3/' $(MODEL_THREADS) pass;; \
 	    *) echo "FAIL model-$$cfg (unknown configuration)";; \
 	  esac; \
 	done
@@ -109,10 +108,10 @@ model-mutants:
 	    mut-abort-flit-not-last) run_cfg $$mut root_order \
 	      's/out_w.last  := true;/out_w.last  := false;/' $(MODEL_THREADS) error;; \
 	    mut-sched-ignores-drain) run_cfg $$mut root_order \
-	      's/SCHED  : false/SCHED  : true/; s/NPROG  : 4/NPROG  : 3/; s/READ_ERROR : true/READ_ERROR : false/; s/sch_first  := s_st = S_REQ \& !drain \& !sch_run;/sch_first  := s_st = S_REQ \& !sch_run;/' \
+	      's/SCHED  : false/SCHED  : true/; s/NPROG  : 4/NPROG  : 3/; s/sch_first  := s_st = S_REQ \& !drain \& !sch_run;/sch_first  := s_st = S_REQ \& !sch_run;/' \
 	      $(MODEL_THREADS) error;; \
 	    mut-drain-ignores-inline) run_cfg $$mut root_order \
-	      's/SCHED  : false/SCHED  : true/; s/NPROG  : 4/NPROG  : 3/; s/READ_ERROR : true/READ_ERROR : false/; s/drain_done := fetch_idle \& proc != P_IREQ \&/drain_done := fetch_idle \&/' \
+	      's/SCHED  : false/SCHED  : true/; s/NPROG  : 4/NPROG  : 3/; s/drain_done := fetch_idle \& proc != P_IREQ \&/drain_done := fetch_idle \&/' \
 	      $(MODEL_THREADS) error;; \
 	    *) echo "FAIL model-$$mut (unknown mutant)";; \
 	  esac; \
