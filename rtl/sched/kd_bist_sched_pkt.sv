@@ -276,7 +276,8 @@ module kd_bist_sched_pkt
   always_comb begin
     release_mask = '0;
     for (int j = 0; j < JOBS; j++) begin
-      if (i_release && i_held[j]) begin
+      // A March job's mask selects memories, not endpoints
+      if (i_release && i_held[j] && i_lb_live[j]) begin
         release_mask = release_mask | i_table[j].mask;
       end
     end
