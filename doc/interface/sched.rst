@@ -703,7 +703,8 @@ ends the cycle:
 
 * a running batch ends at once with state ABORTED. Every RUNNING or STOPPING
   job ends ABORTED, even when its engine reports in that cycle, and every
-  PENDING job becomes SKIPPED, all with end cycle equal to that cycle.
+  PENDING job becomes SKIPPED, all with end cycle equal to that cycle. A
+  stop-on-fail job among those that end ABORTED sets STATUS bit 2 (6.2).
   ``o_irq_done`` pulses in the next cycle;
 * every held charge is released and every endpoint stops being pending;
 * the packet builder drops a request not yet taken and every waiting stop.

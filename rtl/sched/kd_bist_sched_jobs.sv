@@ -197,6 +197,19 @@ module kd_bist_sched_jobs
     fail_trigger = fail_trigger && running && !i_lock;
   end
 
+  // The lock ends every live job ABORTED, which stops the batch on fail too
+  logic lock_fail;
+
+  always_comb begin
+    lock_fail = 1'b0;
+    for (int j = 0; j < JOBS; j++) begin
+      if (live[j] && i_table[j].stop_on_fail) begin
+        lock_fail = 1'b1;
+      end
+    end
+    lock_fail = lock_fail && running && i_lock;
+  end
+
   logic halt_now;
   logic batch_end_now;
   logic any_live;
@@ -363,6 +376,9 @@ module kd_bist_sched_jobs
 
       if (running && i_lock) begin
         batch_r_state <= BATCH_ABORTED;
+        if (lock_fail) begin
+          fail_stop_r <= 1'b1;
+        end
       end else if (i_run) begin
         batch_r_state <= BATCH_RUNNING;
         batch_num_r   <= batch_num_r + SCH_BATCH_W'(1);
