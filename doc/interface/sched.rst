@@ -272,8 +272,9 @@ cycle in which the job's start was taken, and zero when the job has not been
 started since it was last written or armed. JOB_END reads the batch cycle of
 the cycle in which the job ended, and zero when it has not ended (codes 0 to
 4) or was refused. JOB_STATE bits 15:8 read the batch number in which the
-job was last started, and zero when it has not been started. A lost job
-keeps these values from its own batch.
+job was last started, and zero when it has not been started since reset.
+Unlike the start and end cycles, they are not cleared by a table write or a
+RUN. A lost job keeps these values from its own batch.
 
 A write to any of JOB_CTRL, JOB_MASK, JOB_WEIGHT and JOB_TIMEOUT sets the
 state of the entry to IDLE and clears its start and end cycles, whatever

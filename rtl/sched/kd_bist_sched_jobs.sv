@@ -89,6 +89,7 @@ module kd_bist_sched_jobs
   logic [JOBS-1:0]                      stop_pulse_r;
   logic [JOBS-1:0]                      stop_reached_r;
   logic [JOBS-1:0]                      started_r;
+  logic [JOBS-1:0]                      ever_started_r;
   logic [JOBS-1:0][SCH_CYCLE_W-1:0]     start_cycle_r;
   logic [JOBS-1:0][SCH_CYCLE_W-1:0]     end_cycle_r;
   logic [JOBS-1:0][SCH_BATCH_W-1:0]     batch_r;
@@ -418,6 +419,7 @@ module kd_bist_sched_jobs
       stop_pulse_r   <= '0;
       stop_reached_r <= '0;
       started_r      <= '0;
+      ever_started_r <= '0;
     end else begin
       state_r        <= state_nxt;
       held_r         <= held_nxt;
@@ -426,10 +428,13 @@ module kd_bist_sched_jobs
       stop_pulse_r   <= stop_pulse_nxt;
       stop_reached_r <= stop_reached_nxt;
       started_r      <= started_nxt;
+      ever_started_r <= ever_started_r | start_we;
     end
   end
 
-  // Cycles and batch numbers are read only under started_r and the state
+  // Cycles are read only under started_r and the state, and batch numbers
+  // under ever_started_r. A write or RUN clears the cycles but keeps the
+  // batch number of the last start.
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < JOBS; j++) begin
       if (start_we[j]) begin
@@ -496,7 +501,7 @@ module kd_bist_sched_jobs
       o_count_en[j]    = (state_r[j] == JOB_RUNNING)
                          || ((state_r[j] == JOB_STOPPING) && stop_reached_r[j]);
       o_job_start_read[j] = started_r[j] ? start_cycle_r[j] : '0;
-      o_job_batch_read[j] = started_r[j] ? batch_r[j] : '0;
+      o_job_batch_read[j] = ever_started_r[j] ? batch_r[j] : '0;
       o_job_end_read[j]   = ((state_r[j] >= JOB_PASSED) && (state_r[j] != JOB_REFUSED))
                             ? end_cycle_r[j] : '0;
     end
