@@ -221,6 +221,28 @@ module kd_bist_sched_jobs
                          && !i_startable_any;
 
   // ===========================================================================
+  // Charges of the next cycle
+  // ===========================================================================
+  // Written from the job states and engine events alone, without the RUN,
+  // table write and ABORT branches of the next-state logic below, to keep the
+  // register decode off the load sum path. The branches leave the charges
+  // as they are: RUN and table writes come only while no job is live or
+  // pending, a write to a held entry is refused, and ABORT keeps a job
+  // charged. a_charged_nxt checks the two forms against each other.
+  logic [JOBS-1:0] charge_kept;
+  logic [JOBS-1:0] held_kept;
+
+  always_comb begin
+    for (int j = 0; j < JOBS; j++) begin
+      charge_kept[j] = !i_lock
+                       && (((state_r[j] == JOB_PENDING) && i_take && (32'(i_take_job) == j))
+                           || ((state_r[j] == JOB_RUNNING) && !ends[j])
+                           || ((state_r[j] == JOB_STOPPING) && (!ends[j] || lost_now[j])));
+      held_kept[j]   = !i_lock && held_r[j] && !end_now[j];
+    end
+  end
+
+  // ===========================================================================
   // Job next state
   // ===========================================================================
   sched_job_state_e [JOBS-1:0]  state_nxt;
@@ -494,8 +516,7 @@ module kd_bist_sched_jobs
       o_pending[j]     = (state_r[j] == JOB_PENDING);
       o_active[j]      = o_pending[j] || live[j];
       o_charged[j]     = live[j] || held_r[j];
-      o_charged_nxt[j] = (state_nxt[j] == JOB_RUNNING) || (state_nxt[j] == JOB_STOPPING)
-                         || held_nxt[j];
+      o_charged_nxt[j] = charge_kept[j] || (held_kept[j] && !i_release);
       o_lb_live[j]     = o_charged[j] && is_lbist[j];
       o_stop_wait[j]   = (state_r[j] == JOB_STOPPING) && is_lbist[j] && !stop_sent_r[j];
       o_count_en[j]    = (state_r[j] == JOB_RUNNING)
@@ -530,6 +551,15 @@ module kd_bist_sched_jobs
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  logic [JOBS-1:0] charged_by_state;
+
+  always_comb begin
+    for (int j = 0; j < JOBS; j++) begin
+      charged_by_state[j] = (state_nxt[j] == JOB_RUNNING) || (state_nxt[j] == JOB_STOPPING)
+                            || held_nxt[j];
+    end
+  end
+
   // A job ends only on a report after its own start: it was live in an
   // earlier cycle, so the take was in an earlier cycle
   a_end_after_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -548,6 +578,8 @@ module kd_bist_sched_jobs
     a_write_idles : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_job_write[j] |=> (state_r[j] == JOB_IDLE) && !started_r[j]);
   end
+  a_charged_nxt : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_charged_nxt == charged_by_state);
   a_run_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_run |-> !running && !i_lock);
 `endif
