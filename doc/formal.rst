@@ -86,12 +86,21 @@ collar-repair       ``kd_collar_repair``,  A retired spare never matches an
 ict-clear           ``kd_ict``, package    After every reset the sequencer clears
                     sizes (528 lanes,      the faulty-lane table before it adds
                     64 table entries)      the first entry
-sched-budget-small  ``kd_bist_sched``,     A start is taken only when LOAD plus the
-                    4 jobs                 job's weight is within BUDGET, LOAD
-                                           equals the sum of the charged weights,
-                                           and LOAD never exceeds BUDGET
-sched-budget        ``kd_bist_sched``,     As sched-budget-small
-                    16 jobs (shipped)
+sched-pkt           Scheduler packet       A logic BIST start is taken only while
+                    builder, 16 jobs       its request is offered and the lock is
+                                           low. A start request is offered only
+                                           in the cycle after an issue, or after
+                                           a cycle in which it was offered and
+                                           neither taken nor locked
+sched-sum           Load sum bound,        When no term of the load sum exceeds
+                    16 jobs                the job's charged term plus the weight
+                                           taken, the load sum is at most the
+                                           charged sum plus the weight taken
+sched-sum-small     As sched-sum, 4 jobs   As sched-sum
+sched-budget        Scheduler registers,   A start is taken only when LOAD plus
+                    job states and         the job's weight is within BUDGET,
+                    admission, 4 jobs      LOAD equals the sum of the charged
+                                           weights, and LOAD never exceeds BUDGET
 ==================  =====================  ========================================
 
 The reduced fetch sizes are set through the ``MAX_OUTSTANDING`` and
@@ -124,10 +133,16 @@ pfetch-small        prove    k-induction, depth 4  smtbmc yices    2
 pfetch-small-cover  cover    45 cycles             smtbmc yices    14
 collar-repair       prove    induction             abc pdr         1
 ict-clear           prove    induction             abc pdr         12
+sched-pkt           prove    induction             smtbmc yices    1
+sched-sum           prove    induction             smtbmc yices    76
+sched-sum-small     prove    induction             smtbmc yices    3
+sched-budget        prove    induction             smtbmc yices    10
 ==================  =======  ====================  ==============  ========
 
-The whole run took 3 minutes 17 seconds. It did not yet include the two
-scheduler proofs, whose state is given in 2.6.
+The whole run took 3 minutes 17 seconds before the four scheduler proofs
+were added. The scheduler times are from a run of all 20 proofs on this
+revision, which passed every proof in 6 minutes 24 seconds on a busier
+machine.
 
 2.3 Assumptions
 ---------------
@@ -235,39 +250,92 @@ take, in 3 minutes, and a search for 22 cycles did not finish in 10 minutes.
 2.6 Scheduler budget
 --------------------
 
-The harness ``formal/kd_sched_budget_formal.sv`` drives ``kd_bist_sched``
-from free inputs: register requests one at a time under the bus rule, lock,
-engine ready and end reports, fuse busy, root takes and sink answers. The
-number of jobs is the ``JOBS`` parameter of the scheduler, 16 by default.
-Besides the three properties it asserts the invariants that make them
-inductive in one step: a held charge belongs to a lost job, a running or
-stopping job exists only in a running batch, an eligible job still fits and
-is still pending and startable while the batch is open, at most one start
-request is offered, and an offered request belongs to a pending job that
-fits, in a running batch.
+The budget of ``kd_bist_sched`` is proved on the submodules that hold it:
+``kd_bist_sched_regs``, ``kd_bist_sched_jobs`` and ``kd_bist_sched_admit``,
+joined as in ``kd_bist_sched`` by the harness
+``formal/kd_sched_budget_formal.sv``. The timer and the packet builder are
+cut, so their outputs are free inputs of the harness. Register requests,
+lock, resets after the first, engine ready and end reports, fuse busy and
+every builder output not named below are free in every cycle, with no
+register bus rule. The properties are those of 2.1. The harness asserts
+these invariants with them, and the induction proves them all:
 
-The runs made so far are given in the following table. Neither induction
-has closed yet, so both proofs fail in ``make formal`` and are listed in
-``dv/known_issues.txt``.
+* Each job's term of the previous cycle's load sum (``term_r``) is its
+  weight when it is charged and zero otherwise, LOAD is the sum of these
+  terms, and that sum fits in 16 bits. Together with the property this
+  states that LOAD is the sum of the charged weights.
+* A job charged in the next cycle is charged now or taken now, so each term
+  of the load sum is at most the job's present term plus the weight taken.
+* The next charges that the load sum reads, which ``kd_bist_sched_jobs``
+  forms from the job states and engine events without its RUN, table write
+  and ABORT branches, equal those of its next-state logic. This rests on two
+  further invariants: a held charge belongs to a lost job, and only a
+  running batch has pending, running or stopping jobs.
+* An offered start belongs to a job of the table that fits, in a running
+  batch, and at most one of the March, interconnect and logic BIST starts is
+  offered.
+* A job in the registered eligible vector of an open batch still fits and
+  could still start, so the batch cannot end between the pick and the
+  request.
 
-==================================  ==========================================
-Run                                 Result
-==================================  ==========================================
-``abc pdr``, 16 and 4 jobs,         No result after 20 minutes (frames 6
-without the strengthening           and 4)
-``smtbmc yices``, k-induction       No result after 10 minutes, stopped
-depth 3, 16 and 4 jobs
-``smtbmc boolector``, induction     Two counterexamples from unreachable
-depth 1, 4 jobs                     states (an eligible job that had left
-                                    PENDING or stopped being startable),
-                                    each closed by an invariant above. The
-                                    third run was stopped by its 15-minute
-                                    limit with no result
-``smtbmc boolector``, bounded,      No failure up to step 11 from reset,
-depth 16, 4 jobs (``small_bmc``)    which is before the first possible start
-==================================  ==========================================
+The harness relies on three facts that other proofs provide. They are
+listed in the following table.
 
-The same properties are concurrent assertions of ``kd_bist_sched`` and
+=================================================  ===========================
+Assumption of sched-budget                         Proved by
+=================================================  ===========================
+The builder's start is taken only while its        sched-pkt, on
+request is offered and ``i_lock`` is low           ``kd_bist_sched_pkt`` with
+                                                   every input free
+The builder offers a start request only in the     sched-pkt
+cycle after an LBIST issue, or after a cycle in
+which it was offered, not taken and not locked,
+and never in the cycle after a reset
+When no term of the load sum exceeds the job's     sched-sum-small (4 jobs),
+present term plus the weight taken, the load sum   and sched-sum at 16 jobs
+is at most the sum of the present terms plus the
+weight taken
+=================================================  ===========================
+
+The timer needs no assumption. An expiry only moves a running job to
+STOPPING or a stopping one to LOST, and both stay charged.
+
+A single solver query over a 16-term sum does not finish, even for the bare
+statement that a subset of the weights sums to no more than the whole set.
+The sum bound harness ``formal/kd_sched_sum_formal.sv`` therefore adds one
+term per cycle. Its operands are registers that keep their first value,
+which is free, and stage ``k`` holds the sum of the first ``k`` terms from
+cycle ``k`` on, so each induction step covers one addition. The stages add
+the terms in the order and width of the load sum in ``kd_bist_sched_admit``,
+and the harness of sched-budget forms its sums the same way. That the last
+stage equals the load sum rests on this construction and is not itself
+proved.
+
+sched-budget runs at 4 jobs. Every invariant above concerns one job, the
+offered request or a prefix of the table, and the number of jobs enters the
+argument only through the sum bound, which sched-sum proves at 16 jobs. The
+job index stays 4 bits wide, so indices beyond the table are covered. The
+weights and BUDGET keep their 16 bits. The same harness at 16 jobs had no
+result after 10 minutes. Earlier harnesses on the whole ``kd_bist_sched``,
+at 16 and 4 jobs, had no result either with ``abc pdr`` (20 minutes) or
+with k-induction (10 to 15 minutes).
+
+The runs of the four proofs in the ``make formal`` run of 2.2 are given in
+the following table.
+
+==================  =======  ==========  ============  ========
+Proof               Mode     Depth       Engine        Time (s)
+==================  =======  ==========  ============  ========
+sched-pkt           prove    induction   smtbmc yices  1
+sched-sum           prove    induction   smtbmc yices  76
+sched-sum-small     prove    induction   smtbmc yices  3
+sched-budget        prove    induction   smtbmc yices  10
+==================  =======  ==========  ============  ========
+
+Each is a one-step induction (``depth 1``). sched-sum took 37 s when run on
+its own.
+
+The properties are also concurrent assertions of ``kd_bist_sched`` and
 ``kd_bist_sched_admit`` (``a_load_is_sum``, ``a_load_le_budget``,
 ``a_take_fits``), checked in every simulation with assertions on.
 

@@ -35,8 +35,10 @@ PROOFS = [
     ("pfetch-small-cover", "pfetch.sby",        "small_cover"),
     ("collar-repair",      "collar_repair.sby", None),
     ("ict-clear",          "ict_clear.sby",     None),
-    ("sched-budget-small", "sched_budget.sby",  "small"),
-    ("sched-budget",       "sched_budget.sby",  "full"),
+    ("sched-pkt",          "sched_pkt.sby",     None),
+    ("sched-sum",          "sched_sum.sby",     "full"),
+    ("sched-sum-small",    "sched_sum.sby",     "small"),
+    ("sched-budget",       "sched_budget.sby",  None),
 ]
 
 

@@ -840,6 +840,6 @@ Name                       Value  Meaning
 ================
 
 The reference model and the unit testbench of the scheduler are written from
-this section alone. The formal proof of the budget is written for the two
-invariants of 3.3 and 3.4. Its harness and the state of its runs are given in
-the formal proofs document, section 2.6.
+this section alone. The formal proof of the budget covers the two
+invariants of 3.3 and 3.4, and is described in the formal proofs document,
+section 2.6.

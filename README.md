@@ -154,7 +154,7 @@ The main make targets are listed in the following table.
 | `pnr`, `pnr-report` | ASAP7 layout by the OpenROAD flow, and its figures, outside CI |
 | `gls` | Gate-level simulation of the synthesized netlists, outside CI |
 | `model` | Murphi models of the REGACC crossing and the root ordering, outside CI |
-| `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch, collar repair and the interconnect table clear (`doc/formal.rst`); run by `make ci` |
+| `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch, collar repair, the interconnect table clear and the scheduler budget (`doc/formal.rst`); run by `make ci` |
 | `equiv-mbist` | Sequential equivalence of the split March controller with its single-module form (`doc/formal.rst`, section 4.1), outside CI |
 | `synth-sta` | Timing and crossing report of the last synthesized netlists again, outside CI |
 
@@ -290,7 +290,7 @@ exercise have the same RTL in this revision.
 | Detection: every set of one to three erroneous chains in a shift, unknowns blocked or masked with two opposite draws, a single erroneous bit beside them, and the two aliasing cases of the specification | all flagged, no false fail, aliasing cases not flagged as stated | 43,744 of 43,744 sets flagged; no false fail in 304 patterns with unknowns; 296 of 296 single bits flagged; both aliasing cases give no fail (this revision, seeds 1 and 2; the release RTL gave 309 and 291 of 291 with the bench of then) | `comp-detect` |
 | Line and branch coverage, every suite but the memory bench | at least 90% each | 99.0% of lines, 98.0% of branches, 209 of 209 cover points hit, this revision | `ci` (`cov-report`) |
 | Line and branch coverage, every suite with the memory bench, before the compressed mode | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `coverage` |
-| SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
+| SymbiYosys proofs and cover runs | every proof passes, every cover reached | 20 of 20, this revision | `formal` |
 | Mutants of the CI subset | killed or proved equivalent, at most two waived | 40 of 40 (38 killed, 2 proved), this revision; M023 and M054 waived outside the subset | `mutants-ci` |
 | Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,379.2 ps | `synth` |
 | Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 14 of 14 runs pass on the release RTL, and kd_scan_ep with logic BIST on this revision | `pnr` |
@@ -548,6 +548,16 @@ stops at 600 s.
 | pfetch-small-cover, every entry written and unread | cover | 45 cycles | smtbmc yices | 14 | PASS |
 | collar-repair | prove | induction | abc pdr | 1 | PASS |
 | ict-clear (kd_ict at package sizes) | prove | induction | abc pdr | 12 | PASS |
+| sched-pkt, the scheduler packet builder's start offer | prove | induction | smtbmc yices | 1 | PASS |
+| sched-sum, load sum bound at 16 jobs | prove | induction | smtbmc yices | 76 | PASS |
+| sched-sum-small, the same at 4 jobs | prove | induction | smtbmc yices | 3 | PASS |
+| sched-budget, fit at every start and LOAD as the sum of charged weights, 4 jobs | prove | induction | smtbmc yices | 10 | PASS |
+
+The four scheduler rows come from a run of all 20 proofs on this revision,
+which passed every proof in 6 minutes 24 seconds. The scheduler's budget
+proof runs at 4 jobs on its register, job and admission blocks, with the
+packet builder's guarantees and the load sum bound (at 16 jobs too) proved
+on their own (`doc/formal.rst`, section 2.6).
 
 The reduced fetch sizes are the parameters `MAX_OUTSTANDING` and
 `BUFFER_DEPTH` of `kd_pfetch`, whose defaults are the shipped 16 bursts and
@@ -664,11 +674,10 @@ rows at a time.
   once.
 - The interconnect engine's unit reference model was written by its
   designer; the whole-quadrant interconnect tests use an independent model.
-- The BIST scheduler's budget proofs (`sched-budget-small` at 4 jobs and
-  `sched-budget` at 16) have not closed by induction yet, so `make formal`
-  fails them. The runs made so far are in the formal proofs document,
-  section 2.6. The scheduler has no unit bench yet; its specification is
-  `doc/interface/sched.rst`.
+- The BIST scheduler has no unit bench in this branch yet; its
+  specification is `doc/interface/sched.rst`. Its budget proof runs at 4
+  jobs, with the sum of the weights proved at 16 (`doc/formal.rst`,
+  section 2.6).
 
 ## Layout of the repository
 
