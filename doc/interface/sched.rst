@@ -272,8 +272,9 @@ cycle in which the job's start was taken, and zero when the job has not been
 started since it was last written or armed. JOB_END reads the batch cycle of
 the cycle in which the job ended, and zero when it has not ended (codes 0 to
 4) or was refused. JOB_STATE bits 15:8 read the batch number in which the
-job was last started, and zero when it has not been started. A lost job
-keeps these values from its own batch.
+job was last started, and zero when it has not been started since reset.
+Unlike the start and end cycles, they are not cleared by a table write or a
+RUN. A lost job keeps these values from its own batch.
 
 A write to any of JOB_CTRL, JOB_MASK, JOB_WEIGHT and JOB_TIMEOUT sets the
 state of the entry to IDLE and clears its start and end cycles, whatever
@@ -703,7 +704,8 @@ ends the cycle:
 
 * a running batch ends at once with state ABORTED. Every RUNNING or STOPPING
   job ends ABORTED, even when its engine reports in that cycle, and every
-  PENDING job becomes SKIPPED, all with end cycle equal to that cycle.
+  PENDING job becomes SKIPPED, all with end cycle equal to that cycle. A
+  stop-on-fail job among those that end ABORTED sets STATUS bit 2 (6.2).
   ``o_irq_done`` pulses in the next cycle;
 * every held charge is released and every endpoint stops being pending;
 * the packet builder drops a request not yet taken and every waiting stop.
@@ -838,6 +840,6 @@ Name                       Value  Meaning
 ================
 
 The reference model and the unit testbench of the scheduler are written from
-this section alone. The formal proof of the budget is written for the two
-invariants of 3.3 and 3.4. Its harness and the state of its runs are given in
-the formal proofs document, section 2.6.
+this section alone. The formal proof of the budget covers the two
+invariants of 3.3 and 3.4, and is described in the formal proofs document,
+section 2.6.

@@ -89,6 +89,7 @@ module kd_bist_sched_jobs
   logic [JOBS-1:0]                      stop_pulse_r;
   logic [JOBS-1:0]                      stop_reached_r;
   logic [JOBS-1:0]                      started_r;
+  logic [JOBS-1:0]                      ever_started_r;
   logic [JOBS-1:0][SCH_CYCLE_W-1:0]     start_cycle_r;
   logic [JOBS-1:0][SCH_CYCLE_W-1:0]     end_cycle_r;
   logic [JOBS-1:0][SCH_BATCH_W-1:0]     batch_r;
@@ -197,6 +198,19 @@ module kd_bist_sched_jobs
     fail_trigger = fail_trigger && running && !i_lock;
   end
 
+  // The lock ends every live job ABORTED, which stops the batch on fail too
+  logic lock_fail;
+
+  always_comb begin
+    lock_fail = 1'b0;
+    for (int j = 0; j < JOBS; j++) begin
+      if (live[j] && i_table[j].stop_on_fail) begin
+        lock_fail = 1'b1;
+      end
+    end
+    lock_fail = lock_fail && running && i_lock;
+  end
+
   logic halt_now;
   logic batch_end_now;
   logic any_live;
@@ -205,6 +219,28 @@ module kd_bist_sched_jobs
   assign halt_now      = running && !i_lock && (i_abort || fail_trigger);
   assign batch_end_now = running && !i_lock && !any_live && !i_req_offered && i_builder_idle
                          && !i_startable_any;
+
+  // ===========================================================================
+  // Charges of the next cycle
+  // ===========================================================================
+  // Written from the job states and engine events alone, without the RUN,
+  // table write and ABORT branches of the next-state logic below, to keep the
+  // register decode off the load sum path. The branches leave the charges
+  // as they are: RUN and table writes come only while no job is live or
+  // pending, a write to a held entry is refused, and ABORT keeps a job
+  // charged. a_charged_nxt checks the two forms against each other.
+  logic [JOBS-1:0] charge_kept;
+  logic [JOBS-1:0] held_kept;
+
+  always_comb begin
+    for (int j = 0; j < JOBS; j++) begin
+      charge_kept[j] = !i_lock
+                       && (((state_r[j] == JOB_PENDING) && i_take && (32'(i_take_job) == j))
+                           || ((state_r[j] == JOB_RUNNING) && !ends[j])
+                           || ((state_r[j] == JOB_STOPPING) && (!ends[j] || lost_now[j])));
+      held_kept[j]   = !i_lock && held_r[j] && !end_now[j];
+    end
+  end
 
   // ===========================================================================
   // Job next state
@@ -363,6 +399,9 @@ module kd_bist_sched_jobs
 
       if (running && i_lock) begin
         batch_r_state <= BATCH_ABORTED;
+        if (lock_fail) begin
+          fail_stop_r <= 1'b1;
+        end
       end else if (i_run) begin
         batch_r_state <= BATCH_RUNNING;
         batch_num_r   <= batch_num_r + SCH_BATCH_W'(1);
@@ -402,6 +441,7 @@ module kd_bist_sched_jobs
       stop_pulse_r   <= '0;
       stop_reached_r <= '0;
       started_r      <= '0;
+      ever_started_r <= '0;
     end else begin
       state_r        <= state_nxt;
       held_r         <= held_nxt;
@@ -410,10 +450,13 @@ module kd_bist_sched_jobs
       stop_pulse_r   <= stop_pulse_nxt;
       stop_reached_r <= stop_reached_nxt;
       started_r      <= started_nxt;
+      ever_started_r <= ever_started_r | start_we;
     end
   end
 
-  // Cycles and batch numbers are read only under started_r and the state
+  // Cycles are read only under started_r and the state, and batch numbers
+  // under ever_started_r. A write or RUN clears the cycles but keeps the
+  // batch number of the last start.
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < JOBS; j++) begin
       if (start_we[j]) begin
@@ -473,14 +516,13 @@ module kd_bist_sched_jobs
       o_pending[j]     = (state_r[j] == JOB_PENDING);
       o_active[j]      = o_pending[j] || live[j];
       o_charged[j]     = live[j] || held_r[j];
-      o_charged_nxt[j] = (state_nxt[j] == JOB_RUNNING) || (state_nxt[j] == JOB_STOPPING)
-                         || held_nxt[j];
+      o_charged_nxt[j] = charge_kept[j] || (held_kept[j] && !i_release);
       o_lb_live[j]     = o_charged[j] && is_lbist[j];
       o_stop_wait[j]   = (state_r[j] == JOB_STOPPING) && is_lbist[j] && !stop_sent_r[j];
       o_count_en[j]    = (state_r[j] == JOB_RUNNING)
                          || ((state_r[j] == JOB_STOPPING) && stop_reached_r[j]);
       o_job_start_read[j] = started_r[j] ? start_cycle_r[j] : '0;
-      o_job_batch_read[j] = started_r[j] ? batch_r[j] : '0;
+      o_job_batch_read[j] = ever_started_r[j] ? batch_r[j] : '0;
       o_job_end_read[j]   = ((state_r[j] >= JOB_PASSED) && (state_r[j] != JOB_REFUSED))
                             ? end_cycle_r[j] : '0;
     end
@@ -509,6 +551,15 @@ module kd_bist_sched_jobs
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  logic [JOBS-1:0] charged_by_state;
+
+  always_comb begin
+    for (int j = 0; j < JOBS; j++) begin
+      charged_by_state[j] = (state_nxt[j] == JOB_RUNNING) || (state_nxt[j] == JOB_STOPPING)
+                            || held_nxt[j];
+    end
+  end
+
   // A job ends only on a report after its own start: it was live in an
   // earlier cycle, so the take was in an earlier cycle
   a_end_after_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -527,6 +578,8 @@ module kd_bist_sched_jobs
     a_write_idles : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_job_write[j] |=> (state_r[j] == JOB_IDLE) && !started_r[j]);
   end
+  a_charged_nxt : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_charged_nxt == charged_by_state);
   a_run_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_run |-> !running && !i_lock);
 `endif
