@@ -11,7 +11,8 @@ only faults they could show. A second review of the plan found six further
 cases (R-1 to R-6). A review of the memory BIST and repair RTL found four
 more (R-7 to R-10). A code review of the whole block before release found
 three (R-11 to R-13), a review of the scan compression plan five more
-(DC-1 to DC-5), and a review of the logic BIST plan five (LB-1 to LB-5). Each finding below has its failing case, its severity,
+(DC-1 to DC-5), a review of the logic BIST plan five (LB-1 to LB-5), and a
+review of the BIST scheduling plan five (BS-1 to BS-5). Each finding below has its failing case, its severity,
 the fix now in the specification and the test that covers it.
 
 2. Findings
@@ -218,3 +219,28 @@ The findings are listed in the following table.
      - Diagnosis SHIFTs sent after a stop met the segment still winding down or in a capture sequence, and were consumed with a busy error or not depending on timing.
      - Under the packet-order rule a stop is treated as a CAPTURE is. The parser starts nothing after the stop pair until shifting has ended and a capture sequence in progress has finished with scan enable high.
      - ``make test-ep-lbist`` (lbist_stop), ``make test-scan`` (lbist_stop)
+   * - BS-1
+     - Serious
+     - A logic BIST job passed although its segment never ran: a refused start left the done and pass of the previous segment, and an endpoint busy with a segment begun before RUN answered with that segment's pass.
+     - The scheduler's CONFIG packet holds a CTRL clear pair before the control pair. An endpoint counts as passed only with done, pass where compare was asked, and neither refused nor busy. Refused or busy ends the job with the error result.
+     - ``make test-sched`` (results, random), ``make sched-schedule``
+   * - BS-2
+     - Serious
+     - The scheduler's start, with priority at the root, overtook CONFIG packets still in pattern fetch, so the endpoints ran the previous seed and P.
+     - After RUN the root takes nothing from the scheduler until every packet requested before RUN has been taken. Its priority applies only after that.
+     - ``make -f model/model.mk model`` (root-order-sched and its two seeded faults), ``make test-sched`` (root model with a stream before RUN)
+   * - BS-3
+     - Serious
+     - An aborted interconnect job never reported its end, so its weight stayed charged, ABORT always waited out the second timeout, and a job without timeout kept the batch open.
+     - Every engine reports every end of a run the scheduler started, aborted included. A job ends only on a report after its own start, and a direct abort of a named engine answers error.
+     - ``make ict-ci`` (sched_port, sched_own), ``make test-sched`` (lost, meet, random)
+   * - BS-4
+     - Serious
+     - A lost job's charge blocked a pending job forever, or was dropped at the batch end while its endpoints still shifted, so a new batch exceeded the budget.
+     - A batch ends when nothing runs or stops and no pending job can start, the rest ending as skipped. A lost job's charge and engine stay held across batches until a late report or a RELEASE write. The second timeout counts from the stop's arrival.
+     - ``make test-sched`` (lost, release_held, release_idle, random), ``make sched-schedule``
+   * - BS-5
+     - Serious
+     - A scheduled March start met a controller busy with a read-back, a fuse injection or a direct run, was dropped, and the job passed on the previous run's done or was lost.
+     - Starts use a handshake taken only when the engine is ready. During a batch, direct CTRL start, abort, apply, clear soft repair and RB_SEL of a named engine answer error, and so does the fuse program command while a batch with a March job runs.
+     - ``make test-mbist`` (sched_ready, sched_own, sched_collide), ``make test-fuse`` (prog_block), ``make test-sched`` (fuse)
