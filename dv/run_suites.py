@@ -11,12 +11,16 @@ after it up to "--then". The suites after "--then" start once all before it
 have ended. "--show NAME" prints the whole output of suite NAME, not just
 its count, so reports such as the proofs and the coverage reach the log.
 Names listed in dv/known_issues.txt are reported as known failures and are
-not counted as failures; every one of them is listed in the README."""
+not counted as failures; every one of them is listed in the README.
+Each suite's line gives its wall time and the CPU time (user and system) of
+its whole process tree, build included."""
 import concurrent.futures
 import os
 import re
+import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -35,8 +39,17 @@ def known_issues():
     return names
 
 
+def cores():
+    """Cores this process may run on, which taskset or a container can limit."""
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 2
+
+
 def main(argv):
-    timeout = 3600
+    # Two hours, because on two cores the mutant subset alone takes about one
+    timeout = int(os.environ.get("SUITE_TIMEOUT", "7200"))
     stages, make_args, shown = [[]], [], set()
     args = iter(argv[1:])
     for arg in args:
@@ -63,28 +76,46 @@ def main(argv):
         return [run(suite, args) for suite in group.split("+")]
 
     def run(suite, args):
+        # The log is written by make itself and the child is reaped with
+        # wait4, whose usage counts every process make waited for
+        log = log_dir / f"{suite}.log"
         start = time.time()
-        try:
-            proc = subprocess.run(["make", "--no-print-directory", "-C", str(ROOT), suite] + args,
-                                  stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                  text=True, timeout=timeout)
-            out, code = proc.stdout, proc.returncode
-        except subprocess.TimeoutExpired as exc:
-            out = exc.stdout.decode() if isinstance(exc.stdout, bytes) else (exc.stdout or "")
-            code = None
-        (log_dir / f"{suite}.log").write_text(out)
-        return suite, out, code, time.time() - start
+        with open(log, "wb") as out:
+            proc = subprocess.Popen(["make", "--no-print-directory", "-C", str(ROOT), suite] + args,
+                                    stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            try:
+                os.killpg(proc.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        _, status, usage = os.wait4(proc.pid, 0)
+        timer.cancel()
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        code = None if expired.is_set() else proc.returncode
+        cpu = usage.ru_utime + usage.ru_stime
+        return suite, log.read_text(errors="replace"), code, time.time() - start, cpu
 
     # Suites build their own simulators, so a few run side by side. A
     # whole-quadrant build peaks near 4 GB, so four at once fit in 24 GB.
-    workers = int(os.environ.get("SUITE_JOBS", max(2, min(4, (os.cpu_count() or 2) // 2))))
+    # Three run on two cores, because a suite spends most of its time in one
+    # simulator process and a third keeps both cores busy.
+    workers = int(os.environ.get("SUITE_JOBS", max(3, min(4, cores() // 2))))
 
     def results_of(stage):
         with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
             for group in pool.map(run_group, stage):
                 yield from group
 
-    for suite, out, code, seconds in (r for stage in stages for r in results_of(stage)):
+    run_start = time.time()
+    total_cpu = 0.0
+    for suite, out, code, seconds, cpu in (r for stage in stages for r in results_of(stage)):
+        total_cpu += cpu
         if suite in shown:
             print(f"---- {suite}")
             print(out.rstrip())
@@ -108,13 +139,14 @@ def main(argv):
             failed.append(f"{suite}/no-result")
         print(f"{suite}: {sum(1 for m in results if m.group(1) == 'PASS')} passed, "
               f"{sum(1 for m in results if m.group(1) == 'FAIL')} failed, "
-              f"{seconds:.0f} s", flush=True)
+              f"{seconds:.0f} s wall, {cpu:.0f} s CPU", flush=True)
     for name in failed:
         print(f"FAILED {name}")
     for name in known_failed:
         print(f"KNOWN  {name}")
     if known_failed:
         print(f"{len(known_failed)} known failures, listed in the README")
+    print(f"suites: {time.time() - run_start:.0f} s wall, {total_cpu:.0f} s CPU on {cores()} cores")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
