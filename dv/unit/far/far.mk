@@ -4,8 +4,14 @@
 
 FAR_BUILD   := $(BUILD)/far
 FAR_SEEDS   ?= 1 2
+# Every endpoint bench's initial process is one coroutine of about 12 MB of
+# C++, which gcc compiles in about 50 s at -O0 and six minutes at -O1,
+# while the CI cases run for seconds. Long runs such as lbist-detect or
+# comp-detect can take FAR_OPT=-O1 in a BUILD of their own.
+FAR_OPT     ?= -O0
 FAR_VFLAGS  := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-               $(KD_OPT_CFLAGS) --x-assign unique --x-initial unique $(KD_VFLAGS)
+               -CFLAGS $(if $(filter 1,$(LIGHT)),-O0,$(FAR_OPT)) --x-assign unique --x-initial unique \
+               $(KD_VFLAGS)
 FAR_PKG     := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv
 FAR_COMMON  := rtl/common/kd_sync.sv rtl/common/kd_rst_sync.sv rtl/common/kd_fifo.sv \
                rtl/common/kd_skid.sv rtl/common/kd_link_rx.sv
