@@ -39,12 +39,22 @@ WORK = ROOT / "build" / "mutants"
 CACHE = WORK / "objcache"
 OBJCACHE = ROOT / "dv" / "mutants" / "objcache.py"
 PROOF_ROWS = {}
-TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "900"))
+# A row shares two cores with three other builds in a two-core CI run
+TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "1800"))
 
 # Rows that CI runs beside each unit's first four. The far unit's four rows
 # in the compressed-mode generator and compactor were drawn after its first
 # share and would otherwise never be picked.
 CI_EXTRA_ROWS = ("M065", "M066", "M067", "M068")
+
+# Rows of that subset that run in `make regress` instead of CI. Each builds
+# an endpoint bench of its own or proves its survivor in context, and its
+# unit keeps cheaper rows in CI.
+REGRESS_ROWS = ("M025", "M026", "M030", "M057", "M065", "M066", "M067", "M068", "M076", "M077")
+
+# The CI subset must keep this many rows, half of them in control logic,
+# and a row of every unit
+CI_MIN_ROWS = 30
 
 
 def load_rows():
@@ -71,6 +81,37 @@ def load_proofs():
                 mutant_id, driver, harness = line.split("\t")
                 proofs[mutant_id] = (driver, harness)
     return proofs
+
+
+def cores():
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 2
+
+
+def ci_subset(rows):
+    """Each unit's first two control and first two data rows and the extra
+    rows, as (CI rows, rows left to the regression)."""
+    per_class = int(os.environ.get("MUTANT_CI_PER_CLASS", "2"))
+    seen = {}
+    picked = []
+    for r in rows:
+        key = (r["unit"], r["class"])
+        seen[key] = seen.get(key, 0) + 1
+        if seen[key] <= per_class or r["id"] in CI_EXTRA_ROWS:
+            picked.append(r)
+    return ([r for r in picked if r["id"] not in REGRESS_ROWS],
+            [r for r in picked if r["id"] in REGRESS_ROWS])
+
+
+def check_subset(rows, all_rows):
+    control = sum(1 for r in rows if r["class"] == "control")
+    units = {r["unit"] for r in all_rows} - {r["unit"] for r in rows}
+    ok = len(rows) >= CI_MIN_ROWS and 2 * control >= len(rows) and not units
+    print(f"{'PASS' if ok else 'FAIL'} mutant-subset {len(rows)} rows, {control} in control logic"
+          + (f", no row of {' '.join(sorted(units))}" if units else ""), flush=True)
+    return ok
 
 
 def module_of(path):
@@ -273,18 +314,15 @@ def run_row(row):
 def main(argv):
     rows = load_rows()
     args = argv[1:]
-    if args and args[0] == "--ci":
-        # CI runs each unit's first two control rows and first two data rows,
-        # 36 in all and half in control logic, and the extra rows above
-        per_class = int(os.environ.get("MUTANT_CI_PER_CLASS", "2"))
-        seen = {}
-        picked = []
-        for r in rows:
-            key = (r["unit"], r["class"])
-            seen[key] = seen.get(key, 0) + 1
-            if seen[key] <= per_class or r["id"] in CI_EXTRA_ROWS:
-                picked.append(r)
-        rows = picked
+    if args and args[0] in ("--ci", "--regress"):
+        # CI runs each unit's first two control rows and first two data rows
+        # and the extra rows above, less the regression rows
+        ci_rows, regress_rows = ci_subset(rows)
+        if args[0] == "--ci":
+            check_subset(ci_rows, rows)
+            rows = ci_rows
+        else:
+            rows = regress_rows
         args = args[1:]
     if args:
         rows = [r for r in rows if r["unit"] in args or r["id"] in args]
@@ -292,7 +330,9 @@ def main(argv):
     PROOF_ROWS.update(load_proofs())
     WORK.mkdir(parents=True, exist_ok=True)
     shutil.rmtree(CACHE, ignore_errors=True)
-    jobs = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
+    # Two rows side by side even on two cores, because a row's bench build
+    # is mostly one compiler process
+    jobs = int(os.environ.get("MUTANT_JOBS", max(2, cores() // 2)))
     # First rows of every bench go first, so later rows of a bench find its
     # unchanged objects in the cache
     rank = {}
