@@ -22,7 +22,7 @@ ICT_TOP_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal 
 
 $(ICT_TOP_BIN): $(ICT_TOP_RTL) $(ICT_TOP_DV) dv/tb_ict/kd_ict_top_tests.svh
 	@mkdir -p $(VICTOP_DIR)
-	$(VERILATOR) $(ICT_TOP_FLAGS) --top-module kd_tb_ict_top -Mdir $(VICTOP_DIR)/obj \
+	$(BIG_BUILD_PREFIX) $(VERILATOR) $(ICT_TOP_FLAGS) --top-module kd_tb_ict_top -Mdir $(VICTOP_DIR)/obj \
 	  $(ICT_TOP_RTL) $(ICT_TOP_DV) > $(VICTOP_DIR)/build.log 2>&1 \
 	  || (tail -40 $(VICTOP_DIR)/build.log; exit 1)
 

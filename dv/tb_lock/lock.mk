@@ -27,7 +27,7 @@ LOCK_FLAGS  := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -W
 
 $(LOCK_BIN): $(LOCK_RTL) $(LOCK_DV) dv/tb_lock/kd_lock_tests.svh
 	@mkdir -p $(VLOCK_DIR)
-	$(VERILATOR) $(LOCK_FLAGS) --top-module kd_tb_lock -Mdir $(VLOCK_DIR)/obj \
+	$(BIG_BUILD_PREFIX) $(VERILATOR) $(LOCK_FLAGS) --top-module kd_tb_lock -Mdir $(VLOCK_DIR)/obj \
 	  $(LOCK_RTL) $(LOCK_DV) > $(VLOCK_DIR)/build.log 2>&1 \
 	  || (tail -40 $(VLOCK_DIR)/build.log; exit 1)
 
@@ -52,7 +52,7 @@ RBB_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno
 
 $(RBB_BIN): $(shell cat rtl/kd_top.f) $(RBB_DV) dv/openocd/kd_rbb_server.c
 	@mkdir -p $(VLOCK_DIR)/rbb
-	$(VERILATOR) $(RBB_FLAGS) --top-module kd_tb_rbb -Mdir $(VLOCK_DIR)/rbb \
+	$(BIG_BUILD_PREFIX) $(VERILATOR) $(RBB_FLAGS) --top-module kd_tb_rbb -Mdir $(VLOCK_DIR)/rbb \
 	  $(shell cat rtl/kd_top.f) $(RBB_DV) dv/openocd/kd_rbb_server.c \
 	  > $(VLOCK_DIR)/rbb_build.log 2>&1 || (tail -40 $(VLOCK_DIR)/rbb_build.log; exit 1)
 

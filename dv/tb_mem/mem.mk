@@ -37,7 +37,7 @@ MEM_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno
 
 $(MEM_BIN): $(MEM_RTL) $(MEM_DV) dv/tb_mem/kd_mem_tests.svh
 	@mkdir -p $(MEM_DIR)
-	$(VERILATOR) $(MEM_FLAGS) -Mdir $(MEM_DIR)/obj $(MEM_RTL) $(MEM_DV) \
+	$(BIG_BUILD_PREFIX) $(VERILATOR) $(MEM_FLAGS) -Mdir $(MEM_DIR)/obj $(MEM_RTL) $(MEM_DV) \
 	  > $(MEM_DIR)/build.log 2>&1 || (tail -40 $(MEM_DIR)/build.log; exit 1)
 
 .PHONY: test-mem test-mem-full perf-march

@@ -44,7 +44,7 @@ SCAN_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wn
 $(SCAN_BIN): $(SCAN_RTL) $(SCAN_DV) dv/tb_scan/kd_scan_tests.svh dv/tb_scan/kd_scan_comp_tests.svh \
             dv/tb_scan/kd_scan_lbist_tests.svh
 	@mkdir -p $(SCAN_DIR)
-	$(VERILATOR) $(SCAN_FLAGS) -Mdir $(SCAN_DIR)/obj $(SCAN_RTL) $(SCAN_DV) \
+	$(BIG_BUILD_PREFIX) $(VERILATOR) $(SCAN_FLAGS) -Mdir $(SCAN_DIR)/obj $(SCAN_RTL) $(SCAN_DV) \
 	  > $(SCAN_DIR)/build.log 2>&1 || (tail -40 $(SCAN_DIR)/build.log; exit 1)
 
 # Three patterns encoded by the NumPy encoder for the comp_encode test

@@ -23,7 +23,7 @@ TOPCTL_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -
 
 $(TOPCTL_BIN): $(TOPCTL_RTL) $(TOPCTL_DV) dv/tests/ctl/kd_ctl_tests.svh
 	@mkdir -p $(TOPCTL_DIR)
-	$(VERILATOR) $(TOPCTL_FLAGS) -Mdir $(TOPCTL_DIR)/obj $(TOPCTL_RTL) $(TOPCTL_DV) \
+	$(BIG_BUILD_PREFIX) $(VERILATOR) $(TOPCTL_FLAGS) -Mdir $(TOPCTL_DIR)/obj $(TOPCTL_RTL) $(TOPCTL_DV) \
 	  > $(TOPCTL_DIR)/build.log 2>&1 || (tail -40 $(TOPCTL_DIR)/build.log; exit 1)
 
 .PHONY: test-top-ctl
