@@ -21,12 +21,17 @@ SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
                 -Wno-MULTIDRIVEN -O2 --x-assign unique --x-initial unique
 
 # Suites run by `make test` and `make coverage`, one PASS or FAIL line per case,
-# longest first so that four side by side end close together
-TEST_SUITES ?= test-mem+perf-march test-ict-top test-top-ctl ict-ci test-mbist test-scan+perf-net \
-               test-proc ctl-test test-ra test-lock test-hub test-far+comp-ci+lbist-ci test-fuse openocd \
-               comp-tables+lbist-example
+# longest first so that the suites side by side end close together
+TEST_SUITES ?= test-mem+perf-march test-scan+perf-net test-ict-top test-mbist test-top-ctl \
+               test-far+comp-ci+lbist-ci test-proc ctl-test ict-ci test-lock test-ra test-hub \
+               test-fuse openocd comp-tables+lbist-example
 
-.PHONY: all lint elab test coverage cov-report ci mutants mutants-ci formal synth clean
+# Command put before every whole-quadrant bench build, such as a lock that
+# keeps a shared machine to one of these builds at a time
+BIG_BUILD_PREFIX ?=
+
+.PHONY: all lint elab test coverage cov-report ci regress mutants mutants-ci mutants-regress formal \
+        synth clean
 all: lint elab test
 
 # CI: every check as one suite, ending with the pass/fail summary. The
@@ -40,15 +45,30 @@ CI_COVERAGE ?= 1
 CI_PLAIN_SUITES := test-mem+perf-march
 CI_COV_SUITES   := $(filter-out $(CI_PLAIN_SUITES),$(TEST_SUITES))
 
+# The mutant rows start first, as the longest suite, and the short checks
+# come last to fill the cores while the last benches run.
 ci:
 ifeq ($(CI_COVERAGE),1)
 	@rm -rf $(COV_BUILD)/dat
-	@$(PYTHON) dv/run_suites.py --show formal --show cov-report $(CI_PLAIN_SUITES) mutants-ci \
-	  lint elab formal COVERAGE=1 BUILD=$(COV_BUILD) $(CI_COV_SUITES) \
+	@$(PYTHON) dv/run_suites.py --show formal --show cov-report mutants-ci $(CI_PLAIN_SUITES) \
+	  COVERAGE=1 BUILD=$(COV_BUILD) $(CI_COV_SUITES) COVERAGE=0 BUILD=$(BUILD) lint elab formal \
 	  --then 'COV_SUITES=$(CI_COV_SUITES)' cov-report
 else
-	@$(PYTHON) dv/run_suites.py --show formal $(TEST_SUITES) mutants-ci lint elab formal
+	@$(PYTHON) dv/run_suites.py --show formal mutants-ci $(TEST_SUITES) lint elab formal
 endif
+
+# -----------------------------------------------------------------------------
+# Regression: the full sweeps and the mutant rows that CI leaves out
+# -----------------------------------------------------------------------------
+# Each of these has a seeded subset in CI. The benches are built in a folder
+# of their own, and the endpoint benches at -O1 for the long runs.
+REGRESS_BUILD  ?= build/regress
+REGRESS_SUITES ?= mutants-regress perf-ict ra-check test-mem-full \
+                  scan-lbist+lbist-field+perf-lbist+perf-comp+scan-long \
+                  test-ep-lbist+lbist-sig+lbist-detect+lbist-unknown comp-gen+comp-detect+comp-encode
+
+regress:
+	@$(PYTHON) dv/run_suites.py BUILD=$(REGRESS_BUILD) FAR_OPT=-O1 $(REGRESS_SUITES)
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped top, Verible style lint
@@ -151,10 +171,14 @@ include formal/equiv_mbist.mk
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py
 
-# Two control and two data rows of every unit's share, 36 in all, and the
-# four rows of the compressed-mode generator and compactor
+# Two control and two data rows of every unit's share and the four rows of
+# the compressed-mode generator and compactor, less the ten slow rows that
+# run in `make regress`: 30 rows, 16 in control logic
 mutants-ci:
 	@$(PYTHON) dv/mutants/run_mutants.py --ci
+
+mutants-regress:
+	@$(PYTHON) dv/mutants/run_mutants.py --regress
 
 # -----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs at small sizes

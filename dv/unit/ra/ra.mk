@@ -48,7 +48,10 @@ ra-bitlist: $(RA_BUILD)/bitlist/Vtb_kd_ra_bitlist
 	$(RA_BUILD)/bitlist/Vtb_kd_ra_bitlist +seed=$(RA_SEED)
 
 ra-check: $(RA_TB_BINS)
-	python3 dv/unit/ra/ra_check.py --maps 20000 --seed $(RA_SEED) --build $(RA_BUILD)
+	@python3 dv/unit/ra/ra_check.py --maps 20000 --seed $(RA_SEED) --build $(RA_BUILD) \
+	  > $(RA_BUILD)/check_full.log 2>&1; status=$$?; cat $(RA_BUILD)/check_full.log; \
+	  if [ $$status -eq 0 ] && grep -q '^disagreements 0$$' $(RA_BUILD)/check_full.log; \
+	  then echo "PASS ra-check seed=$(RA_SEED) maps=20000"; else echo "FAIL ra-check seed=$(RA_SEED) maps=20000"; false; fi
 
 ra-check-ci: $(RA_TB_BINS)
 	python3 dv/unit/ra/ra_check.py --maps 1000 --seed $(RA_SEED) --build $(RA_BUILD) \
