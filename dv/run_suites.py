@@ -26,6 +26,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 RESULT = re.compile(r"^\s*(PASS|FAIL)\b[:\s]+(\S+)")
+RESULT_LINE = re.compile(r"^\s*(PASS|FAIL)\b", re.M)
 
 
 def known_issues():
@@ -71,9 +72,18 @@ def main(argv):
     log_dir = ROOT / "build" / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
     def run_group(entry):
-        # Suites joined by "+" share a simulator, so they run one after another
+        # Suites joined by "+" share a simulator, so they run one after another.
+        # Once one stops with no result, which is a failed build, the rest of
+        # its group fail without starting, so the build is not tried again.
         group, args = entry
-        return [run(suite, args) for suite in group.split("+")]
+        results = []
+        for suite in group.split("+"):
+            if results and results[-1][2] not in (0, None) and not RESULT_LINE.search(results[-1][1]):
+                results.append((suite, f"FAIL {suite} not run, {results[-1][0]} built nothing\n", 1, 0.0,
+                                0.0))
+                continue
+            results.append(run(suite, args))
+        return results
 
     def run(suite, args):
         # The log is written by make itself and the child is reaped with
