@@ -112,15 +112,17 @@ def main(argv):
         return suite, log.read_text(errors="replace"), code, time.time() - start, cpu
 
     # Suites build their own simulators, so a few run side by side. A
-    # whole-quadrant build peaks near 4 GB, so four at once fit in 24 GB.
+    # whole-quadrant build peaks near 4 GB, and the scan bench's at 8.5 GB.
     # Three run on two cores, because a suite spends most of its time in one
     # simulator process and a third keeps both cores busy.
     workers = int(os.environ.get("SUITE_JOBS", max(3, min(4, cores() // 2))))
 
+    # Groups start in the order given and are reported as they end
     def results_of(stage):
         with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-            for group in pool.map(run_group, stage):
-                yield from group
+            futures = [pool.submit(run_group, entry) for entry in stage]
+            for future in concurrent.futures.as_completed(futures):
+                yield from future.result()
 
     run_start = time.time()
     total_cpu = 0.0
