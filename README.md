@@ -89,7 +89,7 @@ BIST. The figures of this revision are given in the following table.
 
 | Figure | Result | Make target |
 |---|---|---|
-| Test command on a clean clone | 568 passed, 0 failed, 60 minutes on 8 cores, 264 CPU-minutes | `ci` (`.ci/run`) |
+| Test command on a clean clone | 568 passed, 0 failed, 60 minutes on 8 cores, 264 CPU-minutes, before the CI run was fitted to two cores; the two-core run gave no valid time (Suite times) | `ci` (`.ci/run`) |
 | Layout of kd_scan_ep with logic BIST at 2,604 ps, WC and BC | every net routed, no DRC, slacks +711.9 and +61.6 ps (WC), +1,383.7 and +28.1 ps (BC) | `pnr` |
 | Logic BIST segment time, 32 endpoints, P = 100, L = 1,000 | 101,608 cycles (limit 101,964), 32 answers 385 cycles after the last end (limit 512) | `perf-lbist` |
 | Logic BIST detection, 1,000 single capture faults | every fault that changes the compacted unload changes the signature, seeds 1 to 4 | `lbist-detect` |
@@ -106,15 +106,26 @@ make ci
 
 It runs lint (Verilator `-Wall`, slang, Verible), elaboration (Yosys
 `read_slang`, no latch, loop, undriven or multiply driven net), the
-SymbiYosys proofs, every test suite, the coverage report and 40 of the
+SymbiYosys proofs, every test suite, the coverage report and 30 of the
 mutants, and ends with the line `N passed, N failed`. Every suite but the
 quadrant memory bench (`test-mem`, `perf-march`) is built with coverage, and
-those runs count as the test run. The memory bench runs without coverage in
-CI, because the March unit bench covers the same RTL. The whole `make
+those runs count as the test run. The memory bench is built once, without
+coverage, because the March unit bench covers the same RTL. The whole `make
 coverage`, which builds it with coverage, found no point that only the
 memory bench hits (Measured coverage). The proof results and
 the whole coverage report are printed in the log, and each suite's output is
-kept in `build/logs/`. The suites start longest first, four side by side.
+kept in `build/logs/`.
+
+The mutant subset starts first, then the other suites longest first and the
+short checks last. The runner takes the number of cores from the ones it
+may run on (so `taskset` limits it) and runs four suites side by side on
+eight cores and three on two, and two mutant rows at a time on up to four
+cores. The builds take their `-j` from `nproc`, which also follows
+`taskset`. `SUITE_JOBS`, `MUTANT_JOBS` and `JOBS` override the three. Each
+suite's line in the log gives its wall time and the CPU time (user and
+system) of all its processes, build included, and the last lines give the
+totals. `BIG_BUILD_PREFIX` is put before every whole-quadrant bench build,
+so a shared machine can hold them to one at a time with a lock.
 `make ci CI_COVERAGE=0` runs every suite without coverage and skips the
 report. A mutant is killed by a
 failing test or the cycle watchdog. The make variables of each CI row select
@@ -146,7 +157,9 @@ The main make targets are listed in the following table.
 | `lbist-example` | The worked example of the endpoint specification, section 4.6, computed from the document, also run by `make test` |
 | `scan-lbist`, `perf-lbist`, `lbist-field` | Logic BIST quadrant tests, the segment and answer time target, and the field-use program on three seeds; short forms run in `test-scan` |
 | `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, seven to thirteen per unit |
-| `mutants-ci` | Two control and two data rows of every unit and the four compressed-mode rows, 40 in all; run by `make ci` |
+| `mutants-ci` | Two control and two data rows of every unit and the four compressed-mode rows, less the ten rows of `mutants-regress`: 30 rows, 16 in control logic, every unit; run by `make ci` |
+| `mutants-regress` | M025, M026, M030, M065 to M068, M076 and M077, which each build an endpoint bench of their own, and M057, proved in context; run by `make regress` |
+| `regress` | The full runs whose seeded subsets are in CI: `mutants-regress`, `perf-ict`, `ra-check`, `test-mem-full`, `scan-lbist`, `lbist-field`, `perf-lbist`, `perf-comp`, `scan-long`, `test-ep-lbist` on seeds 1 and 2, `lbist-sig`, `lbist-detect`, `lbist-unknown`, `comp-gen`, `comp-detect` and `comp-encode`, without coverage, in `build/regress`, the endpoint benches at `-O1` |
 | `coverage` | All suites of `test` built with coverage, then the coverage report; `make ci` runs it without the memory bench |
 | `perf-net`, `perf-march` | Network utilization and March C- timing, also run by `make test` |
 | `perf-ict`, `ra-check`, `scan-long` | Long statistical and performance runs, outside CI (seeded subsets of the first two, 200 cases and 1,000 maps, run in `ict-ci` and `test-ra`) |
@@ -291,7 +304,7 @@ exercise have the same RTL in this revision.
 | Line and branch coverage, every suite but the memory bench | at least 90% each | 99.0% of lines, 98.0% of branches, 209 of 209 cover points hit, this revision | `ci` (`cov-report`) |
 | Line and branch coverage, every suite with the memory bench, before the compressed mode | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `coverage` |
 | SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
-| Mutants of the CI subset | killed or proved equivalent, at most two waived | 40 of 40 (38 killed, 2 proved), this revision; M023 and M054 waived outside the subset | `mutants-ci` |
+| Mutants of the CI subset | killed or proved equivalent, at most two waived | 30 of 30 (29 killed, M050 proved) in the two-core run, and the 10 rows moved to `make regress` 10 of 10 (9 killed, M057 proved); M023 and M054 waived outside the subset | `mutants-ci`, `mutants-regress` |
 | Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,379.2 ps | `synth` |
 | Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 14 of 14 runs pass on the release RTL, and kd_scan_ep with logic BIST on this revision | `pnr` |
 
@@ -563,45 +576,96 @@ in 45 s (`doc/formal.rst`, section 4.1).
 
 ### Suite times
 
-The clean-clone `.ci/run` of this revision, with an empty HOME, ended with
-568 passed, 0 failed. It took 60 minutes of wall time on the 8-core
-machine and 263.9 minutes of CPU time (15,267 s user and 570 s system,
-measured by `/usr/bin/time` over the whole run). During its first 45
-minutes a gate-level build and simulation, a coverage build and endpoint
-and quadrant bench runs, all outside the CI run, shared the machine. Its peak memory was
-9.4 GB.
+The CI run of this revision was measured on two cores of the shared 8-core
+machine: a fresh clone, HOME set to an empty folder, and `taskset -c 0,1
+bash .ci/run` under `/usr/bin/time -v`. On that machine every
+whole-quadrant bench build must hold a machine-wide lock, which the run
+took through `BIG_BUILD_PREFIX`, and other developers' builds ran on cores
+2 to 7. The run gave no valid time, for two reasons. Its quadrant bench
+builds waited for the lock for 1,399 s (scan bench), 2,011 s (memory bench),
+2,049 s (`test-ict-top`) and 3,845 s (the second scan build), while other
+developers' scan builds held it, so from the 37th minute all three suite
+slots were often waiting. The kernel also killed the compiler of the scan
+bench at 8.5 GB (Known issues) while a layout held 12 GB of the machine's
+24 GB, so `test-scan` failed and `perf-net` had to build the bench again.
 
-The clean-clone run of the release RTL ended with 518 passed, 4 failed, in
-69 minutes and 207.3 CPU-minutes beside a layout. The four failures were
-the endpoint bench rows of `mutants-ci`, which had taken `-O1` from the far
-benches' CFLAGS and reached the 900 s limit of a mutant run while
-compiling; with the light build fixed, those rows were killed in 38 to
-157 s. The run before that, of the same RTL, ended with 522 passed, 0
-failed in 55 minutes and 206.4 CPU-minutes. Logic BIST added about 57
-CPU-minutes: its endpoint bench built with coverage (`lbist-ci`, 530 s),
-the four logic BIST rows of `mutants-ci` (216 to 240 s each, mostly the
-unoptimized bench build), eight quadrant tests in `test-scan` and the
-longer answer in every endpoint bench.
+The suites that this run finished, and the rest of the coverage suites of
+`make ci` run again on cores 0 and 1 of the same revision with three side
+by side, gave the times below. Each is the suite's own wall time and the
+CPU time (user and system) of all its processes, build included, as the
+runner prints them. Wall times include waits for the lock and for the
+other suites on the two cores.
 
-The time of each suite of this run, build included, is given in the
-following table. Four suites run side by side, and the mutants run four
-rows at a time.
+| Suite | Run | Cases passed | Wall (s) | CPU (s) |
+|---|---|---|---|---|
+| `test-mem` (no coverage) | CI run | 13 of 13 | 2,947 | 1,361 |
+| `mutants-ci` (no coverage) | CI run | 30 rows and the subset check | 620 | 1,083 |
+| `test-mbist` | cores 0 and 1 | 27 of 27 | 1,520 | 891 |
+| `test-far` | cores 0 and 1 | 30 of 30 | 528 | 352 |
+| `ctl-test` | cores 0 and 1 | 2 of 2 | 376 | 250 |
+| `lbist-ci` | cores 0 and 1 | 11 of 11 | 457 | 233 |
+| `test-ra` | cores 0 and 1 | 3 of 3 | 427 | 213 |
+| `test-proc` | cores 0 and 1 | 23 of 23 | 296 | 186 |
+| `ict-ci` | cores 0 and 1 | 11 of 11 | 315 | 148 |
+| `test-hub` | cores 0 and 1 | 24 of 24 | 232 | 115 |
+| `perf-march` (no coverage) | CI run | 1 of 1 | 88 | 88 |
+| `test-fuse` | cores 0 and 1 | 14 of 14 | 163 | 81 |
+| `comp-ci` | cores 0 and 1 | 4 of 4 | 80 | 51 |
+| `comp-tables` | cores 0 and 1 | 6 of 6 | 102 | 51 |
+| `elab` | cores 0 and 1 | 6 of 6 | 25 | 12 |
+| `lint` | cores 0 and 1 | 9 of 9 | 13 | 6 |
+| `lbist-example` | cores 0 and 1 | 2 of 2 | 0 | 0 |
 
-| Suite | Time (s) | Suite | Time (s) |
+These suites used 5,121 CPU-seconds. `test-scan`, `perf-net`,
+`test-ict-top`, `test-top-ctl`, `test-lock`, `openocd`, `formal` and
+`cov-report` have no two-core figure for this revision. `formal` used 196
+CPU-seconds when measured alone, so the measured part comes to 89
+CPU-minutes and the run cannot end in less than 45 minutes on two cores.
+In the eight-core run of the previous revision the six quadrant suites
+took 3,805 s of wall time. Taken as their CPU time, they bring the whole
+run to about 9,100 CPU-seconds, or about 76 minutes on two cores that are
+never idle. That is an estimate, not a measurement. A complete two-core
+figure still has to be measured on a machine with at least 10 GB free and
+no lock.
+
+The changes to the CI run were chosen from the measurements below, made on
+the loaded machine with one build or run at a time. The endpoint benches
+spend most of their build compiling the 12 MB testbench process, and
+their CI cases run for seconds, so they now build at `-O0` (`FAR_OPT`).
+The March unit bench keeps `-Os`, because its cases run eight times slower
+at `-O0`.
+
+| Build or run | CPU before (s) | CPU after (s) |
+|---|---|---|
+| Endpoint bench build with coverage (`tb_kd_scan_ep`) | 349 at `-O1` | 56 at `-O0` |
+| Compressed endpoint bench build and its 18 cases | not measured at `-O1` | 70 and 20 |
+| `comp-ci` cases | 16 | 41 |
+| Logic BIST bench and reference build, `lbist-ci` cases | not measured at `-O1` | 111 and 30 |
+| March unit bench build with coverage, 24 cases | 166 and 27 at `-Os` | unchanged (66 and 214 at `-O0`) |
+| Memory bench build without coverage, 13 cases, `perf-march` | 976, 229 and 60 | unchanged |
+| `formal` | 196 | unchanged |
+| Mutant subset | 40 rows, 1,067 s of wall four at a time on eight cores | 30 rows, 1,083 s of CPU, 620 s of wall two at a time on two cores |
+
+`make regress` was run on cores 2 to 7 with `JOBS=3`, one suite at a time,
+in two parts while the CI run waited. It ran every suite but
+`test-mem-full` and the scan bench group (`scan-lbist`, `lbist-field`,
+`perf-lbist`, `perf-comp`, `scan-long`), which need the lock and the
+scan bench build. Every case passed, in 35 minutes of wall time and 40
+CPU-minutes, as given in the following table.
+
+| Suite | Cases passed | Wall (s) | CPU (s) |
 |---|---|---|---|
-| `test-mem` (no coverage) | 2,025 | `test-proc` | 266 |
-| `test-scan` | 1,389 | `ctl-test` | 219 |
-| `test-ict-top` | 1,355 | `ict-ci` | 204 |
-| `mutants-ci` (no coverage) | 1,067 | `test-lock` | 164 |
-| `test-far` | 915 | `test-ra` | 152 |
-| `test-mbist` | 881 | `perf-march` (no coverage) | 114 |
-| `test-top-ctl` | 809 | `test-hub` | 91 |
-| `formal` | 615 | `test-fuse` | 58 |
-| `lbist-ci` | 530 | `comp-tables` | 56 |
-| `openocd` | 52 | `perf-net` | 36 |
-| `elab` | 29 | `comp-ci` | 27 |
-| `lint` | 9 | `cov-report` | 4 |
-| `lbist-example` | 0 |  |  |
+| `mutants-regress` | 10 of 10 (9 killed, M057 proved) | 848 | 816 |
+| `test-ep-lbist` (with the `-O1` build) | 20 of 20 | 523 | 748 |
+| `comp-gen` (with the `-O1` build) | 2 of 2 | 337 | 440 |
+| `perf-ict` | 1 of 1 | 264 | 262 |
+| `ra-check` | 1 of 1 | 76 | 67 |
+| `comp-encode` | 3 of 3 | 53 | 53 |
+| `lbist-sig`, `lbist-detect`, `lbist-unknown`, `comp-detect` | 8 of 8 | 15 | 15 |
+
+The clean-clone run of the previous revision, on eight cores, ended with
+568 passed, 0 failed in 60 minutes of wall time and 263.9 CPU-minutes, with
+40 mutant rows four at a time and every endpoint bench at `-O1`.
 
 ## Known issues
 
@@ -615,21 +679,40 @@ rows at a time.
   specification does not fix the delay from the input port to the parser,
   so the endpoint bench places each segment's cycle 0 by its first shift.
 - The simulation budget, a CI run in under 120 minutes on two cores, is
-  missed. The last clean-clone CI run used 264 CPU-minutes (Suite times),
-  so on two cores it would take at least 132 minutes. It was not run on two
-  cores. The quadrant memory bench, the mutant subset, the quadrant scan
-  bench and the endpoint benches are the largest parts.
+  not shown. The two-core run of this revision on the shared machine
+  waited up to 64 minutes for the build lock, and the kernel killed its
+  scan bench compiler for lack of memory (Suite times). The suites
+  measured on two cores used 89 CPU-minutes without the six quadrant
+  suites, and the whole run is estimated at 152 CPU-minutes, about 76
+  minutes on two cores.
+- The quadrant scan bench's testbench process compiles to one C++
+  coroutine of 68 MB, because Verilator inlines every test task into the
+  initial process. One compiler process builds it in about eight minutes
+  and needs 8.5 GB of memory even at `-O0`, so a CI machine must have about
+  10 GB free for that build. `-fno-inline-funcs` would split it but is
+  refused for tasks that read module variables.
 - The fetch proof reaches a pattern buffer full of unread beats only at the
   reduced size of 32 entries. At 256 entries that state needs about 280
   cycles from reset, beyond the cover search.
-- The quadrant memory bench simulates about 700 cycles a second. Verilator
-  gives each of its 128 collars its own copy of the clocked collar code,
-  because it names the sampled values of the collar's concurrent assertions
-  after the instance, so the model is about 400 MB of C++ and its per-cycle
-  code is built at `-O1` (about 20 minutes). The quadrant full-depth case
-  `mem_full_depth` (164,945 cycles, 315 s) runs only in `make
-  test-mem-full`. The same 16,384×144 geometry runs at full depth in `make
-  test` on the March unit bench (`full_depth`).
+- The quadrant memory bench simulates about 700 cycles a second, and its
+  build (976 CPU-seconds, per-cycle code at `-O1`) is three quarters of its
+  suite. Its 128 collars share 12 model classes, one per geometry, but
+  Verilator 5.052 still writes the clocked code of each collar instance as
+  functions of its own, about 3 MB of C++ each and 392 of the model's 408
+  MB. The copies differ only in names: the temporaries of every inlined
+  function call are numbered per call site, the sampled values of the
+  concurrent assertions and the DFG temporaries are named after the
+  instance, and each assertion message holds the instance path, so the
+  functions are never merged. On eight collars of one geometry,
+  `--no-assert` leaves the C++ at 29 MB against 30 MB, and
+  `-fno-inline-funcs` brings it to 13 MB but cannot build the testbench,
+  whose tasks read module variables. Verilator 5.052 refuses `no_inline`
+  for single functions in a configuration file, and a hierarchical build
+  with the collar as a `hier_block` still inlined the collar into its
+  parent. The quadrant full-depth case `mem_full_depth` (164,945 cycles,
+  315 s) runs only in `make test-mem-full`, which `make regress` runs. The
+  same 16,384×144 geometry runs at full depth in `make test` on the March
+  unit bench (`full_depth`).
 - kd_net_hub is not in `gls-units`, because its unit bench reads state
   inside the fetch and the root (`u_dut.u_pfetch`, `u_dut.u_root`) that the
   flat netlist does not keep.
