@@ -120,8 +120,10 @@ The mutant subset starts first, then the other suites longest first and the
 short checks last. The runner takes the number of cores from the ones it
 may run on (so `taskset` limits it) and runs four suites side by side on
 eight cores and three on two, and two mutant rows at a time on up to four
-cores. The builds take their `-j` from `nproc`, which also follows
-`taskset`. `SUITE_JOBS`, `MUTANT_JOBS` and `JOBS` override the three. Each
+cores. Most bench builds run two compiler jobs, and the endpoint and fuse
+benches take theirs from `JOBS`, which defaults to `nproc` and so also
+follows `taskset`. `SUITE_JOBS`, `MUTANT_JOBS` and `JOBS` override the
+three. Each
 suite's line in the log gives its wall time and the CPU time (user and
 system) of all its processes, build included, and the last lines give the
 totals. `BIG_BUILD_PREFIX` is put before every whole-quadrant bench build,
