@@ -583,52 +583,55 @@ machine: a fresh clone, HOME set to an empty folder, and `taskset -c 0,1
 bash .ci/run` under `/usr/bin/time -v`. On that machine every
 whole-quadrant bench build must hold a machine-wide lock, which the run
 took through `BIG_BUILD_PREFIX`, and other developers' builds ran on cores
-2 to 7. The run gave no valid time, for two reasons. Its quadrant bench
+2 to 7 (a few of their proof processes also on cores 0 and 1). The run gave no valid time, for two reasons. Its quadrant bench
 builds waited for the lock for 1,399 s (scan bench), 2,011 s (memory bench),
 2,049 s (`test-ict-top`) and 3,845 s (the second scan build), while other
-developers' scan builds held it, so from the 37th minute all three suite
-slots were often waiting. The kernel also killed the compiler of the scan
+developers' scan builds held it, so all three suite slots waited with no
+work from the 11th to the 23rd minute and again from the 78th. The kernel also killed the compiler of the scan
 bench at 8.5 GB (Known issues) while a layout held 12 GB of the machine's
 24 GB, so `test-scan` failed and `perf-net` had to build the bench again.
 
-The suites that this run finished, and the rest of the coverage suites of
-`make ci` run again on cores 0 and 1 of the same revision with three side
-by side, gave the times below. Each is the suite's own wall time and the
-CPU time (user and system) of all its processes, build included, as the
-runner prints them. Wall times include waits for the lock and for the
+The run was stopped after 114 minutes, with `test-top-ctl`, `test-lock`,
+`openocd` and the short checks still waiting for the lock or a suite slot.
+By then it had used 91.7 CPU-minutes (5,257 s user and 243 s system) and
+8.5 GB at most. The suites it finished, and the coverage suites that it had
+not reached, run again on cores 0 and 1 of the same revision with three
+side by side, gave the times below. Each is the suite's own wall time and
+the CPU time (user and system) of all its processes, build included, as
+the runner prints them. Wall times include waits for the lock and for the
 other suites on the two cores.
 
 | Suite | Run | Cases passed | Wall (s) | CPU (s) |
 |---|---|---|---|---|
 | `test-mem` (no coverage) | CI run | 13 of 13 | 2,947 | 1,361 |
 | `mutants-ci` (no coverage) | CI run | 30 rows and the subset check | 620 | 1,083 |
-| `test-mbist` | cores 0 and 1 | 27 of 27 | 1,520 | 891 |
-| `test-far` | cores 0 and 1 | 30 of 30 | 528 | 352 |
-| `ctl-test` | cores 0 and 1 | 2 of 2 | 376 | 250 |
-| `lbist-ci` | cores 0 and 1 | 11 of 11 | 457 | 233 |
+| `test-mbist` | CI run | 27 of 27 | 626 | 731 |
+| `test-ict-top` | CI run | 9 of 9 | 2,684 | 634 |
+| `test-far` | CI run | 30 of 30 | 242 | 322 |
 | `test-ra` | cores 0 and 1 | 3 of 3 | 427 | 213 |
-| `test-proc` | cores 0 and 1 | 23 of 23 | 296 | 186 |
-| `ict-ci` | cores 0 and 1 | 11 of 11 | 315 | 148 |
+| `lbist-ci` | CI run | 11 of 11 | 127 | 184 |
+| `ctl-test` | CI run | 2 of 2 | 112 | 156 |
+| `test-proc` | CI run | 23 of 23 | 131 | 138 |
 | `test-hub` | cores 0 and 1 | 24 of 24 | 232 | 115 |
+| `ict-ci` | CI run | 11 of 11 | 160 | 100 |
 | `perf-march` (no coverage) | CI run | 1 of 1 | 88 | 88 |
 | `test-fuse` | cores 0 and 1 | 14 of 14 | 163 | 81 |
-| `comp-ci` | cores 0 and 1 | 4 of 4 | 80 | 51 |
+| `comp-ci` | CI run | 4 of 4 | 52 | 52 |
 | `comp-tables` | cores 0 and 1 | 6 of 6 | 102 | 51 |
 | `elab` | cores 0 and 1 | 6 of 6 | 25 | 12 |
 | `lint` | cores 0 and 1 | 9 of 9 | 13 | 6 |
 | `lbist-example` | cores 0 and 1 | 2 of 2 | 0 | 0 |
 
-These suites used 5,121 CPU-seconds. `test-scan`, `perf-net`,
-`test-ict-top`, `test-top-ctl`, `test-lock`, `openocd`, `formal` and
-`cov-report` have no two-core figure for this revision. `formal` used 196
-CPU-seconds when measured alone, so the measured part comes to 89
-CPU-minutes and the run cannot end in less than 45 minutes on two cores.
-In the eight-core run of the previous revision the six quadrant suites
-took 3,805 s of wall time. Taken as their CPU time, they bring the whole
-run to about 9,100 CPU-seconds, or about 76 minutes on two cores that are
-never idle. That is an estimate, not a measurement. A complete two-core
-figure still has to be measured on a machine with at least 10 GB free and
-no lock.
+These suites used 5,327 CPU-seconds, and `formal` used 196 when measured
+alone, so the measured part comes to 92 CPU-minutes and the run cannot end
+in less than 46 minutes on two cores. `test-scan`, `perf-net`,
+`test-top-ctl`, `test-lock`, `openocd` and `cov-report` have no two-core
+figure for this revision (the killed scan build had used 652 CPU-seconds).
+In the eight-core run of the previous revision they took 2,454 s of wall
+time. Taken as their CPU time, they bring the whole run to about 8,000
+CPU-seconds, or about 67 minutes on two cores that are never idle. That is
+an estimate, not a measurement. A complete two-core figure still has to be
+measured on a machine with at least 10 GB free and no lock.
 
 The changes to the CI run were chosen from the measurements below, made on
 the loaded machine with one build or run at a time. The endpoint benches
@@ -683,9 +686,9 @@ The clean-clone run of the previous revision, on eight cores, ended with
 - The simulation budget, a CI run in under 120 minutes on two cores, is
   not shown. The two-core run of this revision on the shared machine
   waited up to 64 minutes for the build lock, and the kernel killed its
-  scan bench compiler for lack of memory (Suite times). The suites
-  measured on two cores used 89 CPU-minutes without the six quadrant
-  suites, and the whole run is estimated at 152 CPU-minutes, about 76
+  scan bench compiler for lack of memory, and it was stopped after 114
+  minutes (Suite times). The suites measured on two cores used 92
+  CPU-minutes, and the whole run is estimated at 133 CPU-minutes, about 67
   minutes on two cores.
 - The quadrant scan bench's testbench process compiles to one C++
   coroutine of 68 MB, because Verilator inlines every test task into the
