@@ -594,9 +594,9 @@ bench at 8.5 GB (Known issues) while a layout held 12 GB of the machine's
 The run was stopped after 114 minutes, with `test-top-ctl`, `test-lock`,
 `openocd` and the short checks still waiting for the lock or a suite slot.
 By then it had used 91.7 CPU-minutes (5,257 s user and 243 s system) and
-8.5 GB at most. The suites it finished, and the coverage suites that it had
-not reached, run again on cores 0 and 1 of the same revision with three
-side by side, gave the times below. Each is the suite's own wall time and
+8.5 GB at most. The suites it finished, and the unit suites and checks
+that it had not reached, run again on cores 0 and 1 of the same revision
+with three side by side, gave the times below. Each is the suite's own wall time and
 the CPU time (user and system) of all its processes, build included, as
 the runner prints them. Wall times include waits for the lock and for the
 other suites on the two cores.
@@ -617,14 +617,14 @@ other suites on the two cores.
 | `perf-march` (no coverage) | CI run | 1 of 1 | 88 | 88 |
 | `test-fuse` | cores 0 and 1 | 14 of 14 | 163 | 81 |
 | `comp-ci` | CI run | 4 of 4 | 52 | 52 |
+| `formal` | cores 0 and 1 | 16 of 16 | 261 | 253 |
 | `comp-tables` | cores 0 and 1 | 6 of 6 | 102 | 51 |
 | `elab` | cores 0 and 1 | 6 of 6 | 25 | 12 |
 | `lint` | cores 0 and 1 | 9 of 9 | 13 | 6 |
 | `lbist-example` | cores 0 and 1 | 2 of 2 | 0 | 0 |
 
-These suites used 5,327 CPU-seconds, and `formal` used 196 when measured
-alone, so the measured part comes to 92 CPU-minutes and the run cannot end
-in less than 46 minutes on two cores. `test-scan`, `perf-net`,
+These suites used 5,580 CPU-seconds (93 CPU-minutes), so the run cannot
+end in less than 47 minutes on two cores. `test-scan`, `perf-net`,
 `test-top-ctl`, `test-lock`, `openocd` and `cov-report` have no two-core
 figure for this revision (the killed scan build had used 652 CPU-seconds).
 In the eight-core run of the previous revision they took 2,454 s of wall
@@ -687,8 +687,8 @@ The clean-clone run of the previous revision, on eight cores, ended with
   not shown. The two-core run of this revision on the shared machine
   waited up to 64 minutes for the build lock, and the kernel killed its
   scan bench compiler for lack of memory, and it was stopped after 114
-  minutes (Suite times). The suites measured on two cores used 92
-  CPU-minutes, and the whole run is estimated at 133 CPU-minutes, about 67
+  minutes (Suite times). The suites measured on two cores used 93
+  CPU-minutes, and the whole run is estimated at 134 CPU-minutes, about 67
   minutes on two cores.
 - The quadrant scan bench's testbench process compiles to one C++
   coroutine of 68 MB, because Verilator inlines every test task into the
