@@ -583,13 +583,15 @@ machine: a fresh clone, HOME set to an empty folder, and `taskset -c 0,1
 bash .ci/run` under `/usr/bin/time -v`. On that machine every
 whole-quadrant bench build must hold a machine-wide lock, which the run
 took through `BIG_BUILD_PREFIX`, and other developers' builds ran on cores
-2 to 7 (a few of their proof processes also on cores 0 and 1). The run gave no valid time, for two reasons. Its quadrant bench
-builds waited for the lock for 1,399 s (scan bench), 2,011 s (memory bench),
-2,049 s (`test-ict-top`) and 3,845 s (the second scan build), while other
+2 to 7 (a few of their proof processes also on cores 0 and 1). The run
+gave no valid time, for two reasons. Its quadrant bench builds waited for
+the lock for 1,399 s (scan bench), 2,011 s (memory bench), 2,049 s
+(`test-ict-top`) and 3,845 s (the second scan build), while other
 developers' scan builds held it, so all three suite slots waited with no
-work from the 11th to the 23rd minute and again from the 78th. The kernel also killed the compiler of the scan
-bench at 8.5 GB (Known issues) while a layout held 12 GB of the machine's
-24 GB, so `test-scan` failed and `perf-net` had to build the bench again.
+work from the 11th to the 23rd minute and again from the 78th. The kernel
+also killed the compiler of the scan bench at 8.5 GB (Known issues) while
+a layout held 12 GB of the machine's 24 GB, so `test-scan` failed and
+`perf-net` had to build the bench again.
 
 The run was stopped after 114 minutes, with `test-top-ctl`, `test-lock`,
 `openocd` and the short checks still waiting for the lock or a suite slot.
