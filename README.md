@@ -587,7 +587,7 @@ took through `BIG_BUILD_PREFIX`, and other developers' builds ran on cores
 gave no valid time, for two reasons. Its quadrant bench builds waited for
 the lock for 1,399 s (scan bench), 2,011 s (memory bench), 2,049 s
 (`test-ict-top`) and 3,845 s (the second scan build), while other
-developers' scan builds held it, so all three suite slots waited with no
+developers' builds held it, so all three suite slots waited with no
 work from the 11th to the 23rd minute and again from the 78th. The kernel
 also killed the compiler of the scan bench at 8.5 GB (Known issues) while
 a layout held 12 GB of the machine's 24 GB, so `test-scan` failed and
