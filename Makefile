@@ -24,7 +24,7 @@ SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
 # longest first so that the suites side by side end close together
 TEST_SUITES ?= test-mem+perf-march test-scan+perf-net test-ict-top test-mbist test-top-ctl \
                test-far+comp-ci+lbist-ci test-proc ctl-test ict-ci test-lock test-ra test-hub \
-               test-fuse openocd comp-tables+lbist-example
+               test-fuse test-sched openocd comp-tables+lbist-example
 
 # Command put before every whole-quadrant bench build, such as a lock that
 # keeps a shared machine to one of these builds at a time
@@ -63,7 +63,7 @@ endif
 # Each of these has a seeded subset in CI. The benches are built in a folder
 # of their own, and the endpoint benches at -O1 for the long runs.
 REGRESS_BUILD  ?= build/regress
-REGRESS_SUITES ?= mutants-regress perf-ict ra-check test-mem-full \
+REGRESS_SUITES ?= mutants-regress perf-ict ra-check test-mem-full sched-schedule \
                   scan-lbist+lbist-field+perf-lbist+perf-comp+scan-long \
                   test-ep-lbist+lbist-sig+lbist-detect+lbist-unknown comp-gen+comp-detect+comp-encode
 
