@@ -35,6 +35,7 @@ SUITE_DATA = {
     "comp-ci":      ["comp-"],
     "lbist-ci":     ["far-lbist-ref", "far-ep-lbist_"],
     "test-hub":     ["hub-"],
+    "test-sched":   ["sched-"],
     "ict-ci":       ["ict-ci", "ict-reset_first", "ict-perf-ci"],
     "perf-ict":     ["perf-ict"],
     "test-top-ctl": ["top-ctl-"],
