@@ -55,6 +55,15 @@ d2d lanes <------------------------->| interconnect engine, A2, 528 lanes, remap
   segments whose signature equals one segment's, a compare with an expected
   signature, and READs held until a segment ends. The network never waits
   for a segment (endpoint specification, section 4).
+- Power-budgeted BIST scheduling in register block 10: a table of up to 16
+  March, interconnect and logic BIST jobs run as one batch under a power
+  budget, with a stagger between starts, barriers, stop on fail, timeouts
+  with a stop and a second timeout, charges of lost jobs held across
+  batches, and a result, start cycle and end cycle per job. The March
+  controllers select their memories (MEM_SEL), the engines take scheduled
+  starts by handshake and report every end, and the network root takes the
+  scheduler as a third source once the packets requested before RUN have
+  left (scheduler specification, `doc/interface/sched.rst`).
 
 Every unit is in RTL and wired into `kd_top`. No output is held inactive.
 
@@ -95,6 +104,22 @@ BIST. The figures of this revision are given in the following table.
 | Logic BIST detection, 1,000 single capture faults | every fault that changes the compacted unload changes the signature, seeds 1 to 4 | `lbist-detect` |
 | Line and branch coverage | 99.0% and 98.0% (target 90%), `rtl/ep` 100.0% and 98.8%, 209 of 209 cover points | `ci` (`cov-report`) |
 | Mutants of the CI subset | 40 of 40 killed or proved (38 killed, 2 proved); every one of the 13 logic BIST rows killed in its own run | `mutants-ci`, `mutants` |
+
+Power-budgeted BIST scheduling followed. It adds `rtl/sched` and changes
+the network root and response sink (`rtl/net`), the March controller, the
+interconnect engine, the fuse controller, the register bus, the global
+registers and `kd_top`. The synthesis, layout and gate-level figures of
+those units in the tables below were measured before this change and were
+not measured again, except where a row says so. The scheduler's own
+figures are given in the following table.
+
+| Figure | Result | Make target |
+|---|---|---|
+| Schedule, 1,000 seeded batches at unit level (seeds 201 to 210) | every start cycle, end cycle, result and register answer equal to the reference model; 5,531 starts and 6,702 job ends of every result | `sched-schedule` |
+| Budget and start spacing, every unit case and batch | the load computed from the engines' ports never above BUDGET, taken starts at least max(3, STAGGER) cycles apart | `test-sched`, `sched-schedule` |
+| Budget proof: a job starts only when it fits, LOAD equals the sum of charged weights | proved by induction at 4 jobs, the sum bound at 16 jobs | `formal` (sched-budget, sched-pkt, sched-sum) |
+| Synthesis of kd_bist_sched alone at 2,604 ps, slow corner | 33,085 cells, +612.2 ps | `synth` (`SYNTH_RUNS=kd_bist_sched:kd_bist_sched:`) |
+| March memory select, direct and scheduled, random masks, unit bench with RTL collars | only the selected memories tested; content, read-back words and repair of the others unchanged | `test-mbist` (memsel, memsel_sched, memsel_repair) |
 
 ## Build and test
 
@@ -150,6 +175,7 @@ The main make targets are listed in the following table.
 | `lint`, `elab` | Lint and elaboration of the four shipped tops |
 | `test` | All suites below, ending with `N passed, N failed` |
 | `ctl-test`, `test-proc`, `test-hub`, `test-far`, `test-mbist`, `test-ra`, `test-fuse`, `ict-ci` | Unit testbenches |
+| `test-sched`, `sched-schedule` | BIST scheduler unit bench: directed cases and four seeds of 100 random batches, and the schedule target on ten seeds of 100 batches (in `make regress`). Every output is compared with the reference model in every cycle, and a monitor checks the budget and the start spacing from the engines' ports |
 | `test-top-ctl`, `test-scan`, `test-mem`, `test-ict-top`, `test-lock` | Whole-quadrant tests |
 | `openocd` | OpenOCD over remote_bitbang to four chained quadrants |
 | `comp-tables` | Checks of the scan compression tables against the specification, primitivity and encoding rate, also run by `make test` |
@@ -169,7 +195,7 @@ The main make targets are listed in the following table.
 | `pnr`, `pnr-report` | ASAP7 layout by the OpenROAD flow, and its figures, outside CI |
 | `gls` | Gate-level simulation of the synthesized netlists, outside CI |
 | `model` | Murphi models of the REGACC crossing and the root ordering, outside CI |
-| `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch, collar repair and the interconnect table clear (`doc/formal.rst`); run by `make ci` |
+| `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch, collar repair, the interconnect table clear and the scheduler budget (`doc/formal.rst`); run by `make ci` |
 | `equiv-mbist` | Sequential equivalence of the split March controller with its single-module form (`doc/formal.rst`, section 4.1), outside CI |
 | `equiv-ep-parse` | Sequential equivalence of the endpoint parser with its form before the kind functions returned once (`doc/formal.rst`, section 4.2), outside CI |
 | `synth-sta` | Timing and crossing report of the last synthesized netlists again, outside CI |
@@ -607,6 +633,10 @@ stops at 600 s.
 | pfetch-small-cover, every entry written and unread | cover | 45 cycles | smtbmc yices | 14 | PASS |
 | collar-repair | prove | induction | abc pdr | 1 | PASS |
 | ict-clear (kd_ict at package sizes) | prove | induction | abc pdr | 12 | PASS |
+| sched-pkt, the scheduler packet builder's start offer | prove | induction | smtbmc yices | 1 | PASS |
+| sched-sum, load sum bound at 16 jobs | prove | induction | smtbmc yices | 76 | PASS |
+| sched-sum-small, the same at 4 jobs | prove | induction | smtbmc yices | 3 | PASS |
+| sched-budget, fit at every start and LOAD as the sum of charged weights, 4 jobs | prove | induction | smtbmc yices | 10 | PASS |
 
 The reduced fetch sizes are the parameters `MAX_OUTSTANDING` and
 `BUFFER_DEPTH` of `kd_pfetch`, whose defaults are the shipped 16 bursts and
@@ -614,11 +644,19 @@ The reduced fetch sizes are the parameters `MAX_OUTSTANDING` and
 280 cycles from reset, beyond a cover search, so that state is covered at
 the reduced sizes.
 
-`make equiv-mbist` (outside CI) proves the March controller, split into
+The four scheduler rows come from a run of all 20 proofs on the scheduler's
+revision, which passed every proof in 6 minutes 24 seconds. The budget
+proof runs at 4 jobs on the scheduler's register, job and admission blocks,
+with the packet builder's guarantees and the load sum bound (at 16 jobs
+too) proved on their own (`doc/formal.rst`, section 2.6).
+
+`make equiv-mbist` (outside CI) proved the March controller, split into
 `kd_mbist_ctrl` with its register, verdict, fail log and read-back blocks,
 equal to its single-module form at the commit before the split. A miter of
 the two flattened designs goes to ABC `dprove`, whose induction closed it
-in 45 s (`doc/formal.rst`, section 4.1).
+in 45 s (`doc/formal.rst`, section 4.1). The controller has since gained
+the scheduler's ports and MEM_SEL, so its ports no longer match the
+single-module form and the target does not build on this revision.
 
 `make equiv-ep-parse` (outside CI) proves the endpoint parser
 `kd_scan_ep_parse` equal to its form before its kind functions were
@@ -804,6 +842,25 @@ The clean-clone run of the previous revision, on eight cores, ended with
   once.
 - The interconnect engine's unit reference model was written by its
   designer; the whole-quadrant interconnect tests use an independent model.
+- The BIST scheduler is tested at unit level only. The quadrant tests of
+  its plan are not in the suite yet: a batch run by a processor program,
+  the budget monitor at the quadrant's ports, configuration fetched just
+  before RUN, timeouts, refused and busy logic BIST starts, read-back and
+  fuse program during a batch, ABORT, the lock and each reset in mid-batch,
+  memory select on the quadrant, and the concurrency target (four March C-
+  jobs, the interconnect test and logic BIST on 32 endpoints at half and at
+  the whole budget). The drain after RUN is checked by the root-order
+  model and, from the scheduler's side, by the unit bench's root model, not
+  yet on the RTL root.
+- The scheduler has no mutant rows and no cover points yet, and the root's
+  third source and the sink's tap are exercised only by the code paths that
+  the unit benches reach (the hub bench ties the scheduler inputs low).
+- kd_top was not synthesized again with the scheduler, and no layout or
+  gate-level run covers the changed units (kd_net_hub, kd_mbist_ctrl,
+  kd_ict, kd_fuse_ctrl, kd_regbus, kd_glb_regs) or kd_bist_sched.
+- The scheduler's budget proof runs at 4 jobs. The sum of the weights is
+  proved at 16 jobs on its own, and the harness reads the RTL's load sum,
+  eligibility and request registers by name.
 
 ## Layout of the repository
 
