@@ -510,3 +510,63 @@ seeds, and ``perf-lbist`` the time target on ``PERF_LBIST_SEEDS`` (seed 1
 unless set). ``test-scan`` runs short forms of each. Power-on reset and TAP
 reset in the middle of a running segment are not tested at quadrant level,
 and the parser's wait after a stop is bounded only on the endpoint bench.
+
+5. BIST scheduler
+=================
+
+5.1 Testbench
+-------------
+
+The scheduler is tested on its own bench ``kd_sched_tb`` (``dv/unit/sched``)
+against ``kd_sched_ref_pkg``, a reference model written from the scheduler
+specification without the RTL package's tables. The model is stepped once a
+cycle from what the bench sees at the scheduler's ports (engine ready
+signals, end reports, root takes and answers) and predicts every output in
+every cycle, including every register answer, so each start and each result
+is checked in the cycle it happens. After every batch the bench reads back
+all registers of all 16 jobs and compares them with the model.
+
+The bench holds four March controller models and an interconnect model with
+random duration, result and ready, engines that never answer, end reports in
+the cycle of a timeout or an ABORT, late reports after a job is lost and
+reports from engines no job holds. A root model takes the third source's
+requests and words with random delays after a stream of packets requested
+before RUN. 32 endpoint models behind a sink-tap model answer the
+scheduler's READs with segments of random length, refusal, a busy error
+from a segment begun before RUN, a fail, an abort on stop, or no answer.
+A monitor adds up the weights of the running engines and endpoint segments
+seen at the ports, fails when the sum exceeds BUDGET, and checks that taken
+starts are at least max(3, STAGGER) cycles apart.
+
+5.2 Cases
+---------
+
+The cases are given in the following table. ``make test-sched`` runs every
+directed case on its own seed and four random seeds of 100 batches.
+``make sched-schedule`` runs ten seeds (201 to 210) of 100 batches.
+
+================  =============================================================
+Case              Checks
+================  =============================================================
+basic             One job of each kind, passed
+results           Every result of every kind, the logic BIST error result of
+                  a refused and of a busy endpoint (BS-1)
+refuse            Jobs refused at RUN: illegal kind or target, weight above
+                  BUDGET, empty mask
+stagger           STAGGER of 0, 1 and 1,023 between taken starts
+barrier           A barrier job held until every job above it has ended
+stop_on_fail      The batch stopped by a failing job, pending jobs skipped
+sof_abort_lock    A stop-on-fail job ended by ABORT and by the lock
+release_idle      RELEASE with no held charge during a batch
+release_held      RELEASE of a lost March job beside a running logic BIST job
+lost              A job lost at its second timeout, its charge held into the
+                  next batch and released by a late report (BS-4)
+abort             ABORT with jobs pending, running and stopping
+lock              The lock in mid-batch, RUN refused while locked
+reset             A functional reset in mid-batch, a register access in the
+                  first cycle after it
+regs              Reset values, illegal writes, writes refused during a batch
+meet              The meetings of the specification's section 9
+fuse              A March job held by the fuse controller's busy
+random            Seeded batches of every kind, result and meeting
+================  =============================================================
