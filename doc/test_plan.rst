@@ -553,7 +553,8 @@ results           Every result of every kind, the logic BIST error result of
                   a refused and of a busy endpoint (BS-1)
 refuse            Jobs refused at RUN: illegal kind or target, weight above
                   BUDGET, empty mask
-stagger           STAGGER of 0, 1 and 1,023 between taken starts
+stagger           STAGGER of 0, 1, 3, 4, 37 and 1,023 between taken starts,
+                  and 1,024 refused
 barrier           A barrier job held until every job above it has ended
 stop_on_fail      The batch stopped by a failing job, pending jobs skipped
 sof_abort_lock    A stop-on-fail job ended by ABORT and by the lock
