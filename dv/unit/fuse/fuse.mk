@@ -2,7 +2,7 @@
 # fuse.mk : fuse controller unit tests
 # =============================================================================
 
-FUSE_TESTS := boot_apply boot_crc lifecycle program lc_lock lc_lock_fail regs
+FUSE_TESTS := boot_apply boot_crc lifecycle program lc_lock lc_lock_fail regs prog_block prog_block_crc
 FUSE_SEEDS := 1 7
 
 FUSE_BIN := $(BUILD)/fuse/obj/Vtb_fuse

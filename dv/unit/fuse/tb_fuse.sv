@@ -43,6 +43,7 @@ module tb_fuse;
   logic                              func_rst_n;
   logic                              irq_crc;
   logic                              irq_program;
+  logic                              prog_block = 1'b0;
 
   kd_fuse_ctrl dut (
     .i_clk           (clk),
@@ -68,7 +69,7 @@ module tb_fuse;
     .o_boot_error    (boot_error),
     .o_busy          (busy),
     .o_func_rst_n    (func_rst_n),
-    .i_prog_block    (1'b0),
+    .i_prog_block    (prog_block),
     .o_irq_crc       (irq_crc),
     .o_irq_program   (irq_program)
   );
@@ -105,6 +106,9 @@ module tb_fuse;
   int unsigned irq_program_count;
   int unsigned lc_valid_count;
   bit          last_lc_unlocked;
+  int unsigned prog_pulses;
+  int unsigned mop_sent;
+  logic        fuse_prog_q;
 
   function automatic void clear_spares();
     foreach (spares[c, k, s]) begin
@@ -184,6 +188,9 @@ module tb_fuse;
     end
     if (irq_crc) irq_crc_count++;
     if (irq_program) irq_program_count++;
+    if (fuse_prog && !fuse_prog_q) prog_pulses++;
+    if (rst_n && (mop_valid & mop_ready) != '0) mop_sent++;
+    fuse_prog_q <= fuse_prog;
     if (lc_valid) begin
       lc_valid_count++;
       last_lc_unlocked = lc_unlocked;
@@ -642,6 +649,142 @@ module tb_fuse;
     expect_reg(FUSE_T_RECOVER, 32'(T_RECOVER_DEFAULT), "T_RECOVER after reset");
   endtask
 
+
+  // Program command refused while the scheduler blocks it
+  task automatic expect_refused(input prog_code_e code, input string what);
+    logic [31:0] value;
+    logic [31:0] status;
+    bit          error;
+    int unsigned pulses;
+    int unsigned sent;
+    int unsigned programs;
+    int unsigned free_before;
+    pulses   = prog_pulses;
+    sent     = mop_sent;
+    programs = irq_program_count;
+    reg_read(FUSE_NEXT_FREE, free_before);
+    reg_access(1'b1, FUSE_CTRL, 32'h1 << CTRL_PROGRAM_BIT, value, error);
+    check(error, $sformatf("%s: program answers error", what));
+    repeat (300) @(posedge clk);
+    reg_read(FUSE_STATUS, status);
+    check(status[ST_PROG_CODE_LSB +: 4] == code,
+          $sformatf("%s: code %0d, expected %0d", what, status[ST_PROG_CODE_LSB +: 4], code));
+    check(!status[ST_PROG_BUSY_BIT], $sformatf("%s: no command running", what));
+    check(prog_pulses == pulses, $sformatf("%s: %0d program pulses", what, prog_pulses - pulses));
+    check(mop_sent == sent, $sformatf("%s: %0d op-bus commands", what, mop_sent - sent));
+    check(irq_program_count == programs, $sformatf("%s: program interrupt", what));
+    reg_read(FUSE_NEXT_FREE, value);
+    check(value == free_before, $sformatf("%s: NEXT_FREE %0d, was %0d", what, value, free_before));
+    check(!busy, $sformatf("%s: o_busy", what));
+  endtask
+
+  task automatic test_prog_block();
+    ref_entry_t  a[$];
+    ref_entry_t  soft_entries[$];
+    logic [31:0] block[$];
+    logic [31:0] image[];
+    logic [31:0] status;
+    logic [31:0] value;
+    bit          error;
+    int unsigned base;
+    int unsigned pulses;
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    a = '{entry(12, 0, 1, 0, 300)};
+    fuse_append(a, 1'b0);
+    expect_clear();
+    expect_apply(a);
+    do_reset();
+    wait_boot();
+    compare_spares("boot");
+    base = next_word;
+
+    // A checked soft change is waiting to be programmed
+    spares[1][3][0] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 77};
+    soft_entries = '{entry(35, 0, 0, 0, 77)};
+    image = new[FUSE_WORDS];
+    foreach (image[i]) image[i] = u_efuse.peek(i);
+
+    // Blocked: refused with its own code, nothing read or programmed
+    @(posedge clk);
+    prog_block <= 1'b1;
+    repeat ($urandom_range(1, 20)) @(posedge clk);
+    expect_refused(PROG_ERR_BLOCKED, "blocked");
+    foreach (image[i]) begin
+      if (u_efuse.peek(i) != image[i]) begin
+        check(1'b0, $sformatf("blocked: fuse word %0d changed", i));
+        break;
+      end
+    end
+
+    // Locked comes first; the timing registers and the window still work
+    lock <= 1'b1;
+    @(posedge clk);
+    expect_refused(PROG_ERR_LOCKED, "blocked and locked");
+    lock <= 1'b0;
+    @(posedge clk);
+    reg_access(1'b1, FUSE_T_RECOVER, 32'd40, value, error);
+    check(!error, "blocked: T_RECOVER write accepted");
+    reg_read(FUSE_T_RECOVER, value);
+    check(value == 40, $sformatf("blocked: T_RECOVER 0x%0h", value));
+    reg_access(1'b1, FUSE_ARRAY_ADDR, REPAIR_BASE, value, error);
+    reg_read(FUSE_ARRAY_DATA, value);
+    check(value == image[REPAIR_BASE], $sformatf("blocked: window word 0x%08h", value));
+    reg_access(1'b1, FUSE_T_RECOVER, 32'(T_RECOVER_DEFAULT), value, error);
+
+    // Unblocked: the same command programs the change
+    prog_block <= 1'b0;
+    @(posedge clk);
+    pulses = prog_pulses;
+    reg_access(1'b1, FUSE_CTRL, 32'h1 << CTRL_PROGRAM_BIT, value, error);
+    check(!error, "unblocked: program accepted");
+
+    // A block raised while the command runs does not stop it
+    repeat ($urandom_range(2, 40)) @(posedge clk);
+    prog_block <= 1'b1;
+    wait_program(status);
+    check(status[ST_PROG_DONE_BIT] && !status[ST_PROG_ERROR_BIT]
+          && status[ST_PROG_CODE_LSB +: 4] == PROG_OK,
+          $sformatf("unblocked: program status 0x%08h", status));
+    check(prog_pulses > pulses, "unblocked: fuse bits programmed");
+    build_block(soft_entries, block);
+    foreach (block[i]) begin
+      check(u_efuse.peek(base + i) == block[i],
+            $sformatf("unblocked: fuse word %0d is 0x%08h, expected 0x%08h", base + i,
+                      u_efuse.peek(base + i), block[i]));
+    end
+    expect_apply(soft_entries);
+    compare_spares("after the program");
+
+    // The lifecycle lock command is not blocked
+    lc_valid_count = 0;
+    reg_access(1'b1, FUSE_CTRL, 32'h1 << CTRL_LC_LOCK_BIT, value, error);
+    check(!error, "blocked: lifecycle lock accepted");
+    repeat (200) @(posedge clk);
+    while (busy) @(posedge clk);
+    check(lc_valid_count == 1 && !last_lc_unlocked, "blocked: lifecycle lock reports locked");
+    prog_block <= 1'b0;
+  endtask
+
+  // Blocked ahead of a sticky boot CRC error
+  task automatic test_prog_block_crc();
+    ref_entry_t a[$];
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    a = '{entry(1, 0, 0, 0, 10)};
+    fuse_append(a, 1'b1);
+    do_reset();
+    wait_boot();
+    check(boot_error, "CRC error sticky");
+    @(posedge clk);
+    prog_block <= 1'b1;
+    @(posedge clk);
+    expect_refused(PROG_ERR_BLOCKED, "blocked with a CRC error");
+    prog_block <= 1'b0;
+    @(posedge clk);
+    expect_refused(PROG_ERR_CRC, "CRC error unblocked");
+  endtask
+
   initial begin
     string test;
     reg_valid = 1'b0;
@@ -651,6 +794,8 @@ module tb_fuse;
     mop_ready = '0;
     errors    = 0;
     cycle     = 0;
+    prog_pulses = 0;
+    mop_sent    = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", test)) test = "boot_apply";
@@ -663,6 +808,8 @@ module tb_fuse;
       "lc_lock":       test_lc_lock_and_window();
       "lc_lock_fail":  test_lc_lock_fail();
       "regs":          test_regs();
+      "prog_block":    test_prog_block();
+      "prog_block_crc": test_prog_block_crc();
       default: begin
         $display("FAIL %s: unknown test", test);
         $fatal(1);
