@@ -48,6 +48,12 @@ module kd_ict_tb;
   logic                                         done;
   logic                                         fail;
   logic                                         irq_done;
+  logic                                         sched_valid;
+  logic                                         sched_ready;
+  logic                                         sched_abort;
+  logic                                         sched_end;
+  eng_end_e                                     sched_result;
+  logic                                         sched_own;
 
   kd_ict u_dut (
     .i_clk             (i_clk),
@@ -65,12 +71,12 @@ module kd_ict_tb;
     .o_done            (done),
     .o_fail            (fail),
     .o_irq_done        (irq_done),
-    .i_sched_start_valid (1'b0),
-    .o_sched_start_ready (),
-    .i_sched_abort       (1'b0),
-    .o_sched_end         (),
-    .o_sched_end_result  (),
-    .i_sched_own         (1'b0)
+    .i_sched_start_valid (sched_valid),
+    .o_sched_start_ready (sched_ready),
+    .i_sched_abort       (sched_abort),
+    .o_sched_end         (sched_end),
+    .o_sched_end_result  (sched_result),
+    .i_sched_own         (sched_own)
   );
 
   kd_ict_d2d_model u_pkg (
@@ -138,6 +144,50 @@ module kd_ict_tb;
     if (irq_done && !done) $fatal(1, "monitor: interrupt without done");
     if (i_lock && d2d_test_en) $fatal(1, "monitor: test enable high while locked");
     if (!d2d_test_en && !i_lock && (d2d_tx != '0)) $fatal(1, "monitor: drive while test enable low");
+  end
+
+  // ===========================================================================
+  // Scheduler port monitor
+  // ===========================================================================
+  // Per-cycle history keyed by the cycle count that the posedge samples
+  bit       hist_on;
+  bit       ready_hist [longint];
+  longint   take_cycles [$];
+  longint   end_cycles [$];
+  eng_end_e end_results [$];
+  longint   done_rises [$];
+  longint   enable_rises [$];
+  longint   req_cycles [$];
+  logic     take_m;
+  logic     done_m;
+  logic     enable_m;
+  logic     rst_m;
+
+  always @(posedge i_clk) begin
+    if (hist_on) ready_hist[cycle] = sched_ready;
+    if (i_rst_n && sched_valid && sched_ready) take_cycles.push_back(cycle);
+    if (i_rst_n && done && !done_m) done_rises.push_back(cycle);
+    if (i_rst_n && d2d_test_en && !enable_m) enable_rises.push_back(cycle);
+    if (i_rst_n && reg_valid) req_cycles.push_back(cycle);
+    if (i_rst_n && sched_end) begin
+      end_cycles.push_back(cycle);
+      end_results.push_back(sched_result);
+      if (done && !done_m && !irq_done) $fatal(1, "monitor: end report at done without the interrupt");
+    end
+    // The ready register is reset synchronously, so it is checked from the
+    // second cycle of a reset on
+    if (sched_ready && (i_lock || (!i_rst_n && !rst_m))) begin
+      errors++;
+      $display("ERROR: start ready high while locked or in reset (cycle %0d)", cycle);
+    end
+    if (i_rst_n && take_m && sched_ready) begin
+      errors++;
+      $display("ERROR: start ready high in the cycle after a take (cycle %0d)", cycle);
+    end
+    take_m   <= i_rst_n && sched_valid && sched_ready;
+    done_m   <= i_rst_n && done;
+    enable_m <= i_rst_n && d2d_test_en;
+    rst_m    <= i_rst_n;
   end
 
   // ===========================================================================
@@ -511,6 +561,10 @@ module kd_ict_tb;
     i_rst_n    = 1'b0;
     cur_wired_and = 1'b0;
     cur_settle    = 8;
+    sched_valid   = 1'b0;
+    sched_abort   = 1'b0;
+    sched_own     = 1'b0;
+    hist_on       = 1'b0;
     test_en_q     = 1'b0;
     fail_rise_cycle = 0;
     done_rise_cycle = 0;
@@ -537,6 +591,15 @@ module kd_ict_tb;
       end
       "random":   begin err_mark = errors; test_random(seed, cases); report("ict-random", err_mark); end
       "perf":     begin err_mark = errors; test_perf(seed, cases);   report("ict-perf", err_mark); end
+      "sched_port": begin
+        err_mark = errors; test_sched_ready(seed);  report("ict-sched-ready", err_mark);
+        err_mark = errors; test_sched_end(seed);    report("ict-sched-end", err_mark);
+        err_mark = errors; test_sched_abort(seed);  report("ict-sched-abort", err_mark);
+      end
+      "sched_own": begin
+        err_mark = errors; test_sched_own(seed);     report("ict-sched-own", err_mark);
+        err_mark = errors; test_sched_collide(seed); report("ict-sched-collide", err_mark);
+      end
       "ci": begin
         err_mark = errors; test_thesis();            report("ict-thesis", err_mark);
         err_mark = errors; test_regs();              report("ict-regs", err_mark);

@@ -457,3 +457,548 @@
     check(exact_count * 100 >= cases * 99, "perf: at least 99% diagnosed exactly");
     check(bound_fail == 0, "perf: vector count never above p+K+G");
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Scheduler port helpers
+  // ---------------------------------------------------------------------------
+  task automatic tick(int n = 1);
+    repeat (n) @(posedge i_clk);
+    #1;
+  endtask
+
+  task automatic clear_segments();
+    seg_drive.delete();
+    seg_resp.delete();
+    seg_cycles.delete();
+    seg_start.delete();
+    mon_drive.delete();
+    mon_resp.delete();
+  endtask
+
+  // Take in the first cycle with ready high; t is the take cycle
+  task automatic sched_start(output longint t, input bit with_abort = 1'b0);
+    int waited;
+    waited = 0;
+    tick();
+    while (!sched_ready) begin
+      tick();
+      waited++;
+      if (waited > RUN_WATCHDOG) $fatal(1, "start ready never rose");
+    end
+    t           = cycle;
+    sched_valid = 1'b1;
+    sched_abort = with_abort;
+    tick();
+    sched_valid = 1'b0;
+    sched_abort = 1'b0;
+    check(take_cycles.size() != 0 && take_cycles[$] == t,
+          $sformatf("start with valid and ready in cycle %0d taken", t));
+  endtask
+
+  task automatic wait_report(int ends, output longint e);
+    int waited;
+    waited = 0;
+    while (end_cycles.size() <= ends) begin
+      tick();
+      waited++;
+      if (waited > RUN_WATCHDOG) $fatal(1, "no end report after %0d cycles", waited);
+    end
+    e = end_cycles[ends];
+  endtask
+
+  task automatic expect_report(int ends, longint e, eng_end_e result, string what);
+    tick(8);
+    check(end_cycles.size() == ends + 1, $sformatf("%s: %0d end reports", what, end_cycles.size() - ends));
+    if (end_cycles.size() > ends) begin
+      check(end_cycles[ends] == e, $sformatf("%s: report in cycle %0d, expected %0d", what,
+            end_cycles[ends], e));
+      check(end_results[ends] == result, $sformatf("%s: result %0d, expected %0d", what,
+            end_results[ends], result));
+    end
+  endtask
+
+  task automatic expect_ready(longint from, longint to, bit value, string what);
+    for (longint c = from; c <= to; c++) begin
+      if (!ready_hist.exists(c) || ready_hist[c] != value) begin
+        check(1'b0, $sformatf("%s: start ready not %0b in cycle %0d", what, value, c));
+        return;
+      end
+    end
+  endtask
+
+  task automatic pulse_abort_at(longint c);
+    tick();
+    while (cycle < c) tick();
+    check(cycle == c, $sformatf("abort pulse meant for cycle %0d came in %0d", c, cycle));
+    sched_abort = 1'b1;
+    tick();
+    sched_abort = 1'b0;
+  endtask
+
+  // Aborted run: STATUS aborted only, results as after a start, lanes idle
+  task automatic expect_aborted(string what);
+    logic [DATA_W-1:0] d;
+    read_status(d);
+    check(d == (32'h1 << ICT_ST_ABORTED_BIT), $sformatf("%s: status 0x%0h", what, d));
+    u_bfm.read(ICT_COUNTS, d);
+    check(d == 0, {what, ": counts cleared"});
+    u_bfm.read(ICT_VECTORS, d);
+    check(d == 0, {what, ": vectors cleared"});
+    check(!d2d_test_en && d2d_tx == '0 && !done && remap_valid == '0, {what, ": lanes and outputs idle"});
+  endtask
+
+  // Scheduled run against the model, with its report at done
+  task automatic sched_run_and_check(ict_faults f, int n, int s, bit wired_and, bit open_value,
+                                     int settle, string tag, output ict_ref r, output longint t,
+                                     output longint e);
+    int ends;
+    r = new(n, s, wired_and, open_value);
+    r.run(f);
+    u_pkg.configure(f, wired_and, open_value);
+    configure(n, s, wired_and, open_value, settle);
+    clear_segments();
+    ends = end_cycles.size();
+    sched_start(t);
+    wait_report(ends, e);
+    tick();
+    check(done_rises.size() != 0 && done_rises[$] == e, $sformatf("%s: report in the done cycle", tag));
+    check(enable_rises.size() != 0 && enable_rises[$] == t + 3, $sformatf("%s: test enable rose in cycle %0d, take %0d",
+          tag, enable_rises.size() ? enable_rises[$] : -1, t));
+    check_results(r, tag);
+    expect_report(ends, e, r.fail ? ENG_FAIL : ENG_PASS, tag);
+  endtask
+
+  // A faulted package on 64 lanes with a deterministic run length
+  function automatic ict_faults sched_faults();
+    ict_faults f = new();
+    f.add_short('{3, 9});
+    f.add_open(20);
+    return f;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Start ready
+  // ---------------------------------------------------------------------------
+  task automatic test_sched_ready(int unsigned seed);
+    ict_faults f;
+    ict_ref    r;
+    longint    v;
+    longint    t;
+    longint    e;
+    longint    d;
+    int        ends;
+    seed_rng(seed + 211);
+    hist_on = 1'b1;
+
+    // High in the cycle after the edge that samples reset high
+    i_rst_n = 1'b0;
+    tick(3);
+    i_rst_n = 1'b1;
+    v = cycle;
+    tick(20);
+    expect_ready(v, v, 1'b0, "in reset");
+    expect_ready(v + 1, v + 18, 1'b1, "idle after reset");
+    check(take_cycles.size() == 0 && !d2d_test_en, "ready without valid starts nothing");
+
+    // Low in the cycle the lock is high; a held valid is taken as it falls
+    f = sched_faults();
+    u_pkg.configure(f, 1'b0, 1'b0);
+    configure(64, 0, 1'b0, 1'b0, 3);
+    i_lock = 1'b1;
+    v = cycle;
+    tick(2);
+    sched_valid = 1'b1;
+    tick(10);
+    i_lock = 1'b0;
+    d = cycle;
+    tick();
+    sched_valid = 1'b0;
+    expect_ready(v, d - 1, 1'b0, "lock");
+    check(take_cycles.size() != 0 && take_cycles[$] == d, "take in the cycle the lock falls");
+    ends = end_cycles.size();
+    wait_report(ends, e);
+    tick(4);
+    expect_ready(d + 1, e, 1'b0, "scheduled run");
+    expect_ready(e + 1, e + 3, 1'b1, "after the scheduled run");
+
+    // A direct run holds it low until it ends and reports nothing
+    ends = end_cycles.size();
+    clear_segments();
+    u_bfm.write(ICT_CTRL, 32'h1);
+    v = req_cycles[$];
+    tick();
+    sched_valid = 1'b1;
+    while (take_cycles.size() == 0 || take_cycles[$] <= v) tick();
+    sched_valid = 1'b0;
+    t = take_cycles[$];
+    d = done_rises[$];
+    check(d > v, "direct run done");
+    expect_ready(v + 1, d, 1'b0, "direct run");
+    check(t > d && t <= d + 2, $sformatf("take in cycle %0d after a direct run done in %0d", t, d));
+    $display("INFO: direct run done in cycle %0d, queued start taken in %0d", d, t);
+    wait_report(ends, e);
+    check(e > t, "the first report belongs to the scheduled run");
+    expect_report(ends, e, ENG_FAIL, "run queued behind a direct run");
+    expect_ready(t + 1, t + 2, 1'b0, "two cycles after a take");
+    hist_on = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // End reports of completed runs
+  // ---------------------------------------------------------------------------
+  task automatic test_sched_end(int unsigned seed);
+    ict_faults f;
+    ict_ref    r;
+    longint    t;
+    longint    e;
+    longint    v;
+    int        ends;
+    int        sh [$][$];
+    int        op [$];
+    seed_rng(seed + 223);
+    reset_dut();
+
+    // Pass, fail and a random case
+    f = new();
+    sched_run_and_check(f, 64, 2, 1'b0, 1'b0, 3, "scheduled clean run", r, t, e);
+    f = sched_faults();
+    sched_run_and_check(f, 64, 0, 1'b1, 1'b1, 4, "scheduled failing run", r, t, e);
+    f = new();
+    random_faults(f, 512, 16, 4, 4, sh, op);
+    sched_run_and_check(f, 512, 16, rnd() % 2, rnd() % 2, rnd_range(3, 8), "scheduled random run",
+                        r, t, e);
+
+    // Too many faulty nets ends at done with a fail report
+    f = new();
+    for (int l = 0; l < 70; l++) f.add_open(l * 7);
+    sched_run_and_check(f, 512, 16, 1'b0, 1'b1, 3, "scheduled too many", r, t, e);
+    check(r.too_many, "scheduled too many: model agrees");
+
+    // The same run started directly takes as long and reports nothing
+    f = sched_faults();
+    sched_run_and_check(f, 64, 0, 1'b0, 1'b0, 3, "scheduled length", r, t, e);
+    ends = end_cycles.size();
+    clear_segments();
+    u_bfm.write(ICT_CTRL, 32'h1);
+    v = req_cycles[$];
+    wait_done();
+    tick(8);
+    check(end_cycles.size() == ends, "direct run: no end report");
+    check(done_rises[$] - v == e - t, $sformatf("direct run length %0d, scheduled %0d",
+          done_rises[$] - v, e - t));
+    check(enable_rises[$] == v + 3, "direct run: test enable three cycles after the write");
+    check_results(r, "direct run");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Aborts of scheduled runs
+  // ---------------------------------------------------------------------------
+  task automatic test_sched_abort(int unsigned seed);
+    ict_faults f;
+    ict_ref    r;
+    longint    t;
+    longint    e;
+    longint    c;
+    longint    v;
+    longint    len;
+    int        ends;
+    int        enables;
+    seed_rng(seed + 227);
+    reset_dut();
+    f = sched_faults();
+    sched_run_and_check(f, 64, 0, 1'b0, 1'b0, 3, "abort reference run", r, t, e);
+    len = e - t;
+
+    // Scheduler abort in mid-run
+    ends = end_cycles.size();
+    sched_start(t);
+    c = t + rnd_range(4, int'(len) - 10);
+    pulse_abort_at(c);
+    wait_report(ends, e);
+    expect_report(ends, e, ENG_ABORTED, "scheduler abort");
+    check(e == c + 2, $sformatf("scheduler abort in %0d reported in %0d", c, e));
+    check(done_rises[$] < t, "scheduler abort: no done");
+    expect_aborted("scheduler abort");
+
+    // Abort in the take cycle: no lane is driven
+    ends    = end_cycles.size();
+    enables = enable_rises.size();
+    sched_start(t, 1'b1);
+    wait_report(ends, e);
+    expect_report(ends, e, ENG_ABORTED, "abort in the take cycle");
+    check(e == t + 3, $sformatf("abort in the take cycle %0d reported in %0d", t, e));
+    check(enable_rises.size() == enables, "abort in the take cycle: test enable stayed low");
+    expect_aborted("abort in the take cycle");
+
+    // Aborts around the natural end
+    for (int k = 4; k >= -1; k--) begin
+      string what;
+      what = $sformatf("abort %0d cycles before the natural end", k);
+      clear_segments();
+      ends = end_cycles.size();
+      sched_start(t);
+      c = t + len - k;
+      pulse_abort_at(c);
+      wait_report(ends, e);
+      if (k >= 2) begin
+        expect_report(ends, e, ENG_ABORTED, what);
+        check(e == c + 2, $sformatf("%s: reported in %0d, abort in %0d", what, e, c));
+        expect_aborted(what);
+      end else begin
+        expect_report(ends, e, ENG_FAIL, what);
+        check(e == t + len, $sformatf("%s: reported in %0d, natural end %0d", what, e, t + len));
+        check_results(r, what);
+      end
+    end
+
+    // CTRL abort of a scheduled run
+    ends = end_cycles.size();
+    sched_start(t);
+    tick(rnd_range(5, 300));
+    u_bfm.write(ICT_CTRL, 32'h2);
+    c = req_cycles[$];
+    wait_report(ends, e);
+    expect_report(ends, e, ENG_ABORTED, "CTRL abort");
+    check(e == c + 2, $sformatf("CTRL abort in %0d reported in %0d", c, e));
+    expect_aborted("CTRL abort");
+
+    // Lock in mid-run, and in the cycle after the take
+    for (int i = 0; i < 2; i++) begin
+      string what;
+      what = i ? "lock in the cycle after the take" : "lock in mid-run";
+      ends = end_cycles.size();
+      sched_start(t);
+      if (i == 0) tick(rnd_range(5, 300));
+      c = cycle;
+      i_lock = 1'b1;
+      tick(4);
+      i_lock = 1'b0;
+      wait_report(ends, e);
+      expect_report(ends, e, ENG_ABORTED, what);
+      check(e == ((c == t + 1) ? c + 2 : c + 1), $sformatf("%s: lock in %0d (take %0d) reported in %0d",
+            what, c, t, e));
+      expect_aborted(what);
+    end
+
+    // Scheduler abort in a direct run and while idle is ignored
+    ends = end_cycles.size();
+    clear_segments();
+    u_bfm.write(ICT_CTRL, 32'h1);
+    v = req_cycles[$];
+    pulse_abort_at(v + 3);
+    pulse_abort_at(v + 100);
+    wait_done();
+    check(done_rises[$] - v == len, "direct run with scheduler aborts: length");
+    check_results(r, "direct run with scheduler aborts");
+    pulse_abort_at(cycle + 2);
+    tick(8);
+    check(end_cycles.size() == ends, "scheduler aborts outside a scheduled run: no report");
+    check(done, "scheduler abort while idle: done kept");
+
+    // A reset stops a scheduled run without a report
+    ends = end_cycles.size();
+    sched_start(t);
+    tick(rnd_range(5, 300));
+    i_rst_n = 1'b0;
+    tick(2);
+    i_rst_n = 1'b1;
+    tick(int'(len) + 50);
+    check(end_cycles.size() == ends, "reset in a scheduled run: no report");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Ownership
+  // ---------------------------------------------------------------------------
+  task automatic expect_write(logic [REG_OFFSET_W-1:0] offset, logic [DATA_W-1:0] data, bit exp_err,
+                              string what);
+    logic [DATA_W-1:0] d;
+    bit                err;
+    u_bfm.access(MASTER_APB, 1'b1, offset, data, d, err);
+    check(err == exp_err, $sformatf("%s: error %0b, expected %0b", what, err, exp_err));
+  endtask
+
+  task automatic test_sched_own(int unsigned seed);
+    ict_faults         f;
+    ict_ref            r;
+    logic [DATA_W-1:0] st;
+    logic [DATA_W-1:0] d;
+    longint            t;
+    longint            e;
+    longint            c;
+    bit                err;
+    int                ends;
+    int                takes;
+    int                enables;
+    seed_rng(seed + 229);
+    reset_dut();
+    f = sched_faults();
+    sched_run_and_check(f, 64, 0, 1'b0, 1'b0, 3, "ownership reference run", r, t, e);
+
+    // Owned and idle: CTRL start and abort refused, nothing starts
+    read_status(st);
+    sched_own = 1'b1;
+    enables   = enable_rises.size();
+    takes     = take_cycles.size();
+    expect_write(ICT_CTRL, 32'h1, 1'b1, "owned CTRL start");
+    expect_write(ICT_CTRL, 32'h2, 1'b1, "owned idle CTRL abort");
+    expect_write(ICT_CTRL, 32'h3, 1'b1, "owned CTRL start and abort");
+    tick(10);
+    check(enable_rises.size() == enables && take_cycles.size() == takes, "owned: nothing started");
+    read_status(d);
+    check(d == st, $sformatf("owned: STATUS 0x%0h, was 0x%0h", d, st));
+    expect_write(ICT_SETTLE, 32'd3, 1'b0, "owned SETTLE write");
+    expect_write(ICT_RES_ADDR, 32'd0, 1'b0, "owned RES_ADDR write");
+    check_results(r, "owned, after refused writes");
+
+    // Owned run: CTRL abort refused, the run ends with its own result
+    clear_segments();
+    ends = end_cycles.size();
+    sched_start(t);
+    tick(rnd_range(5, 200));
+    expect_write(ICT_CTRL, 32'h2, 1'b1, "owned busy CTRL abort");
+    wait_report(ends, e);
+    expect_report(ends, e, ENG_FAIL, "owned run with a refused abort");
+    check_results(r, "owned run with a refused abort");
+
+    // Ownership falling in a run: it still reports, and CTRL abort works again
+    clear_segments();
+    ends = end_cycles.size();
+    sched_start(t);
+    tick(rnd_range(5, 200));
+    sched_own = 1'b0;
+    wait_report(ends, e);
+    expect_report(ends, e, ENG_FAIL, "run after the ownership fell");
+    sched_own = 1'b1;
+    ends = end_cycles.size();
+    sched_start(t);
+    tick(rnd_range(5, 200));
+    sched_own = 1'b0;
+    u_bfm.access(MASTER_APB, 1'b1, ICT_CTRL, 32'h2, d, err);
+    check(!err, "CTRL abort after the ownership fell: accepted");
+    c = req_cycles[$];
+    wait_report(ends, e);
+    expect_report(ends, e, ENG_ABORTED, "CTRL abort after the ownership fell");
+    check(e == c + 2, "CTRL abort after the ownership fell: report cycle");
+
+    // Not owned: a direct start is accepted and reports nothing
+    ends = end_cycles.size();
+    clear_segments();
+    expect_write(ICT_CTRL, 32'h1, 1'b0, "CTRL start not owned");
+    wait_done();
+    tick(8);
+    check(end_cycles.size() == ends, "direct run not owned: no report");
+    check_results(r, "direct run not owned");
+  endtask
+
+
+  // ---------------------------------------------------------------------------
+  // Register requests in the take cycle
+  // ---------------------------------------------------------------------------
+  task automatic req_at_take(bit write, logic [REG_OFFSET_W-1:0] offset, logic [DATA_W-1:0] data,
+                             output bit err, output logic [DATA_W-1:0] rdata, output longint t);
+    int waited;
+    waited = 0;
+    tick();
+    while (!sched_ready) begin
+      tick();
+      if (++waited > RUN_WATCHDOG) $fatal(1, "start ready never rose");
+    end
+    t                      = cycle;
+    sched_valid            = 1'b1;
+    u_bfm.o_reg_valid      = 1'b1;
+    u_bfm.o_reg_req.master = MASTER_APB;
+    u_bfm.o_reg_req.write  = write;
+    u_bfm.o_reg_req.addr   = {BLOCK_ICT, offset};
+    u_bfm.o_reg_req.wdata  = data;
+    u_bfm.o_reg_req.wstrb  = '1;
+    u_bfm.outstanding      = 1;
+    tick();
+    sched_valid       = 1'b0;
+    u_bfm.o_reg_valid = 1'b0;
+    u_bfm.o_reg_req   = '0;
+    waited            = 1;
+    while (!reg_rsp_valid) begin
+      tick();
+      if (++waited > 64) $fatal(1, "no answer in the take cycle case");
+    end
+    err   = reg_rsp.error;
+    rdata = reg_rsp.rdata;
+    tick();
+    check(take_cycles.size() != 0 && take_cycles[$] == t, $sformatf("take in cycle %0d", t));
+  endtask
+
+  task automatic test_sched_collide(int unsigned seed);
+    ict_faults         f;
+    ict_ref            r;
+    logic [DATA_W-1:0] st;
+    logic [DATA_W-1:0] cfg;
+    logic [DATA_W-1:0] d;
+    bit                err;
+    longint            t;
+    longint            e;
+    longint            len;
+    int                ends;
+    int                enables;
+    string             names [$];
+    seed_rng(seed + 233);
+    reset_dut();
+    f = sched_faults();
+    sched_run_and_check(f, 64, 0, 1'b0, 1'b0, 3, "collision reference run", r, t, e);
+    len = e - t;
+
+    names = '{"CTRL start", "owned CTRL start", "owned CTRL abort", "CONFIG write", "SETTLE write",
+              "RES_DATA read", "RES_AUX read", "LANE_DATA read", "STATUS read", "CONFIG read",
+              "RES_ADDR write"};
+    foreach (names[i]) begin
+      string what;
+      bit    write;
+      bit    exp_err;
+      logic [REG_OFFSET_W-1:0] offset;
+      logic [DATA_W-1:0]       data;
+      what = {names[i], " in the take cycle"};
+      data = 32'h0;
+      case (names[i])
+        "CTRL start":       begin write = 1'b1; offset = ICT_CTRL;      data = 32'h1; exp_err = 1'b1; end
+        "owned CTRL start": begin write = 1'b1; offset = ICT_CTRL;      data = 32'h1; exp_err = 1'b1; end
+        "owned CTRL abort": begin write = 1'b1; offset = ICT_CTRL;      data = 32'h2; exp_err = 1'b1; end
+        "CONFIG write":     begin write = 1'b1; offset = ICT_CONFIG;    data = 32'd100; exp_err = 1'b1; end
+        "SETTLE write":     begin write = 1'b1; offset = ICT_SETTLE;    data = 32'd9; exp_err = 1'b1; end
+        "RES_DATA read":    begin write = 1'b0; offset = ICT_RES_DATA;  exp_err = 1'b1; end
+        "RES_AUX read":     begin write = 1'b0; offset = ICT_RES_AUX;   exp_err = 1'b1; end
+        "LANE_DATA read":   begin write = 1'b0; offset = ICT_LANE_DATA; exp_err = 1'b1; end
+        "STATUS read":      begin write = 1'b0; offset = ICT_STATUS;    exp_err = 1'b0; end
+        "CONFIG read":      begin write = 1'b0; offset = ICT_CONFIG;    exp_err = 1'b0; end
+        default:            begin write = 1'b1; offset = ICT_RES_ADDR;  data = 32'd1; exp_err = 1'b0; end
+      endcase
+      read_status(st);
+      u_bfm.read(ICT_CONFIG, cfg);
+      clear_segments();
+      sched_own = (names[i].substr(0, 4) == "owned");
+      ends = end_cycles.size();
+      req_at_take(write, offset, data, err, d, t);
+      check(err == exp_err, $sformatf("%s: error %0b, expected %0b", what, err, exp_err));
+      if (names[i] == "STATUS read") check(d == st, $sformatf("%s: 0x%0h, before the start 0x%0h", what, d, st));
+      if (names[i] == "CONFIG read") check(d == cfg, $sformatf("%s: 0x%0h, before the start 0x%0h", what, d, cfg));
+      wait_report(ends, e);
+      sched_own = 1'b0;
+      expect_report(ends, e, ENG_FAIL, what);
+      check(e - t == len, $sformatf("%s: run length %0d, expected %0d", what, e - t, len));
+      check(enable_rises[$] == t + 3, {what, ": test enable three cycles after the take"});
+      u_bfm.read(ICT_CONFIG, d);
+      check(d == cfg, {what, ": CONFIG kept"});
+      u_bfm.read(ICT_SETTLE, d);
+      check(d == 3, {what, ": SETTLE kept"});
+      check_results(r, what);
+    end
+
+    // CTRL abort, not owned, in the take cycle ends the run before any lane is driven
+    ends    = end_cycles.size();
+    enables = enable_rises.size();
+    req_at_take(1'b1, ICT_CTRL, 32'h2, err, d, t);
+    check(!err, "CTRL abort in the take cycle: accepted");
+    wait_report(ends, e);
+    expect_report(ends, e, ENG_ABORTED, "CTRL abort in the take cycle");
+    check(e == t + 3, $sformatf("CTRL abort in the take cycle %0d: reported in %0d", t, e));
+    check(enable_rises.size() == enables, "CTRL abort in the take cycle: test enable stayed low");
+    expect_aborted("CTRL abort in the take cycle");
+  endtask
