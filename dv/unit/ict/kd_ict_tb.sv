@@ -161,7 +161,7 @@ module kd_ict_tb;
   logic     take_m;
   logic     done_m;
   logic     enable_m;
-  logic     rst_m;
+  logic     rst_m = 1'b1;
 
   always @(posedge i_clk) begin
     if (hist_on) ready_hist[cycle] = sched_ready;
