@@ -85,6 +85,16 @@ module kd_mbist_tb;
   int unsigned                                lock_viol [NCOL];
   int unsigned                                req_errors [NCOL];
 
+  // Scheduler port and fuse hold
+  logic                                       sched_valid;
+  logic                                       sched_ready;
+  logic [COLLARS_PER_MBIST-1:0]               sched_mask;
+  logic                                       sched_abort;
+  logic                                       sched_end;
+  eng_end_e                                   sched_result;
+  logic                                       sched_own;
+  logic                                       hold;
+
   kd_mbist_ctrl u_ctrl (
     .i_clk           (clk),
     .i_rst_n         (rst_n && rst_ctrl_n),
@@ -102,18 +112,18 @@ module kd_mbist_tb;
     .i_ext_mop       (ext_mop),
     .o_ext_rb_valid  (ext_rb_valid),
     .o_ext_rb_data   (ext_rb_data),
-    .i_hold          (1'b0),
+    .i_hold          (hold),
     .o_done          (done),
     .o_fail          (fail),
     .o_irq_done      (irq_done),
     .o_irq_fail      (irq_fail),
-    .i_sched_start_valid (1'b0),
-    .o_sched_start_ready (),
-    .i_sched_mem_sel     ('0),
-    .i_sched_abort       (1'b0),
-    .o_sched_end         (),
-    .o_sched_end_result  (),
-    .i_sched_own         (1'b0)
+    .i_sched_start_valid (sched_valid),
+    .o_sched_start_ready (sched_ready),
+    .i_sched_mem_sel     (sched_mask),
+    .i_sched_abort       (sched_abort),
+    .o_sched_end         (sched_end),
+    .o_sched_end_result  (sched_result),
+    .i_sched_own         (sched_own)
   );
 
   assign mfail[COLLARS_PER_MBIST-1:NCOL]     = '0;
@@ -185,9 +195,78 @@ module kd_mbist_tb;
     end
   end
 
+  // Scheduler port monitor. Per-cycle history is kept while hist_on is set,
+  // keyed by the cycle count that the posedge samples.
+  bit       hist_on;
+  bit       ready_hist [longint];
+  bit       ext_ready_hist [longint];
+  mop_t     mop_hist [longint];
+  longint   take_cycles [$];
+  longint   end_cycles [$];
+  eng_end_e end_results [$];
+  longint   done_rises [$];
+  longint   ext_accepts [$];
+  longint   ext_answers [$];
+  logic     done_prev;
+  logic     take_prev;
+  logic     live_m = 1'b1;
+
+  always @(posedge clk) begin
+    bit live;
+    live = rst_n && rst_ctrl_n;
+    if (hist_on) begin
+      ready_hist[cycle]     = sched_ready;
+      ext_ready_hist[cycle] = ext_ready;
+      mop_hist[cycle]       = mop;
+    end
+    if (live && sched_valid && sched_ready) take_cycles.push_back(cycle);
+    if (live && done && !done_prev) done_rises.push_back(cycle);
+    if (live && sched_end) begin
+      end_cycles.push_back(cycle);
+      end_results.push_back(sched_result);
+      if (!done || done_prev || !irq_done) begin
+        $display("ERROR [%0d] end report outside the cycle in which done rises", cycle);
+        errors++;
+      end
+    end
+    // The ready register is reset synchronously, so it is checked from the
+    // second cycle of a reset on
+    if (sched_ready && (lock || hold || (!live && !live_m))) begin
+      $display("ERROR [%0d] start ready high while locked, held or in reset", cycle);
+      errors++;
+    end
+    if (live && take_prev && sched_ready) begin
+      $display("ERROR [%0d] start ready high in the cycle after a take", cycle);
+      errors++;
+    end
+    if (live && ext_valid && ext_ready) ext_accepts.push_back(cycle);
+    if (live && ext_rb_valid) ext_answers.push_back(cycle);
+    take_prev <= live && sched_valid && sched_ready;
+    done_prev <= live && done;
+    live_m    <= live;
+  end
+
+  // SRAM accesses of one collar since time zero
+  function automatic longint sram_ops(int k);
+    case (k)
+      0:       return g_slot[0].u_slot.u_sram.writes + g_slot[0].u_slot.u_sram.reads;
+      1:       return g_slot[1].u_slot.u_sram.writes + g_slot[1].u_slot.u_sram.reads;
+      2:       return g_slot[2].u_slot.u_sram.writes + g_slot[2].u_slot.u_sram.reads;
+      3:       return g_slot[3].u_slot.u_sram.writes + g_slot[3].u_slot.u_sram.reads;
+`ifdef KD_MBIST_DEEP
+      5:       return g_slot[5].u_slot.u_sram.writes + g_slot[5].u_slot.u_sram.reads;
+      6:       return g_slot[6].u_slot.u_sram.writes + g_slot[6].u_slot.u_sram.reads;
+`endif
+      default: return g_slot[4].u_slot.u_sram.writes + g_slot[4].u_slot.u_sram.reads;
+    endcase
+  endfunction
+
   // ===========================================================================
   // Helpers
   // ===========================================================================
+  longint last_req_cycle;
+  longint last_rsp_cycle;
+
   task automatic fail_check(string what);
     errors++;
     $display("ERROR [%0d] %s", cycle, what);
@@ -212,6 +291,7 @@ module kd_mbist_tb;
     reg_req.addr   = BASE | 16'(off);
     reg_req.wdata  = wdata;
     reg_req.wstrb  = '1;
+    last_req_cycle = cycle;
     @(negedge clk);
     reg_valid = 1'b0;
     t = 0;
@@ -223,6 +303,7 @@ module kd_mbist_tb;
         $fatal(1, "register timeout");
       end
     end
+    last_rsp_cycle = cycle;
     rdata = rsp.rdata;
     err   = rsp.error;
   endtask
@@ -415,7 +496,7 @@ module kd_mbist_tb;
   endfunction
 
   // Compare the log, FAIL_MASK and first fails against the reference
-  task automatic check_log(log_t exp[$], int first_addr[$]);
+  task automatic check_log(log_t exp[$], int first_addr[$], input bit [31:0] sel = '1);
     logic [31:0] tag;
     logic [31:0] mask;
     logic [31:0] ovf;
@@ -448,6 +529,7 @@ module kd_mbist_tb;
     // An empty first-fail list leaves the first fails unchecked
     for (int k = 0; k < first_addr.size(); k++) begin
       logic [31:0] w;
+      if (!sel[k]) continue;
       readback(k, RB_FIRST_ADDR, w);
       expect_eq($sformatf("collar %0d first-fail valid", k), w[FIRST_VALID_BIT], first_addr[k] >= 0);
       if (first_addr[k] >= 0) begin
@@ -484,14 +566,14 @@ module kd_mbist_tb;
   logic [MAXW-1:0] ref_first_bits [$];
 
   task automatic ref_pass(elem_t el[$], int depth, int bg, int pass, ref log_t exp[$],
-                          ref int first_addr[$]);
+                          ref int first_addr[$], input bit [31:0] sel = '1);
     first_addr     = {};
     ref_first_bits = {};
     for (int k = 0; k < NCOL; k++) begin
       first_addr.push_back(-1);
       ref_first_bits.push_back('0);
     end
-    ref_march(ref_mem, ref_rep, el, depth, bg, pass, exp, first_addr, ref_first_bits);
+    ref_march(ref_mem, ref_rep, el, depth, bg, pass, exp, first_addr, ref_first_bits, sel);
   endtask
 
   // ===========================================================================
@@ -1577,6 +1659,1301 @@ module kd_mbist_tb;
   endtask
 
   // ===========================================================================
+  // Memory select and scheduler port
+  // ===========================================================================
+  localparam int RB_WORDS = 9;  // RB_STATUS to RB_FIRST_BITS
+
+  logic [31:0] kept_rb [NCOL][RB_WORDS];
+  fault_mem    kept_mem [NCOL];
+  longint      kept_ops [NCOL];
+
+  function automatic int ops_per_addr(elem_t el[$]);
+    int n;
+    n = 0;
+    foreach (el[e]) n += el[e].nops;
+    return n;
+  endfunction
+
+  function automatic int swept(int k, int depth);
+    return (depth < C_DEPTH[k]) ? depth : C_DEPTH[k];
+  endfunction
+
+  task automatic hist_clear();
+    ready_hist.delete();
+    ext_ready_hist.delete();
+    mop_hist.delete();
+  endtask
+
+  // Read-back words, SRAM content and SRAM access counts of every collar
+  task automatic keep_state();
+    for (int k = 0; k < NCOL; k++) begin
+      fault_mem s;
+      for (int i = 0; i < RB_WORDS; i++) readback(k, rb_index_e'(i), kept_rb[k][i]);
+      s           = sram(k);
+      kept_mem[k] = new(1, 1, 0);
+      kept_mem[k].main = s.main;
+      kept_mem[k].srow = s.srow;
+      kept_mem[k].scol = s.scol;
+      kept_ops[k] = sram_ops(k);
+    end
+  endtask
+
+  // Every unselected collar reads back, holds and counts exactly as kept
+  task automatic expect_kept(logic [31:0] sel, string what);
+    for (int k = 0; k < NCOL; k++) begin
+      fault_mem s;
+      logic [31:0] w;
+      int diffs;
+      if (sel[k]) continue;
+      expect_eq($sformatf("%s: unselected collar %0d SRAM accesses", what, k),
+                sram_ops(k) - kept_ops[k], 0);
+      for (int i = 0; i < RB_WORDS; i++) begin
+        readback(k, rb_index_e'(i), w);
+        expect_eq($sformatf("%s: unselected collar %0d read-back word %0d", what, k, i), w,
+                  kept_rb[k][i]);
+      end
+      s     = sram(k);
+      diffs = 0;
+      for (int a = 0; a < C_DEPTH[k]; a++) if (s.main[a] !== kept_mem[k].main[a]) diffs++;
+      for (int i = 0; i < MAX_SPARE_ROWS; i++) if (s.srow[i] !== kept_mem[k].srow[i]) diffs++;
+      for (int j = 0; j < MAX_SPARE_COLS; j++) if (s.scol[j] !== kept_mem[k].scol[j]) diffs++;
+      expect_eq($sformatf("%s: unselected collar %0d words changed", what, k), diffs, 0);
+    end
+  endtask
+
+  // Every selected collar sees each operation of every pass at its own depth
+  task automatic expect_swept(logic [31:0] sel, int per_addr, int depth, int passes, string what);
+    for (int k = 0; k < NCOL; k++) begin
+      if (!sel[k]) continue;
+      expect_eq($sformatf("%s: selected collar %0d SRAM accesses", what, k),
+                sram_ops(k) - kept_ops[k], passes * per_addr * swept(k, depth));
+    end
+  endtask
+
+  // Repair of the reference taken from the collar's spare words
+  task automatic sync_repair(int k);
+    rb_spare_t sp;
+    ref_rep[k] = no_repair();
+    for (int i = 0; i < C_SROWS[k]; i++) begin
+      read_spare(k, 1'b0, i, sp);
+      ref_rep[k].srow_en[i]   = (sp.state == SPARE_USED);
+      ref_rep[k].srow_addr[i] = int'(sp.target);
+    end
+    for (int j = 0; j < C_SCOLS[k]; j++) begin
+      read_spare(k, 1'b1, j, sp);
+      ref_rep[k].scol_en[j]  = (sp.state == SPARE_USED);
+      ref_rep[k].scol_bit[j] = int'(sp.target);
+    end
+  endtask
+
+  // A fault that any of the bench's algorithms finds within the swept depth
+  task automatic plant_fault(int k, int depth);
+    cell_t c;
+    c = mk_cell(CELL_MAIN, $urandom_range(0, swept(k, depth) - 1), $urandom_range(0, C_WIDTH[k] - 1));
+    case ($urandom_range(0, 3))
+      0:       add_fault(k, cell_fault(F_SA0, c));
+      1:       add_fault(k, cell_fault(F_SA1, c));
+      2:       add_fault(k, cell_fault(F_TF_UP, c));
+      default: add_fault(k, cell_fault(F_TF_DOWN, c));
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Starts, ends and the op-bus record
+  // ---------------------------------------------------------------------------
+  // Take at the first cycle with ready high; t is the take cycle
+  task automatic sched_start(logic [31:0] mask, output longint t, input bit with_abort = 1'b0);
+    int waited;
+    waited = 0;
+    @(negedge clk);
+    while (!sched_ready) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 200000) begin
+        $display("FAIL %s: start ready never rose", test_name);
+        $fatal(1, "start ready");
+      end
+    end
+    t           = cycle;
+    sched_valid = 1'b1;
+    sched_mask  = mask;
+    sched_abort = with_abort;
+    @(negedge clk);
+    sched_valid = 1'b0;
+    sched_abort = 1'b0;
+    sched_mask  = $urandom;
+    if (take_cycles.size() == 0 || take_cycles[$] != t) begin
+      fail_check($sformatf("start with valid and ready in cycle %0d not taken", t));
+    end
+  endtask
+
+  task automatic direct_start(output longint v);
+    wr(MB_CTRL, 32'(1) << CTRL_START_BIT);
+    v = last_req_cycle;
+  endtask
+
+  // Done cycle of the first run that ends after cycle after
+  task automatic wait_end(longint after, output longint e);
+    int waited;
+    waited = 0;
+    while (done_rises.size() == 0 || done_rises[$] <= after) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 1000000) begin
+        $display("FAIL %s: run never ended", test_name);
+        $fatal(1, "run end");
+      end
+    end
+    e = done_rises[$];
+  endtask
+
+  // Exactly one end report since ends_before, in the done cycle e
+  task automatic expect_end(int ends_before, longint e, eng_end_e result, string what);
+    tick(8);
+    expect_eq({what, ": end reports"}, end_cycles.size() - ends_before, 1);
+    if (end_cycles.size() > ends_before) begin
+      expect_eq({what, ": end report cycle"}, end_cycles[ends_before], e);
+      expect_eq({what, ": end result"}, end_results[ends_before], result);
+    end
+  endtask
+
+  task automatic expect_no_end(int ends_before, string what);
+    tick(8);
+    expect_eq({what, ": end reports"}, end_cycles.size() - ends_before, 0);
+  endtask
+
+  task automatic expect_ready(longint from, longint to, bit value, string what);
+    for (longint c = from; c <= to; c++) begin
+      if (!ready_hist.exists(c) || ready_hist[c] != value) begin
+        fail_check($sformatf("%s: start ready not %0b in cycle %0d", what, value, c));
+        return;
+      end
+    end
+  endtask
+
+  function automatic bit cmd_is(longint c, mcmd_e cmd, bit bcast, int collar);
+    mop_t m;
+    if (!mop_hist.exists(c)) return 1'b0;
+    m = mop_hist[c];
+    if (m.cmd != cmd) return 1'b0;
+    if (cmd == MCMD_NOP) return 1'b1;
+    return (m.bcast == bcast) && (bcast || (int'(m.collar) == collar));
+  endfunction
+
+  function automatic int count_cmd(longint from, longint to, mcmd_e cmd);
+    int n;
+    n = 0;
+    for (longint c = from; c <= to; c++) if (mop_hist.exists(c) && mop_hist[c].cmd == cmd) n++;
+    return n;
+  endfunction
+
+  task automatic expect_cmd(longint c, mcmd_e cmd, bit bcast, int collar, string what,
+                            ref bit ok);
+    mop_t m;
+    if (!ok) return;
+    if (!cmd_is(c, cmd, bcast, collar)) begin
+      m  = mop_hist.exists(c) ? mop_hist[c] : '0;
+      ok = 1'b0;
+      fail_check($sformatf("%s: cycle %0d carries command %0d bcast %0d collar %0d, expected %0d bcast %0d collar %0d",
+                           what, c, m.cmd, m.bcast, m.collar, cmd, bcast, collar));
+    end
+  endtask
+
+  // Commands of one run from its start in cycle t to its done cycle e: the
+  // opening that the selection gives, the sweeps of every pass, one APPLY
+  // per selected collar before each later pass, and nothing after the last
+  // RUN_END
+  task automatic check_commands(longint t, longint e, logic [31:0] mask, mbist_mode_e mode,
+                                int per_addr, int depth, int passes, string what);
+    longint c;
+    bit ok;
+    ok = 1'b1;
+    for (c = t; c < t + 2; c++) expect_cmd(c, MCMD_NOP, 1'b0, 0, {what, " before the run"}, ok);
+    c = t + 2;
+    if (mask != '1) begin
+      expect_cmd(c, MCMD_ABORT, 1'b1, 0, {what, " opening ABORT"}, ok);
+      c++;
+    end
+    for (int p = 0; p < passes && ok; p++) begin
+      if (p > 0) begin
+        while (c < e && cmd_is(c, MCMD_NOP, 1'b0, 0)) c++;
+        if (mask == '1) begin
+          expect_cmd(c, MCMD_APPLY, 1'b1, 0, {what, " APPLY"}, ok);
+          c++;
+        end else begin
+          for (int k = 0; k < COLLARS_PER_MBIST; k++) begin
+            if (!mask[k]) continue;
+            expect_cmd(c, MCMD_APPLY, 1'b0, k, $sformatf("%s APPLY to collar %0d", what, k), ok);
+            c++;
+          end
+        end
+        while (c < e && cmd_is(c, MCMD_NOP, 1'b0, 0)) c++;
+      end
+      if (mask == '1) begin
+        expect_cmd(c, MCMD_RUN_START, 1'b1, 0, {what, " RUN_START"}, ok);
+        if (ok && (mop_hist[c].arg[1:0] != 2'(mode) || mop_hist[c].arg[RUN_ARG_RETEST_BIT] != (p > 0))) begin
+          fail_check($sformatf("%s: RUN_START argument 0x%0h in pass %0d", what, mop_hist[c].arg, p));
+        end
+        c++;
+      end else if (mask == '0) begin
+        expect_cmd(c, MCMD_NOP, 1'b0, 0, {what, " NOP in place of RUN_START"}, ok);
+        c++;
+      end else begin
+        for (int k = 0; k < COLLARS_PER_MBIST; k++) begin
+          if (!mask[k]) continue;
+          expect_cmd(c, MCMD_RUN_START, 1'b0, k, $sformatf("%s RUN_START to collar %0d", what, k), ok);
+          if (ok && (mop_hist[c].arg[1:0] != 2'(mode) || mop_hist[c].arg[RUN_ARG_RETEST_BIT] != (p > 0))) begin
+            fail_check($sformatf("%s: RUN_START argument 0x%0h in pass %0d", what, mop_hist[c].arg, p));
+          end
+          c++;
+        end
+      end
+      for (int i = 0; i < per_addr * depth && ok; i++) begin
+        if (!cmd_is(c, MCMD_WRITE, 1'b1, 0) && !cmd_is(c, MCMD_READ, 1'b1, 0)) begin
+          ok = 1'b0;
+          fail_check($sformatf("%s: operation %0d of pass %0d not a broadcast WRITE or READ in cycle %0d",
+                               what, i, p, c));
+        end
+        c++;
+      end
+      expect_cmd(c, MCMD_RUN_END, 1'b1, 0, {what, " RUN_END"}, ok);
+      c++;
+    end
+    for (; c <= e && ok; c++) expect_cmd(c, MCMD_NOP, 1'b0, 0, {what, " after the last RUN_END"}, ok);
+  endtask
+
+  task automatic setup_run(mbist_mode_e mode, int depth, background_e bg, int passes);
+    wr(MB_MODE, 32'(mode));
+    wr(MB_DEPTH, 32'(depth));
+    wr(MB_BG, 32'(bg));
+    wr(MB_PASSES, 32'(passes));
+  endtask
+
+  // A mask with selected and unselected collars on the bench, never all ones
+  function automatic logic [31:0] random_mask();
+    logic [31:0] m;
+    do begin
+      m = $urandom;
+    end while (m[NCOL-1:0] == '0 || m[NCOL-1:0] == '1);
+    return m;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Memory select: one analysis on every collar, then one on a random mask
+  // ---------------------------------------------------------------------------
+  task automatic test_memsel(bit scheduled);
+    elem_t el[$];
+    log_t exp[$];
+    int first[$];
+    logic [31:0] mask;
+    logic [31:0] w;
+    int alg;
+    int depth;
+    int per_addr;
+    int sel_count;
+    int ends;
+    background_e bg;
+    longint v0;
+    longint e0;
+    longint v1;
+    longint e1;
+    string what;
+
+    mask      = random_mask();
+    sel_count = $countones(mask);
+    alg       = $urandom_range(0, 2);
+    depth     = 64 << $urandom_range(0, 4);
+    bg        = background_e'($urandom_range(0, 3));
+    if (alg == 0) alg_march_c(el);
+    else if (alg == 1) alg_march_a(el);
+    else alg_march_y(el);
+    per_addr = ops_per_addr(el);
+    what     = scheduled ? "scheduled partial run" : "direct partial run";
+    $display("INFO %s: mask 0x%08h (%0d selected) algorithm %0d depth %0d background %0d", test_name,
+             mask, sel_count, alg, depth, bg);
+
+    // Every collar selected, with faults in each
+    for (int k = 0; k < NCOL; k++) repeat ($urandom_range(1, 3)) plant_fault(k, depth);
+    load_alg(el);
+    setup_run(MMODE_ANALYSE, depth, bg, 1);
+    rd(MB_MEM_SEL, w);
+    expect_eq("MEM_SEL reset value", w, 32'hFFFF_FFFF);
+    keep_state();
+    hist_on = 1'b1;
+    ends    = end_cycles.size();
+    direct_start(v0);
+    wait_end(v0, e0);
+    ref_pass(el, depth, bg, 0, exp, first);
+    check_done(exp.size() != 0, "full selection");
+    check_log(exp, first);
+    check_commands(v0, e0, '1, MMODE_ANALYSE, per_addr, depth, 1, "full selection");
+    expect_swept('1, per_addr, depth, 1, "full selection");
+    expect_no_end(ends, "direct run");
+
+    // Soft repair from the analysers, then fresh faults everywhere so that a
+    // run reaching an unselected collar would change it
+    wr(MB_CTRL, 32'(1) << CTRL_APPLY_BIT);
+    tick(4);
+    for (int k = 0; k < NCOL; k++) sync_repair(k);
+    for (int k = 0; k < NCOL; k++) repeat (2) plant_fault(k, depth);
+    keep_state();
+    hist_clear();
+
+    // The same analysis on the mask
+    ends = end_cycles.size();
+    if (scheduled) begin
+      sched_start(mask, v1);
+    end else begin
+      wr(MB_MEM_SEL, mask);
+      direct_start(v1);
+    end
+    wait_end(v1, e1);
+    exp = {};
+    ref_pass(el, depth, bg, 0, exp, first, mask);
+    check_done(exp.size() != 0, what);
+    if (scheduled) expect_end(ends, e1, (exp.size() != 0) ? ENG_FAIL : ENG_PASS, what);
+    else expect_no_end(ends, what);
+    rd(MB_MEM_SEL, w);
+    expect_eq({what, ": MEM_SEL"}, w, mask);
+    check_log(exp, first, mask);
+    rd(MB_LATE_MASK, w);
+    expect_eq({what, ": LATE_MASK"}, w, 0);
+    check_commands(v1, e1, mask, MMODE_ANALYSE, per_addr, depth, 1, what);
+    expect_swept(mask, per_addr, depth, 1, what);
+    expect_kept(mask, what);
+    expect_eq({what, ": cycles beyond the full selection"}, (e1 - v1) - (e0 - v0), sel_count);
+    $display("INFO %s: full selection %0d cycles, partial %0d cycles", test_name, e0 - v0, e1 - v1);
+    hist_on = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Memory select in a repair run: APPLY reaches the selected collars only
+  // ---------------------------------------------------------------------------
+  task automatic test_memsel_repair(bit scheduled);
+    elem_t el[$];
+    log_t exp[$];
+    int first[$];
+    int none[$];
+    logic [31:0] mask;
+    logic [31:0] w;
+    int per_addr;
+    int sel_count;
+    int ends;
+    longint v0;
+    longint e0;
+    longint v1;
+    longint e1;
+    longint v2;
+    longint e2;
+    string what;
+    localparam int DEPTH = 512;
+
+    // Collars 1 and 2 selected, with absent collars above the bench
+    mask      = {$urandom} & ~32'(2 ** NCOL - 1);
+    mask[1]   = 1'b1;
+    mask[2]   = 1'b1;
+    sel_count = $countones(mask);
+    what      = scheduled ? "scheduled repair on the mask" : "direct repair on the mask";
+    $display("INFO %s: mask 0x%08h (%0d selected)", test_name, mask, sel_count);
+    alg_march_c(el);
+    load_alg(el);
+    per_addr = ops_per_addr(el);
+    hist_on  = 1'b1;
+
+    // Every collar selected: pass 0 fails on collar 1, APPLY, clean pass 1
+    add_fault(1, cell_fault(F_SA0, mk_cell(CELL_MAIN, 40, 5)));
+    setup_run(MMODE_REPAIR, DEPTH, BG_SOLID, 2);
+    keep_state();
+    direct_start(v0);
+    wait_end(v0, e0);
+    check_done(1'b0, "full-selection repair");
+    rd(MB_STATUS, w);
+    expect_eq("full-selection repair passes", w[ST_PASS_LSB+:PASS_W], 1);
+    ref_pass(el, DEPTH, BG_SOLID, 0, exp, first);
+    sync_repair(1);
+    ref_pass(el, DEPTH, BG_SOLID, 1, exp, first);
+    check_log(exp, none);
+    check_commands(v0, e0, '1, MMODE_REPAIR, per_addr, DEPTH, 2, "full-selection repair");
+    expect_swept('1, per_addr, DEPTH, 2, "full-selection repair");
+
+    // Every collar analysed with one new fault, the verdicts left unmerged
+    for (int k = 0; k < NCOL; k++) begin
+      add_fault(k, cell_fault(F_SA1, mk_cell(CELL_MAIN, 3 + 7 * k, k + 1)));
+    end
+    setup_run(MMODE_ANALYSE, DEPTH, BG_SOLID, 1);
+    wr(MB_CTRL, 32'(1) << CTRL_CLEAR_LOG_BIT);
+    direct_start(v1);
+    wait_end(v1, e1);
+    exp = {};
+    ref_pass(el, DEPTH, BG_SOLID, 0, exp, first);
+    check_done(1'b1, "analysis before the masked repair");
+    check_log(exp, first);
+
+    // Repair on the mask: APPLY only to collars 1 and 2, the others keep
+    // their unmerged verdicts and repair registers
+    for (int k = 0; k < NCOL; k++) if (!mask[k]) plant_fault(k, DEPTH);
+    setup_run(MMODE_REPAIR, DEPTH, BG_SOLID, 2);
+    keep_state();
+    hist_clear();
+    ends = end_cycles.size();
+    if (scheduled) begin
+      sched_start(mask, v2);
+    end else begin
+      wr(MB_MEM_SEL, mask);
+      direct_start(v2);
+    end
+    wait_end(v2, e2);
+    check_done(1'b0, what);
+    if (scheduled) expect_end(ends, e2, ENG_PASS, what);
+    else expect_no_end(ends, what);
+    rd(MB_STATUS, w);
+    expect_eq({what, ": passes"}, w[ST_PASS_LSB+:PASS_W], 1);
+    exp = {};
+    ref_pass(el, DEPTH, BG_SOLID, 0, exp, first, mask);
+    sync_repair(1);
+    sync_repair(2);
+    ref_pass(el, DEPTH, BG_SOLID, 1, exp, first, mask);
+    check_log(exp, none, mask);
+    for (int k = 1; k <= 2; k++) begin
+      readback(k, RB_STATUS, w);
+      expect_eq($sformatf("%s: collar %0d clean", what, k), w[CST_FAIL_BIT], 0);
+      expect_eq($sformatf("%s: collar %0d repair checked", what, k), w[CST_UNCHECKED_BIT], 0);
+    end
+    check_commands(v2, e2, mask, MMODE_REPAIR, per_addr, DEPTH, 2, what);
+    expect_swept(mask, per_addr, DEPTH, 2, what);
+    expect_kept(mask, what);
+    expect_eq({what, ": cycles beyond the full selection"}, (e2 - v2) - (e0 - v0),
+              1 + 3 * (sel_count - 1));
+    hist_on = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MEM_SEL register and an empty mask
+  // ---------------------------------------------------------------------------
+  task automatic test_memsel_zero();
+    elem_t el[$];
+    logic [31:0] w;
+    logic [31:0] st;
+    logic [31:0] st_after;
+    longint t;
+    longint e;
+    longint n_full;
+    int ends;
+    int takes;
+    mbist_mode_e modes[2] = '{MMODE_MARCH, MMODE_ANALYSE};
+
+    rd(MB_MEM_SEL, w);
+    expect_eq("MEM_SEL reset value", w, 32'hFFFF_FFFF);
+    repeat (4) begin
+      logic [31:0] v;
+      v = $urandom;
+      wr(MB_MEM_SEL, v);
+      rd(MB_MEM_SEL, w);
+      expect_eq("MEM_SEL read back", w, v);
+    end
+    alg_march_c(el);
+    load_alg(el);
+    setup_run(MMODE_MARCH, 64, BG_SOLID, 1);
+
+    // CTRL start with MEM_SEL zero: refused, nothing issued
+    wr(MB_MEM_SEL, 0);
+    rd(MB_MEM_SEL, w);
+    expect_eq("MEM_SEL zero accepted", w, 0);
+    rd(MB_STATUS, st);
+    hist_on = 1'b1;
+    hist_clear();
+    takes = take_cycles.size();
+    wr_err(MB_CTRL, 32'(1) << CTRL_START_BIT);
+    t = last_req_cycle;
+    tick(30);
+    expect_eq("commands after a start with MEM_SEL zero", 30 - count_cmd(t, t + 29, MCMD_NOP), 0);
+    rd(MB_STATUS, st_after);
+    expect_eq("STATUS after a start with MEM_SEL zero", st_after, st);
+
+    // MEM_SEL is an idle register
+    wr(MB_MEM_SEL, '1);
+    wr(MB_DEPTH, 4096);
+    direct_start(t);
+    wr_err(MB_MEM_SEL, 32'h0000_0003);
+    rd(MB_MEM_SEL, w);
+    expect_eq("MEM_SEL unchanged by a write in a run", w, 32'hFFFF_FFFF);
+    wr(MB_CTRL, 32'(1) << CTRL_ABORT_BIT);
+    wait_end(t, e);
+    wr(MB_DEPTH, 64);
+
+    // A scheduled start with an empty mask, in both single-pass modes
+    foreach (modes[i]) begin
+      longint n_zero;
+      string what;
+      what = $sformatf("empty mask in mode %0d", modes[i]);
+      wr(MB_MODE, 32'(modes[i]));
+      ends = end_cycles.size();
+      sched_start('1, t);
+      wait_end(t, e);
+      expect_end(ends, e, fail ? ENG_FAIL : ENG_PASS, "full mask");
+      n_full = e - t;
+      for (int k = 0; k < NCOL; k++) plant_fault(k, 64);
+      keep_state();
+      hist_clear();
+      ends = end_cycles.size();
+      sched_start('0, t);
+      wait_end(t, e);
+      n_zero = e - t;
+      expect_end(ends, e, ENG_PASS, what);
+      check_done(1'b0, what);
+      rd(MB_MEM_SEL, w);
+      expect_eq({what, ": MEM_SEL"}, w, 0);
+      check_commands(t, e, '0, modes[i], ops_per_addr(el), 64, 1, what);
+      expect_kept('0, what);
+      expect_eq({what, ": cycles beyond the full mask"}, n_zero - n_full, 1);
+      $display("INFO %s: %s ends %0d cycles after the take, full mask %0d", test_name, what,
+               n_zero, n_full);
+    end
+
+    // A controller reset returns MEM_SEL to all ones
+    @(negedge clk);
+    rst_ctrl_n = 1'b0;
+    tick(3);
+    @(negedge clk);
+    rst_ctrl_n = 1'b1;
+    tick(3);
+    rd(MB_MEM_SEL, w);
+    expect_eq("MEM_SEL after a controller reset", w, 32'hFFFF_FFFF);
+    hist_on = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Start ready
+  // ---------------------------------------------------------------------------
+  task automatic inject(mop_t m, output longint x);
+    int n;
+    int waited;
+    n      = ext_accepts.size();
+    waited = 0;
+    @(negedge clk);
+    ext_valid = 1'b1;
+    ext_mop   = m;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > 200000) $fatal(1, "injection port never ready");
+    end while (ext_accepts.size() == n);
+    ext_valid = 1'b0;
+    x = ext_accepts[$];
+  endtask
+
+  // Raise start valid at the next negedge and hold it until taken
+  task automatic hold_valid_until_taken(logic [31:0] mask, output longint t);
+    int n;
+    int waited;
+    n      = take_cycles.size();
+    waited = 0;
+    @(negedge clk);
+    sched_valid = 1'b1;
+    sched_mask  = mask;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > 200000) begin
+        $display("FAIL %s: start never taken", test_name);
+        $fatal(1, "take");
+      end
+    end while (take_cycles.size() == n);
+    sched_valid = 1'b0;
+    sched_mask  = $urandom;
+    t = take_cycles[$];
+  endtask
+
+  task automatic test_sched_ready();
+    elem_t el[$];
+    mop_t m;
+    longint v;
+    longint t;
+    longint e;
+    longint r;
+    longint a;
+    longint x;
+    logic [31:0] w;
+    int ends;
+
+    alg_march_c(el);
+    load_alg(el);
+    setup_run(MMODE_MARCH, 64, BG_SOLID, 1);
+    hist_on = 1'b1;
+
+    // After a controller reset: low, then high in the second cycle
+    @(negedge clk);
+    rst_ctrl_n = 1'b0;
+    tick(3);
+    @(negedge clk);
+    rst_ctrl_n = 1'b1;
+    v = cycle;
+    tick(40);
+    expect_ready(v, v + 1, 1'b0, "after reset");
+    expect_ready(v + 2, v + 38, 1'b1, "idle after reset");
+    expect_eq("takes with valid low", take_cycles.size(), 0);
+    expect_eq("sweeps with valid low", count_cmd(v, v + 38, MCMD_WRITE) + count_cmd(v, v + 38, MCMD_RUN_START), 0);
+    setup_run(MMODE_MARCH, 64, BG_SOLID, 1);
+
+    // Fuse hold: ready follows it in the same cycle
+    @(negedge clk);
+    hold = 1'b1;
+    v = cycle;
+    tick(3);
+    @(negedge clk);
+    sched_valid = 1'b1;
+    sched_mask  = '1;
+    tick(10);
+    @(negedge clk);
+    hold = 1'b0;
+    r = cycle;
+    @(negedge clk);
+    sched_valid = 1'b0;
+    expect_ready(v, r - 1, 1'b0, "fuse hold");
+    expect_eq("take as the hold falls", take_cycles[$], r);
+    ends = end_cycles.size();
+    t = take_cycles[$];
+    wait_end(t, e);
+    expect_end(ends, e, ENG_PASS, "run after the hold");
+    tick(3);
+    expect_ready(t + 1, e, 1'b0, "scheduled run");
+    expect_ready(e + 1, e + 3, 1'b1, "after the scheduled run");
+
+    // Lock: the same
+    @(negedge clk);
+    lock = 1'b1;
+    v = cycle;
+    tick(3);
+    @(negedge clk);
+    sched_valid = 1'b1;
+    sched_mask  = '1;
+    tick(10);
+    @(negedge clk);
+    lock = 1'b0;
+    r = cycle;
+    @(negedge clk);
+    sched_valid = 1'b0;
+    expect_ready(v, r - 1, 1'b0, "lock");
+    expect_eq("take as the lock falls", take_cycles[$], r);
+    t = take_cycles[$];
+    wait_end(t, e);
+    tick(3);
+
+    // A direct run holds ready low to its end and reports nothing
+    ends = end_cycles.size();
+    direct_start(v);
+    hold_valid_until_taken('1, t);
+    wait_end(v, e);
+    expect_ready(v + 1, e, 1'b0, "direct run");
+    expect_eq("take after the direct run", t, e + 1);
+    wait_end(t, e);
+    expect_end(ends, e, ENG_PASS, "run queued behind a direct run");
+    tick(3);
+
+    // A register read-back holds ready low until it is answered
+    wr(MB_RB_SEL, (32'd1 << RBSEL_COLLAR_LSB) | 32'(RB_GEOMETRY));
+    r = last_req_cycle;
+    a = last_rsp_cycle;
+    tick(4);
+    expect_ready(r + 1, a, 1'b0, "RB_SEL read-back");
+    expect_ready(a + 2, a + 3, 1'b1, "after the RB_SEL read-back");
+    $display("INFO %s: RB_SEL in cycle %0d, answer %0d, ready %0b %0b after it", test_name, r, a,
+             ready_hist[a + 1], ready_hist[a + 2]);
+    fork
+      wr(MB_RB_SEL, (32'd2 << RBSEL_COLLAR_LSB) | 32'(RB_GEOMETRY));
+      begin
+        @(negedge clk);
+        hold_valid_until_taken('1, t);
+      end
+    join
+    if (t <= last_rsp_cycle) fail_check($sformatf("start taken in cycle %0d during the read-back answered in %0d",
+                                                  t, last_rsp_cycle));
+    wait_end(t, e);
+    tick(3);
+
+    // An injected READBACK holds it low until its word is delivered
+    m        = '0;
+    m.cmd    = MCMD_READBACK;
+    m.collar = 5'd3;
+    m.arg    = 16'(RB_GEOMETRY);
+    inject(m, x);
+    while (ext_answers.size() == 0 || ext_answers[$] <= x) @(negedge clk);
+    a = ext_answers[$];
+    tick(4);
+    expect_ready(x + 1, a, 1'b0, "injected READBACK");
+    expect_ready(a + 2, a + 3, 1'b1, "after the injected READBACK");
+    fork
+      inject(m, x);
+      hold_valid_until_taken('1, t);
+    join
+    while (ext_answers.size() == 0 || ext_answers[$] <= x) @(negedge clk);
+    if (t > x && t <= ext_answers[$]) begin
+      fail_check($sformatf("start taken in cycle %0d during the injected read-back", t));
+    end
+    wait_end(t, e);
+    tick(3);
+
+    // CTRL apply and clear soft repair lower it in the next cycle
+    wr(MB_CTRL, 32'(1) << CTRL_APPLY_BIT);
+    r = last_req_cycle;
+    tick(6);
+    expect_ready(r + 1, r + 1, 1'b0, "CTRL apply");
+    expect_ready(r + 4, r + 5, 1'b1, "after CTRL apply");
+    wr(MB_CTRL, 32'(1) << CTRL_CLEAR_SOFT_BIT);
+    r = last_req_cycle;
+    tick(6);
+    expect_ready(r + 1, r + 1, 1'b0, "CTRL clear soft repair");
+    expect_ready(r + 4, r + 5, 1'b1, "after CTRL clear soft repair");
+
+    // Valid held while ready is low is taken the cycle ready rises
+    rd(MB_STATUS, w);
+    expect_eq("no run left over", w[ST_RUNNING_BIT], 0);
+    hist_on = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // End reports: results, aborts and their cycles
+  // ---------------------------------------------------------------------------
+  task automatic abort_at(longint c);
+    @(negedge clk);
+    while (cycle < c) @(negedge clk);
+    if (cycle != c) fail_check($sformatf("abort pulse meant for cycle %0d came in %0d", c, cycle));
+    sched_abort = 1'b1;
+    @(negedge clk);
+    sched_abort = 1'b0;
+  endtask
+
+  task automatic test_sched_end();
+    elem_t el[$];
+    logic [31:0] w;
+    longint t;
+    longint e;
+    longint v;
+    longint c;
+    longint n_pass;
+    longint n_direct;
+    int ends;
+    int ops0;
+
+    alg_march_c(el);
+    load_alg(el);
+    setup_run(MMODE_MARCH, 64, BG_SOLID, 1);
+    hist_on = 1'b1;
+
+    // Pass, and the same run started directly: same length, no report
+    ends = end_cycles.size();
+    sched_start('1, t);
+    wait_end(t, e);
+    expect_end(ends, e, ENG_PASS, "clean run");
+    check_done(1'b0, "clean run");
+    check_commands(t, e, '1, MMODE_MARCH, ops_per_addr(el), 64, 1, "scheduled full mask");
+    n_pass = e - t;
+    ends = end_cycles.size();
+    direct_start(v);
+    wait_end(v, e);
+    expect_no_end(ends, "direct run");
+    n_direct = e - v;
+    expect_eq("scheduled and direct run lengths", n_pass, n_direct);
+
+    // Fail in a selected collar; a fault in an unselected one changes nothing
+    add_fault(3, cell_fault(F_SA1, mk_cell(CELL_MAIN, 9, 2)));
+    ends = end_cycles.size();
+    sched_start(32'hFFFF_FFF7, t);
+    wait_end(t, e);
+    expect_end(ends, e, ENG_PASS, "fault in an unselected collar");
+    ends = end_cycles.size();
+    sched_start('1, t);
+    wait_end(t, e);
+    expect_end(ends, e, ENG_FAIL, "failing run");
+    check_done(1'b1, "failing run");
+    expect_eq("failing run length", e - t, n_pass);
+
+    // A late pass fails
+    wr(MB_MODE, 32'(MMODE_ANALYSE));
+    ends = end_cycles.size();
+    sched_start('1, t);
+    wait_mop(MCMD_RUN_END);
+    force mfail[2] = 1'b0;
+    tick(70);
+    release mfail[2];
+    wait_end(t, e);
+    expect_end(ends, e, ENG_FAIL, "late pass");
+    rd(MB_STATUS, w);
+    expect_eq("late pass status", w[ST_LATE_BIT], 1);
+    wr(MB_MODE, 32'(MMODE_MARCH));
+
+    // Scheduler abort in mid-run
+    ends = end_cycles.size();
+    sched_start('1, t);
+    c = t + $urandom_range(5, n_pass - 10);
+    abort_at(c);
+    wait_end(t, e);
+    expect_end(ends, e, ENG_ABORTED, "abort in mid-run");
+    expect_eq("abort in mid-run: done cycle", e, c + 3);
+    expect_eq("abort in mid-run: ABORT cycle", cmd_is(c + 2, MCMD_ABORT, 1'b1, 0), 1);
+    rd(MB_STATUS, w);
+    expect_eq("abort in mid-run: aborted", w[ST_ABORTED_BIT], 1);
+    expect_eq("abort in mid-run: fail", w[ST_FAIL_BIT], 1);
+
+    // Abort in the take cycle: only the ABORT reaches the collars
+    keep_state();
+    hist_clear();
+    ends = end_cycles.size();
+    sched_start('1, t, 1'b1);
+    wait_end(t, e);
+    expect_end(ends, e, ENG_ABORTED, "abort in the take cycle");
+    expect_eq("abort in the take cycle: done cycle", e, t + 3);
+    expect_eq("abort in the take cycle: ABORT cycle", cmd_is(t + 2, MCMD_ABORT, 1'b1, 0), 1);
+    expect_eq("abort in the take cycle: RUN_START", count_cmd(t, e + 5, MCMD_RUN_START), 0);
+    expect_kept('0, "abort in the take cycle");
+
+    // Aborts around the natural end: cycle E-k of a failing run of known length
+    for (int k = 5; k >= -1; k--) begin
+      string what;
+      what = $sformatf("abort %0d cycles before the natural end", k);
+      ends = end_cycles.size();
+      sched_start('1, t);
+      c = t + n_pass - k;
+      abort_at(c);
+      wait_end(t, e);
+      if (k >= 3) begin
+        expect_end(ends, e, ENG_ABORTED, what);
+        expect_eq({what, ": done cycle"}, e, c + 3);
+      end else begin
+        expect_end(ends, e, ENG_FAIL, what);
+        expect_eq({what, ": done cycle"}, e, t + n_pass);
+        rd(MB_STATUS, w);
+        expect_eq({what, ": not aborted"}, w[ST_ABORTED_BIT], 0);
+      end
+    end
+
+    // CTRL abort of a scheduled run
+    ends = end_cycles.size();
+    sched_start('1, t);
+    tick($urandom_range(5, 200));
+    wr(MB_CTRL, 32'(1) << CTRL_ABORT_BIT);
+    c = last_req_cycle;
+    wait_end(t, e);
+    expect_end(ends, e, ENG_ABORTED, "CTRL abort");
+    expect_eq("CTRL abort: done cycle", e, c + 3);
+
+    // Lock in a scheduled run
+    ends = end_cycles.size();
+    sched_start('1, t);
+    tick($urandom_range(5, 200));
+    @(negedge clk);
+    lock = 1'b1;
+    wait_end(t, e);
+    @(negedge clk);
+    lock = 1'b0;
+    expect_end(ends, e, ENG_ABORTED, "lock");
+
+    // Scheduler abort in a direct run is ignored
+    ends = end_cycles.size();
+    direct_start(v);
+    abort_at(v + 20);
+    abort_at(v + 300);
+    wait_end(v, e);
+    expect_no_end(ends, "scheduler abort in a direct run");
+    expect_eq("direct run with scheduler aborts: length", e - v, n_direct);
+    rd(MB_STATUS, w);
+    expect_eq("direct run with scheduler aborts: aborted", w[ST_ABORTED_BIT], 0);
+
+    // Scheduler abort while idle does nothing
+    hist_clear();
+    rd(MB_STATUS, w);
+    abort_at(cycle + 3);
+    tick(10);
+    expect_eq("idle scheduler abort: commands", count_cmd(cycle - 12, cycle - 1, MCMD_ABORT), 0);
+    begin
+      logic [31:0] w2;
+      rd(MB_STATUS, w2);
+      expect_eq("idle scheduler abort: STATUS", w2, w);
+    end
+
+    // Controller reset in a scheduled run: no done and no report
+    ends = end_cycles.size();
+    sched_start('1, t);
+    tick(100);
+    @(negedge clk);
+    rst_ctrl_n = 1'b0;
+    tick(3);
+    @(negedge clk);
+    rst_ctrl_n = 1'b1;
+    tick(200);
+    expect_eq("controller reset: end reports", end_cycles.size() - ends, 0);
+    expect_eq("controller reset: done", done, 0);
+    hist_on = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Ownership: refused writes while owned, accepted when not
+  // ---------------------------------------------------------------------------
+  task automatic reg_try(bit write, logic [7:0] off, logic [31:0] wdata, output bit err,
+                         output logic [31:0] rdata);
+    reg_xfer(write, off, wdata, rdata, err);
+  endtask
+
+  task automatic test_sched_own();
+    elem_t el[$];
+    log_t exp[$];
+    int first[$];
+    logic [31:0] w;
+    logic [31:0] st0;
+    logic [31:0] sel0;
+    logic [31:0] data0;
+    logic [31:0] spare_row [4];
+    logic [31:0] spare_after;
+    logic [31:0] refused [6];
+    bit err;
+    longint t;
+    longint e;
+    longint v;
+    longint c;
+    int ends;
+    int takes;
+    rb_spare_t sp;
+
+    // A verdict waiting on collar 1, a soft spare on collar 2 and a full log
+    alg_march_c(el);
+    load_alg(el);
+    add_fault(1, cell_fault(F_SA0, mk_cell(CELL_MAIN, 17, 4)));
+    add_fault(3, cell_fault(F_SA1, mk_cell(CELL_MAIN, 2, 0)));
+    setup_run(MMODE_ANALYSE, 64, BG_SOLID, 1);
+    direct_start(v);
+    wait_end(v, e);
+    set_spare(2, 1'b0, 0, SPARE_USED, ORIGIN_SOFT, 33);
+    readback(0, RB_GEOMETRY, w);
+    rd(MB_STATUS, st0);
+    rd(MB_RB_SEL, sel0);
+    rd(MB_RB_DATA, data0);
+    for (int i = 0; i < 4; i++) ext_readback(1, rb_index_e'(int'(RB_SPARE_ROW0) + i), spare_row[i]);
+
+    // Owned: every refused write answers error and changes nothing
+    hist_on = 1'b1;
+    hist_clear();
+    @(negedge clk);
+    sched_own = 1'b1;
+    v = cycle;
+    takes = take_cycles.size();
+    refused = '{32'(1) << CTRL_START_BIT, 32'(1) << CTRL_ABORT_BIT, 32'(1) << CTRL_APPLY_BIT,
+                32'(1) << CTRL_CLEAR_SOFT_BIT,
+                (32'(1) << CTRL_ABORT_BIT) | (32'(1) << CTRL_CLEAR_LOG_BIT),
+                (32'(1) << CTRL_START_BIT) | (32'(1) << CTRL_CLEAR_LOG_BIT)};
+    foreach (refused[i]) wr_err(MB_CTRL, refused[i]);
+    wr_err(MB_RB_SEL, (32'd1 << RBSEL_COLLAR_LSB) | 32'(RB_STATUS));
+    tick(20);
+    expect_eq("owned: commands issued", count_cmd(v, cycle - 1, MCMD_NOP), cycle - v);
+    expect_eq("owned: takes", take_cycles.size(), takes);
+    rd(MB_STATUS, w);
+    expect_eq("owned: STATUS", w, st0);
+    rd(MB_RB_SEL, w);
+    expect_eq("owned: RB_SEL", w, sel0);
+    rd(MB_RB_DATA, w);
+    expect_eq("owned: RB_DATA", w, data0);
+    for (int i = 0; i < 4; i++) begin
+      ext_readback(1, rb_index_e'(int'(RB_SPARE_ROW0) + i), spare_after);
+      expect_eq($sformatf("owned: collar 1 spare row %0d", i), spare_after, spare_row[i]);
+    end
+    ext_readback(2, RB_SPARE_ROW0, spare_after);
+    sp = rb_spare_t'(spare_after);
+    expect_eq("owned: soft spare kept", sp.state, SPARE_USED);
+
+    // Other registers and clear log alone keep their rules
+    wr(MB_MODE, 32'(MMODE_MARCH));
+    wr(MB_MEM_SEL, '1);
+    wr(MB_LOG_POP, 1);
+    rd(MB_STATUS, w);
+    expect_eq("owned: LOG_POP", w[ST_LOG_COUNT_LSB+:6], st0[ST_LOG_COUNT_LSB+:6] - 1);
+    wr(MB_CTRL, 32'(1) << CTRL_CLEAR_LOG_BIT);
+    rd(MB_STATUS, w);
+    expect_eq("owned: clear log alone", w[ST_LOG_COUNT_LSB+:6], 0);
+
+    // CTRL abort of a run of the batch is refused
+    ends = end_cycles.size();
+    sched_start('1, t);
+    tick(50);
+    wr_err(MB_CTRL, 32'(1) << CTRL_ABORT_BIT);
+    wait_end(t, e);
+    expect_end(ends, e, ENG_FAIL, "owned run with a refused abort");
+
+    // Ownership falling in a run: the run still reports, and CTRL abort works
+    ends = end_cycles.size();
+    sched_start('1, t);
+    tick(50);
+    @(negedge clk);
+    sched_own = 1'b0;
+    wait_end(t, e);
+    expect_end(ends, e, ENG_FAIL, "run after the ownership fell");
+    @(negedge clk);
+    sched_own = 1'b1;
+    ends = end_cycles.size();
+    sched_start('1, t);
+    tick(50);
+    @(negedge clk);
+    sched_own = 1'b0;
+    wr(MB_CTRL, 32'(1) << CTRL_ABORT_BIT);
+    c = last_req_cycle;
+    wait_end(t, e);
+    expect_end(ends, e, ENG_ABORTED, "CTRL abort after the ownership fell");
+    expect_eq("CTRL abort after the ownership fell: done cycle", e, c + 3);
+
+    // Not owned: the same writes take effect
+    hist_clear();
+    wr(MB_CTRL, 32'(1) << CTRL_APPLY_BIT);
+    v = last_req_cycle;
+    tick(4);
+    expect_eq("not owned: APPLY issued", count_cmd(v, v + 3, MCMD_APPLY), 1);
+    wr(MB_CTRL, 32'(1) << CTRL_CLEAR_SOFT_BIT);
+    v = last_req_cycle;
+    tick(4);
+    expect_eq("not owned: CLEAR_SOFT issued", count_cmd(v, v + 3, MCMD_CLEAR_SOFT), 1);
+    readback(2, RB_SPARE_ROW0, w);
+    sp = rb_spare_t'(w);
+    expect_eq("not owned: soft spare freed", sp.state, SPARE_FREE);
+    expect_eq("not owned: READBACK issued", count_cmd(v, cycle, MCMD_READBACK), 1);
+    ends = end_cycles.size();
+    direct_start(v);
+    wait_end(v, e);
+    expect_no_end(ends, "not owned: direct run");
+    direct_start(v);
+    wr(MB_CTRL, 32'(1) << CTRL_ABORT_BIT);
+    wait_end(v, e);
+    rd(MB_STATUS, w);
+    expect_eq("not owned: CTRL abort", w[ST_ABORTED_BIT], 1);
+    hist_on = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Requests in the cycle of a take
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    string       name;
+    bit          write;
+    logic [7:0]  off;
+    logic [31:0] data;
+    bit          own;
+    bit          exp_err;
+  } req_case_t;
+
+  // Take in cycle t together with a register request in the same cycle
+  task automatic reg_at_take(bit write, logic [7:0] off, logic [31:0] wdata, logic [31:0] mask,
+                             output bit err, output logic [31:0] rdata, output longint t);
+    int waited;
+    waited = 0;
+    @(negedge clk);
+    while (!sched_ready) begin
+      @(negedge clk);
+      if (++waited > 200000) $fatal(1, "start ready never rose");
+    end
+    t              = cycle;
+    sched_valid    = 1'b1;
+    sched_mask     = mask;
+    reg_valid      = 1'b1;
+    reg_req.master = MASTER_APB;
+    reg_req.write  = write;
+    reg_req.addr   = BASE | 16'(off);
+    reg_req.wdata  = wdata;
+    reg_req.wstrb  = '1;
+    @(negedge clk);
+    sched_valid = 1'b0;
+    sched_mask  = $urandom;
+    reg_valid   = 1'b0;
+    waited      = 0;
+    while (!rsp_valid) begin
+      @(negedge clk);
+      if (++waited > 100) $fatal(1, "register answer missing");
+    end
+    err   = rsp.error;
+    rdata = rsp.rdata;
+    if (take_cycles.size() == 0 || take_cycles[$] != t) fail_check($sformatf("no take in cycle %0d", t));
+  endtask
+
+  task automatic test_sched_collide();
+    elem_t el[$];
+    logic [31:0] w;
+    logic [31:0] status0;
+    logic [31:0] mask;
+    logic [31:0] rdata;
+    bit err;
+    longint t;
+    longint e;
+    longint n_run;
+    longint x;
+    int ends;
+    int per_addr;
+    mop_t m;
+    rb_spare_t sp;
+    req_case_t cases [$];
+
+    alg_march_c(el);
+    load_alg(el);
+    per_addr = ops_per_addr(el);
+    setup_run(MMODE_MARCH, 64, BG_SOLID, 1);
+    add_fault(3, cell_fault(F_SA1, mk_cell(CELL_MAIN, 5, 1)));
+    mask = 32'h0000_0017;
+    hist_on = 1'b1;
+    sched_start(mask, t);
+    wait_end(t, e);
+    n_run = e - t;
+
+    cases.push_back('{"CTRL start", 1'b1, MB_CTRL, 32'(1) << CTRL_START_BIT, 1'b0, 1'b1});
+    cases.push_back('{"owned CTRL start", 1'b1, MB_CTRL, 32'(1) << CTRL_START_BIT, 1'b1, 1'b1});
+    cases.push_back('{"CTRL apply", 1'b1, MB_CTRL, 32'(1) << CTRL_APPLY_BIT, 1'b0, 1'b1});
+    cases.push_back('{"CTRL clear soft repair", 1'b1, MB_CTRL, 32'(1) << CTRL_CLEAR_SOFT_BIT, 1'b0, 1'b1});
+    cases.push_back('{"RB_SEL", 1'b1, MB_RB_SEL, (32'd1 << RBSEL_COLLAR_LSB) | 32'(RB_STATUS), 1'b0, 1'b1});
+    cases.push_back('{"owned CTRL abort", 1'b1, MB_CTRL, 32'(1) << CTRL_ABORT_BIT, 1'b1, 1'b1});
+    cases.push_back('{"MODE", 1'b1, MB_MODE, 32'(MMODE_ANALYSE), 1'b0, 1'b1});
+    cases.push_back('{"MEM_SEL", 1'b1, MB_MEM_SEL, 32'h0000_0001, 1'b0, 1'b1});
+    cases.push_back('{"UCODE0", 1'b1, MB_UCODE0, 32'h0, 1'b0, 1'b1});
+    cases.push_back('{"DEPTH", 1'b1, MB_DEPTH, 32'd128, 1'b0, 1'b1});
+    cases.push_back('{"LOG_POP", 1'b1, MB_LOG_POP, 32'd1, 1'b0, 1'b0});
+    cases.push_back('{"CTRL clear log", 1'b1, MB_CTRL, 32'(1) << CTRL_CLEAR_LOG_BIT, 1'b0, 1'b0});
+    cases.push_back('{"STATUS read", 1'b0, MB_STATUS, 32'h0, 1'b0, 1'b0});
+    cases.push_back('{"MEM_SEL read", 1'b0, MB_MEM_SEL, 32'h0, 1'b0, 1'b0});
+
+    foreach (cases[i]) begin
+      string what;
+      logic [31:0] mode0;
+      logic [31:0] depth0;
+      logic [31:0] ucode0;
+      what = {cases[i].name, " in the take cycle"};
+
+      // A failing full run fills the log and leaves done and fail set
+      wr(MB_MEM_SEL, '1);
+      direct_start(t);
+      wait_end(t, e);
+      rd(MB_STATUS, status0);
+      rd(MB_RB_SEL, w);
+      rd(MB_MODE, mode0);
+      rd(MB_DEPTH, depth0);
+      rd(MB_UCODE0, ucode0);
+      hist_clear();
+      @(negedge clk);
+      sched_own = cases[i].own;
+      ends = end_cycles.size();
+      reg_at_take(cases[i].write, cases[i].off, cases[i].data, mask, err, rdata, t);
+      expect_eq({what, ": error"}, err, cases[i].exp_err);
+      wait_end(t, e);
+      @(negedge clk);
+      sched_own = 1'b0;
+      expect_end(ends, e, ENG_PASS, what);
+      expect_eq({what, ": run length"}, e - t, n_run);
+      check_commands(t, e, mask, MMODE_MARCH, per_addr, 64, 1, what);
+      tick(20);
+      expect_eq({what, ": commands after the run"}, 20 - count_cmd(e + 1, e + 20, MCMD_NOP), 0);
+      case (cases[i].name)
+        "RB_SEL": begin
+          logic [31:0] w2;
+          rd(MB_RB_SEL, w2);
+          expect_eq({what, ": RB_SEL kept"}, w2, w);
+        end
+        "MODE": begin
+          rd(MB_MODE, w);
+          expect_eq({what, ": MODE kept"}, w, mode0);
+        end
+        "DEPTH": begin
+          rd(MB_DEPTH, w);
+          expect_eq({what, ": DEPTH kept"}, w, depth0);
+        end
+        "UCODE0": begin
+          rd(MB_UCODE0, w);
+          expect_eq({what, ": UCODE0 kept"}, w, ucode0);
+        end
+        "MEM_SEL": begin
+          rd(MB_MEM_SEL, w);
+          expect_eq({what, ": MEM_SEL from the start"}, w, mask);
+        end
+        "CTRL clear log", "LOG_POP": begin
+          rd(MB_STATUS, w);
+          expect_eq({what, ": log emptied by the start"}, w[ST_LOG_COUNT_LSB+:6], 0);
+        end
+        "STATUS read": expect_eq({what, ": value before the start"}, rdata, status0);
+        "MEM_SEL read": expect_eq({what, ": value before the start"}, rdata, 32'hFFFF_FFFF);
+        default: ;
+      endcase
+    end
+
+    // CTRL abort, not owned, and the scheduler abort in the take cycle
+    for (int i = 0; i < 2; i++) begin
+      string what;
+      what = i ? "scheduler abort in the take cycle" : "CTRL abort in the take cycle";
+      keep_state();
+      hist_clear();
+      ends = end_cycles.size();
+      if (i) begin
+        sched_start(mask, t, 1'b1);
+      end else begin
+        reg_at_take(1'b1, MB_CTRL, 32'(1) << CTRL_ABORT_BIT, mask, err, rdata, t);
+        expect_eq({what, ": error"}, err, 0);
+      end
+      wait_end(t, e);
+      expect_end(ends, e, ENG_ABORTED, what);
+      expect_eq({what, ": done cycle"}, e, t + 3);
+      expect_eq({what, ": ABORT"}, cmd_is(t + 2, MCMD_ABORT, 1'b1, 0), 1);
+      expect_eq({what, ": RUN_START"}, count_cmd(t, e + 5, MCMD_RUN_START), 0);
+      expect_kept('0, what);
+    end
+
+    // An injection waiting in the take cycle goes after the run
+    m        = '0;
+    m.cmd    = MCMD_SET_SPARE;
+    m.collar = 5'd0;
+    m.addr   = 14'd12;
+    m.arg    = 16'(set_spare_arg_t'{reserved: '0, origin: ORIGIN_FUSE, state: SPARE_USED, index: 3'd1,
+                                    is_col: 1'b0});
+    hist_clear();
+    ends = end_cycles.size();
+    @(negedge clk);
+    while (!sched_ready) @(negedge clk);
+    t           = cycle;
+    sched_valid = 1'b1;
+    sched_mask  = mask;
+    ext_valid   = 1'b1;
+    ext_mop     = m;
+    @(negedge clk);
+    sched_valid = 1'b0;
+    while (ext_accepts.size() == 0 || ext_accepts[$] < t) @(negedge clk);
+    ext_valid = 1'b0;
+    x = ext_accepts[$];
+    wait_end(t, e);
+    expect_eq("injection in the take cycle: take", take_cycles[$], t);
+    expect_eq("injection in the take cycle: injection ready", ext_ready_hist[t], 0);
+    if (x < e) fail_check($sformatf("injection accepted in cycle %0d, inside the run ending %0d", x, e));
+    expect_end(ends, e, ENG_PASS, "injection in the take cycle");
+    readback(0, RB_SPARE_ROW1, w);
+    sp = rb_spare_t'(w);
+    expect_eq("injection in the take cycle: SET_SPARE done", sp.target, 12);
+
+    // Fuse busy from the cycle after the take: the run goes first and a
+    // READBACK of the fuse controller waits for it
+    m        = '0;
+    m.cmd    = MCMD_READBACK;
+    m.collar = 5'd1;
+    m.arg    = 16'(RB_GEOMETRY);
+    ends = end_cycles.size();
+    @(negedge clk);
+    while (!sched_ready) @(negedge clk);
+    t           = cycle;
+    sched_valid = 1'b1;
+    sched_mask  = mask;
+    @(negedge clk);
+    sched_valid = 1'b0;
+    hold        = 1'b1;
+    ext_valid   = 1'b1;
+    ext_mop     = m;
+    while (ext_accepts.size() == 0 || ext_accepts[$] < t) @(negedge clk);
+    ext_valid = 1'b0;
+    x = ext_accepts[$];
+    wait_end(t, e);
+    hold = 1'b0;
+    expect_end(ends, e, ENG_PASS, "fuse busy after the take");
+    expect_eq("fuse busy after the take: run length", e - t, n_run);
+    if (x < e) fail_check($sformatf("fuse READBACK accepted in cycle %0d, inside the run ending %0d", x, e));
+    hist_on = 1'b0;
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -1599,6 +2976,12 @@ module kd_mbist_tb;
     reg_req        = '0;
     ext_valid      = 1'b0;
     ext_mop        = '0;
+    sched_valid    = 1'b0;
+    sched_mask     = '0;
+    sched_abort    = 1'b0;
+    sched_own      = 1'b0;
+    hold           = 1'b0;
+    hist_on        = 1'b0;
     func_en        = '0;
     func_we        = '0;
     func_addr      = '0;
@@ -1627,6 +3010,14 @@ module kd_mbist_tb;
       "lock":    test_lock();
       "regs":    test_regs();
       "reset":   test_reset();
+      "memsel":  test_memsel(1'b0);
+      "memsel_sched": test_memsel(1'b1);
+      "memsel_repair": test_memsel_repair(seed[0]);
+      "memsel_zero": test_memsel_zero();
+      "sched_ready": test_sched_ready();
+      "sched_end": test_sched_end();
+      "sched_own": test_sched_own();
+      "sched_collide": test_sched_collide();
 `ifdef KD_MBIST_DEEP
       "full_depth": test_full_depth();
       "odd_depth": test_odd_depth();

@@ -337,10 +337,12 @@ package kd_mbist_tb_pkg;
     return w;
   endfunction
 
-  // One pass over every memory; appends log entries and first fails
+  // One pass over the selected memories; appends log entries and first fails.
+  // An unselected memory is neither written nor read.
   function automatic void ref_march(fault_mem mems[$], repair_t reps[$], elem_t el[$], int depth,
                                     int bg, int pass, ref log_t log[$],
-                                    ref int first_addr[$], ref logic [MAXW-1:0] first_bits[$]);
+                                    ref int first_addr[$], ref logic [MAXW-1:0] first_bits[$],
+                                    input bit [31:0] sel = '1);
     for (int e = 0; e < el.size(); e++) begin
       for (int i = 0; i < depth; i++) begin
         int a;
@@ -355,7 +357,7 @@ package kd_mbist_tb_pkg;
           rd   = (op == MOP_R0) || (op == MOP_R1);
           mask = '0;
           foreach (mems[m]) begin
-            if (a < mems[m].depth) begin
+            if (sel[m] && (a < mems[m].depth)) begin
               logic [MAXW-1:0] pat;
               pat = ref_pattern(bg, a, mems[m].width, inv);
               if (!rd) begin
