@@ -1822,7 +1822,11 @@ module kd_mbist_tb;
     expect_eq({what, ": end reports"}, end_cycles.size() - ends_before, 0);
   endtask
 
+  // Waits until the monitor has sampled cycle to, because a posedge wait can
+  // resume ahead of the monitor in the same time step
   task automatic expect_ready(longint from, longint to, bit value, string what);
+    @(negedge clk);
+    while (cycle <= to) @(negedge clk);
     for (longint c = from; c <= to; c++) begin
       if (!ready_hist.exists(c) || ready_hist[c] != value) begin
         fail_check($sformatf("%s: start ready not %0b in cycle %0d", what, value, c));
