@@ -505,3 +505,189 @@ seeds, and ``perf-lbist`` the time target on ``PERF_LBIST_SEEDS`` (seed 1
 unless set). ``test-scan`` runs short forms of each. Power-on reset and TAP
 reset in the middle of a running segment are not tested at quadrant level,
 and the parser's wait after a stop is bounded only on the endpoint bench.
+
+4. Engine ports of the BIST scheduler
+=====================================
+
+4.1 Testbenches
+---------------
+
+The March controller, the interconnect engine and the fuse controller are
+tested at their scheduler ports on their own unit benches, with the
+testbench in the place of ``kd_bist_sched``. The March bench
+(``kd_mbist_tb``) keeps its five RTL collars and SRAM models. Its monitor
+records the start ready, the injection ready and the op-bus command of every
+cycle, and lists the takes, the end reports with their results and the
+cycles in which done rises. A case fails when an end report comes in a cycle
+in which done does not rise with the done event, and when the start ready
+is high while locked, while held or from the second cycle of a reset on, or
+in the cycle after a take. The interconnect bench has the same monitor, with
+the cycles in which ``o_d2d_test_en`` rises in place of the op bus.
+
+A collar left out of a run is compared before and after it. The comparison
+covers the nine read-back words from RB_STATUS to RB_FIRST_BITS (fail state,
+analyser verdict, spare words and first fail), every word of its SRAM model
+including the spare rows and columns, and its count of SRAM accesses, which
+must not move. Faults are planted in such collars before the run, so a run
+that reached one would change its read-back words, the log, FAIL_MASK and
+LATE_MASK. The selected collars are checked against the March reference
+model run on the selected memories only, and each must see every operation
+of every pass at its own depth. The op-bus record of a run must show the
+commands of the memory select section of the March specification, and the
+length of a run on a mask of *s* collars is compared with the same run on
+all collars.
+
+4.2 Tests
+---------
+
+The March cases are given in the following table.
+
+==============  ==============================================================
+Case            Checks
+==============  ==============================================================
+memsel          An analysis on every collar with random faults (MEM_SEL at
+                its reset value, the commands and cycles as before), a CTRL
+                apply, new faults everywhere, then the same analysis on a
+                random mask written to MEM_SEL. Algorithm, depth, background
+                and mask come from the seed.
+memsel_sched    The same with the mask loaded by a scheduled start, and one
+                end report with the run's result.
+memsel_repair   A two-pass repair run on every collar, an analysis that
+                leaves every analyser with an unmerged verdict, then a
+                two-pass repair run on collars 1 and 2 and random collars
+                above the bench. APPLY reaches only the selected collars and
+                the run takes 1 + 3(*s* - 1) cycles more. Odd seeds start it
+                through the scheduler port, even seeds through CTRL.
+memsel_zero     MEM_SEL reset value and read-back, a CTRL start with MEM_SEL
+                zero refused with nothing issued, a MEM_SEL write in a run
+                refused, a scheduled start with an empty mask in March and
+                analysis modes (ABORT, NOP, the sweeps, RUN_END, a pass one
+                cycle after the full mask, no collar touched), and MEM_SEL
+                after a controller reset.
+sched_ready     Start ready after a controller reset, while idle with valid
+                low, under the fuse hold and the lock (a held valid is taken
+                in the cycle either falls), through a scheduled run and a
+                direct run (the queued start is taken in the cycle after
+                done), around a register read-back and an injected READBACK,
+                and after CTRL apply and clear soft repair.
+sched_end       Pass, fail, a fault in an unselected collar only, a late
+                pass, the scheduler abort in mid-run (ABORT two cycles and
+                done three cycles later), in the take cycle (only the ABORT
+                reaches the collars) and from five cycles before the natural
+                end to one after it, CTRL abort and the lock in a scheduled
+                run, the scheduler abort in a direct run and while idle, and
+                a controller reset in a scheduled run (no report).
+sched_own       While owned, CTRL start, abort, apply and clear soft repair
+                (with and without clear log) and RB_SEL answer error and
+                change neither the op bus, STATUS, RB_SEL, RB_DATA nor the
+                spares. MODE, MEM_SEL, LOG_POP and clear log alone are
+                accepted. A CTRL abort of an owned run is refused, the run
+                reports when the ownership falls in it, and CTRL abort is
+                accepted again. Without ownership the same writes act.
+sched_collide   A take with a request in the same cycle: CTRL start (owned
+                and not), apply, clear soft repair, RB_SEL, owned CTRL
+                abort, MODE, MEM_SEL, UCODE0 and DEPTH writes, LOG_POP,
+                clear log, and STATUS and MEM_SEL reads. Then CTRL abort and
+                the scheduler abort in the take cycle, an injection waiting
+                in the take cycle, and the fuse hold rising in the cycle
+                after the take with a fuse READBACK waiting.
+==============  ==============================================================
+
+The interconnect cases run in two processes, given in the following table.
+
+==============  ======================  ======================================
+Test            Cases                   Checks
+==============  ======================  ======================================
+sched_port      ict-sched-ready         Start ready after reset, under the
+                                        lock (a held valid taken as it falls),
+                                        through a scheduled run and behind a
+                                        direct run
+                ict-sched-end           Clean, failing and random scheduled
+                                        runs against the model, too many
+                                        faulty nets reported as a fail at
+                                        done, and a direct run of the same
+                                        length with no report
+                ict-sched-abort         Scheduler abort in mid-run, in the
+                                        take cycle and from four cycles before
+                                        the natural end to one after it, CTRL
+                                        abort, the lock in mid-run and in the
+                                        cycle after the take, scheduler aborts
+                                        outside a scheduled run, and a reset
+                                        in a scheduled run
+sched_own       ict-sched-own           CTRL start and abort refused while
+                                        owned (idle and busy), other
+                                        registers accepted, ownership falling
+                                        in a run, and a direct run when not
+                                        owned
+                ict-sched-collide       Requests in the take cycle: CTRL start
+                                        (owned and not), owned CTRL abort,
+                                        CONFIG and SETTLE writes, RES_DATA,
+                                        RES_AUX and LANE_DATA reads, STATUS
+                                        and CONFIG reads, a RES_ADDR write,
+                                        and CTRL abort not owned
+==============  ======================  ======================================
+
+The fuse cases are prog_block (the program command refused with
+``PROG_ERR_BLOCKED`` and no fuse read, pulse, op-bus command or interrupt,
+``PROG_ERR_LOCKED`` when also locked, the timing registers, ARRAY_DATA and
+the lifecycle lock unaffected, and a command accepted before the block rises
+programming its block) and prog_block_crc (``PROG_ERR_BLOCKED`` ahead of a
+sticky boot CRC error, then ``PROG_ERR_CRC`` once unblocked).
+
+4.3 Running
+-----------
+
+``make test-mbist`` runs the March cases on the seeds listed in
+``MBIST_TESTS`` (memsel on 201 and 202, memsel_sched on 203 and 204,
+memsel_repair on 205 and 206, and the other cases on 207 to 211).
+``make ict-ci`` runs sched_port and sched_own on ``ICT_SEED`` and
+``make test-fuse`` runs the fuse cases on seeds 1 and 7.
+
+4.4 Results
+-----------
+
+The new cases were run on the unit benches built from this revision, each
+on the seeds of 4.3, together with the earlier March cases on their seeds
+(random on 101 to 103 only) and ``make ict-ci`` with ``ICT_SEED`` 1. The
+earlier cases still pass, and March C- still takes 41,005 cycles with
+MEM_SEL at its reset value. The fuse cases and the March cases memsel,
+memsel_sched, memsel_repair, sched_end, sched_own and sched_collide pass, as
+do ict-sched-ready, ict-sched-end, ict-sched-own and ict-sched-collide. The
+failures are given in the following table. They are design or
+specification faults, and the cases stay in the suites as known issues.
+
+=================  ===========================================================
+Case               Failure
+=================  ===========================================================
+ict-sched-abort    A scheduled abort two cycles before done would rise, on a
+(seed 1, cycle     failing run, is reported as aborted in the right cycle, but
+26498)             STATUS reads 0x24 (aborted and fail). The specification
+                   gives aborted only, as for every abort in 4.2 of the
+                   interconnect specification.
+memsel_zero        A scheduled start with an empty mask in March mode sets
+(seed 207, cycle   the analyser done bit (RB_STATUS bit 1) of collar 0, whose
+2128)              depth equals DEPTH, from 0x100200 to 0x100202, although no
+                   collar is in test and a RUN_END out of test must have no
+                   effect.
+memsel_zero        In analysis mode the empty-mask run ends 656 cycles after
+(seed 207, cycle   the take and the full-mask run 684, 28 cycles sooner and
+5502)              not one cycle later as the memory select section states.
+                   No collar acknowledges, so no report is awaited. Either the
+                   statement holds only in March mode or the wait is wrong.
+=================  ===========================================================
+
+4.5 Open questions on the specification
+---------------------------------------
+
+* The start ready of both engines is a register with a synchronous reset,
+  so it can be high in the first cycle in which ``i_rst_n`` is low. The
+  specifications do not say what a take in that cycle means. The scheduler
+  shares the reset, so the benches check the ready only from the second
+  cycle of a reset on.
+* How long a read-back counts as in flight is not given to the cycle. The
+  March bench requires the start ready low from the cycle after the RB_SEL
+  write or the injected READBACK up to its answer, and high again within two
+  cycles of it. On this revision it is high in the cycle after the answer.
+* The injection port accepts a command in the cycle in which done rises.
+  The bench accepts that, because the run has issued its last command by
+  then.
