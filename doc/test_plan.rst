@@ -611,7 +611,9 @@ sched_port      ict-sched-ready         Start ready after reset, under the
                                         take cycle and from four cycles before
                                         the natural end to one after it, CTRL
                                         abort, the lock in mid-run and in the
-                                        cycle after the take, scheduler aborts
+                                        cycle after the take, the lock in the
+                                        cycle before done in a direct and a
+                                        scheduled run, scheduler aborts
                                         outside a scheduled run, and a reset
                                         in a scheduled run
 sched_own       ict-sched-own           CTRL start and abort refused while
@@ -652,18 +654,18 @@ on the seeds of 4.3, together with the earlier March cases on their seeds
 earlier cases still pass, and March C- still takes 41,005 cycles with
 MEM_SEL at its reset value. The fuse cases and the March cases memsel,
 memsel_sched, memsel_repair, sched_end, sched_own and sched_collide pass, as
-do ict-sched-ready, ict-sched-end, ict-sched-own and ict-sched-collide. The
-failures are given in the following table. They are design or
+do ict-sched-ready, ict-sched-end, ict-sched-own and ict-sched-collide.
+ict-sched-abort first failed on seed 1 in cycle 26,498, where a scheduled
+abort two cycles before done, on a failing run, left STATUS at 0x24
+(aborted and fail). A scheduled run now drops fail when it is aborted, and
+the case passes with ``ICT_SEED`` 1 and 5. A direct run keeps fail there, as
+the release RTL did, and the interconnect specification now says so. The
+remaining failures are given in the following table. They are design or
 specification faults, and the cases stay in the suites as known issues.
 
 =================  ===========================================================
 Case               Failure
 =================  ===========================================================
-ict-sched-abort    A scheduled abort two cycles before done would rise, on a
-(seed 1, cycle     failing run, is reported as aborted in the right cycle, but
-26498)             STATUS reads 0x24 (aborted and fail). The specification
-                   gives aborted only, as for every abort in 4.2 of the
-                   interconnect specification.
 memsel_zero        A scheduled start with an empty mask in March mode sets
 (seed 207, cycle   the analyser done bit (RB_STATUS bit 1) of collar 0, whose
 2128)              depth equals DEPTH, from 0x100200 to 0x100202, although no

@@ -195,11 +195,16 @@ Too many       The 65th faulty net ends the run after the first set.
                behave as for done.
 Aborted        ``i_lock`` high or a write of 1 to ``CTRL`` bit 1 while busy.
                ``o_d2d_test_en`` falls in the same cycle as ``i_lock``
-               rises. ``STATUS`` shows aborted only, and every count,
-               window entry and remap entry reads as after a start.
-               ``o_done`` stays low and no interrupt is raised. A
-               scheduled run also reports its abort on ``o_sched_end``
-               (4.5), with no other change.
+               rises. ``STATUS`` shows aborted, and every count, window
+               entry and remap entry reads as after a start. ``o_done``
+               stays low and no interrupt is raised. ``STATUS`` fail and
+               ``o_fail`` are low, except in a direct run whose fail is
+               already final: an abort that reaches the run in the cycle
+               before ``o_done`` would rise (``i_lock`` rising in that
+               cycle, or a ``CTRL`` abort written one cycle earlier)
+               leaves them at the run's result beside aborted. A
+               scheduled run shows aborted only and reports its abort on
+               ``o_sched_end`` (4.5).
 =============  ===========================================================
 
 Too many faulty nets are always unrepairable, because at least 49 of 65 are
@@ -270,7 +275,10 @@ and during a direct run. When ``o_done`` would rise in cycle *c* + 1 or
 earlier, the abort is ignored and the run ends with its own result. An
 abort in the cycle in which the start is taken ends the run before any lane
 is driven, with *E* = *c* + 3, and ``o_d2d_test_en`` stays low. An aborted
-scheduled run leaves ``STATUS`` and the results as in 4.2, and raises neither
+scheduled run shows aborted only in ``STATUS`` and holds ``o_fail`` low, also
+when the abort meets a fail that is already final (an abort in cycle *c* with
+``o_done`` due in *c* + 2, or ``i_lock`` rising in the cycle before ``o_done``
+is due). Its counts, window and remap read as in 4.2, and it raises neither
 ``o_done`` nor ``o_irq_done``.
 
 While ``i_sched_own`` is high, a ``CTRL`` write with bit 0 or bit 1 set
@@ -486,5 +494,8 @@ example), the register map and its errors, 18 corner runs (``N`` of 2 and
 other member is open (one unclassified net), faults on spares, unrepairable
 and too-many runs, lock and software aborts, a functional reset in mid-run,
 100 random configurations and the first 200 target cases (200 of 200
-diagnosed exactly, none above ``p+K+G``). The scheduler port (4.5) is not
-exercised by these runs, which hold its inputs low.
+diagnosed exactly, none above ``p+K+G``). It also runs the scheduler port
+(4.5) in two processes, sched_port and sched_own: start ready, end reports
+and their cycles for every end, aborts around the natural end, the lock
+before done in a direct and a scheduled run, ownership refusals and
+requests in the take cycle. The other runs hold the scheduler inputs low.

@@ -49,6 +49,7 @@ module kd_ict
   logic                     res_rd_valid;
   ict_entry_t               res_rd_entry;
   logic                     run_end;
+  logic                     sched_run;
 
   kd_ict_regs u_regs (
     .i_clk           (i_clk),
@@ -61,6 +62,7 @@ module kd_ict
     .o_cfg           (cfg),
     .o_start         (start),
     .o_abort         (abort),
+    .o_sched_run     (sched_run),
     .i_result        (result),
     .o_lane_rd       (lane_rd),
     .o_lane_rd_lane  (lane_rd_lane),
@@ -87,6 +89,7 @@ module kd_ict
     .i_cfg             (cfg),
     .i_start           (start),
     .i_abort           (abort),
+    .i_sched_run       (sched_run),
     .o_result          (result),
     .i_lane_rd         (lane_rd),
     .i_lane_rd_lane    (lane_rd_lane),

@@ -20,6 +20,7 @@ module kd_ict_regs
   output ict_cfg_t                                     o_cfg,
   output logic                                         o_start,
   output logic                                         o_abort,
+  output logic                                         o_sched_run,
   input  ict_result_t                                  i_result,
   output logic                                         o_lane_rd,
   output logic [D2D_LANE_W-1:0]                        o_lane_rd_lane,
@@ -271,6 +272,7 @@ module kd_ict_regs
     end
   end
 
+  assign o_sched_run        = sched_run_r;
   assign o_sched_end        = i_run_end && sched_run_r;
   assign o_sched_end_result = i_result.aborted ? ENG_ABORTED
                                                : (i_result.fail ? ENG_FAIL : ENG_PASS);

@@ -14,6 +14,7 @@ module kd_ict_seq
   input  ict_cfg_t                                     i_cfg,
   input  logic                                         i_start,
   input  logic                                         i_abort,
+  input  logic                                         i_sched_run,
   output ict_result_t                                  o_result,
 
   // Lane window, data two cycles after the request
@@ -440,6 +441,12 @@ module kd_ict_seq
         vectors_r  <= '0;
         p_r        <= '0;
         issue_r    <= 1'b0;
+        // An abort in S_DONE_SET meets fail already final. A scheduled run
+        // drops it to agree with its aborted report; a direct run keeps it,
+        // as it always has.
+        if (i_sched_run) begin
+          fail_r <= 1'b0;
+        end
       end else begin
         unique case (state_r)
           S_IDLE: begin
@@ -649,6 +656,8 @@ module kd_ict_seq
     o_irq_done |-> o_done);
   a_end_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_run_end |-> (state_r == S_IDLE) && (o_irq_done || aborted_r));
+  a_sched_abort_no_fail : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (abort_now && i_sched_run) |=> !o_fail);
   a_idle_no_drive : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == S_IDLE) |=> !o_d2d_test_en || i_start);
   a_settle_min : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -795,6 +795,43 @@
     check(end_cycles.size() == ends, "scheduler aborts outside a scheduled run: no report");
     check(done, "scheduler abort while idle: done kept");
 
+    // Lock in the cycle before done is due, after fail is final: a direct
+    // run keeps fail beside aborted, a scheduled run shows aborted only
+    for (int i = 0; i < 2; i++) begin
+      string             what;
+      logic [DATA_W-1:0] d;
+      what = i ? "scheduled run locked before done" : "direct run locked before done";
+      ends = end_cycles.size();
+      clear_segments();
+      if (i == 0) begin
+        u_bfm.write(ICT_CTRL, 32'h1);
+        v = req_cycles[$];
+      end else begin
+        sched_start(t);
+        v = t;
+      end
+      tick();
+      while (cycle < v + len - 1) tick();
+      c      = cycle;
+      i_lock = 1'b1;
+      tick(4);
+      i_lock = 1'b0;
+      if (i == 0) begin
+        tick(8);
+        check(end_cycles.size() == ends, {what, ": no report"});
+        read_status(d);
+        check(d == ((32'h1 << ICT_ST_ABORTED_BIT) | (32'h1 << ICT_ST_FAIL_BIT)),
+              $sformatf("%s: status 0x%0h", what, d));
+        check(fail && !done, {what, ": fail kept, done low"});
+      end else begin
+        wait_report(ends, e);
+        expect_report(ends, e, ENG_ABORTED, what);
+        check(e == c + 1, $sformatf("%s: lock in %0d reported in %0d", what, c, e));
+        expect_aborted(what);
+        check(!fail, {what, ": fail low"});
+      end
+    end
+
     // A reset stops a scheduled run without a report
     ends = end_cycles.size();
     sched_start(t);

@@ -610,11 +610,6 @@ rows at a time.
   DEPTH, although no collar is in test (`memsel_zero`). In analysis mode the
   same run ends 28 cycles before the full-mask run, not one cycle after it
   as the memory select section states, because no report is awaited.
-- The interconnect engine leaves STATUS fail set beside aborted when a
-  scheduled run is aborted two cycles before its done would rise on a
-  failing run (`ict-sched-abort`, in `ict-ci` as `sched_port`). The
-  specification ends such a run aborted with STATUS showing aborted only.
-  The end report and its cycle are right.
 - At quadrant level a segment is cut only by a stop, the lock and a
   functional reset. Power-on reset and TAP reset in a running segment are
   not tested there, and the parser's wait after a stop is bounded only on
