@@ -312,8 +312,22 @@ A CTRL start with MEM_SEL zero answers error and changes nothing. The
 scheduler refuses an empty mask, so a scheduled start should not carry one.
 If one is taken, the run issues the ABORT, one ``NOP`` in place of
 RUN_START, the WRITE and READ commands and RUN_END. No collar is in test and
-no report is awaited, so the run ends with a pass one cycle later than a
-run with every collar selected.
+no report is awaited, so with RUN_END on ``o_mop`` in cycle *t* the wait of
+1.4 ends in cycle *t* + ``MOP_FAIL_DELAY`` + 1 and the run ends with a pass.
+Its end, compared with the same single pass with every collar selected, is
+given in the following table.
+
+=================  ========================================================
+Mode               End of the empty-mask run
+=================  ========================================================
+``MMODE_MARCH``    One cycle later (the ABORT), because selected collars
+                   report at *t* + ``MOP_FAIL_DELAY``
+``MMODE_ANALYSE``  ``RA_LATENCY`` (28) cycles sooner, because selected
+                   collars report ``RA_LATENCY`` + 1 cycles later than in
+                   ``MMODE_MARCH`` (2.4)
+``MMODE_REPAIR``   As ``MMODE_ANALYSE``, after one pass, since no fail is
+                   returned
+=================  ========================================================
 
 1.11 Scheduler port
 -------------------

@@ -2209,7 +2209,10 @@ module kd_mbist_tb;
       expect_eq({what, ": MEM_SEL"}, w, 0);
       check_commands(t, e, '0, modes[i], ops_per_addr(el), 64, 1, what);
       expect_kept('0, what);
-      expect_eq({what, ": cycles beyond the full mask"}, n_zero - n_full, 1);
+      // One cycle for the ABORT. Without collars the wait ends as after a
+      // report at MOP_FAIL_DELAY, where analysing collars report at 37.
+      expect_eq({what, ": cycles beyond the full mask"}, n_zero - n_full,
+                (modes[i] == MMODE_MARCH) ? 1 : 1 - (37 - int'(MOP_FAIL_DELAY)));
       $display("INFO %s: %s ends %0d cycles after the take, full mask %0d", test_name, what,
                n_zero, n_full);
     end

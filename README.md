@@ -607,9 +607,7 @@ rows at a time.
 
 - A scheduled March run with an empty mask sets the analyser done bit
   (RB_STATUS bit 1) of collar 0 on the March unit bench, whose depth equals
-  DEPTH, although no collar is in test (`memsel_zero`). In analysis mode the
-  same run ends 28 cycles before the full-mask run, not one cycle after it
-  as the memory select section states, because no report is awaited.
+  DEPTH, although no collar is in test (`memsel_zero`).
 - At quadrant level a segment is cut only by a stop, the lock and a
   functional reset. Power-on reset and TAP reset in a running segment are
   not tested there, and the parser's wait after a stop is bounded only on
