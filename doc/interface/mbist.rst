@@ -710,11 +710,42 @@ odd_depth           Second build. March C- on checkerboard with DEPTH 4,096
                     the SRAM writes and reads of every run, which must cover
                     words 0 to 2,999 exactly. A monitor fails the case on
                     any SRAM request of collar 6 at 3,000 or more
+memsel              An analysis on every collar with random faults, then the
+                    same analysis on a random mask written to MEM_SEL, each
+                    against the reference, with the op-bus commands and the
+                    extra cycles of 1.10 (seeds 201 and 202)
+memsel_sched        The same with the mask loaded by a scheduled start, and
+                    one end report with the run's result (seeds 203 and 204)
+memsel_repair       A two-pass repair run on collars 1 and 2 and random
+                    collars above the bench, APPLY to the selected collars
+                    only, started through CTRL or the scheduler port (seeds
+                    205 and 206)
+memsel_zero         MEM_SEL reset value and read-back, a CTRL start with
+                    MEM_SEL zero refused, a MEM_SEL write in a run refused, a
+                    scheduled start with an empty mask in ``MMODE_MARCH`` and
+                    ``MMODE_ANALYSE`` (commands, end cycle, no collar
+                    touched), and MEM_SEL after a controller reset
+sched_ready         Start ready after a reset, under the fuse hold and the
+                    lock, through scheduled and direct runs, around
+                    read-backs, and after CTRL apply and clear soft repair
+sched_end           End reports of a pass, a fail, a late pass, the scheduler
+                    abort in mid-run, in the take cycle and around the
+                    natural end, CTRL abort, the lock, and a controller reset
+                    (no report)
+sched_own           Refused writes while owned, accepted writes, and the
+                    ownership falling in a run
+sched_collide       Register requests, aborts, an injection and the fuse hold
+                    in the cycle of a take
 ==================  ===========================================================
 
-The memory select and the scheduler port (1.10 and 1.11) are not
-exercised by the cases above. Every case runs with MEM_SEL at its reset
-value and the scheduler inputs held low.
+Cases memsel to sched_collide drive MEM_SEL and the scheduler port (1.10
+and 1.11). The cases above them run with MEM_SEL at its reset value and the
+scheduler inputs held low. A monitor records every take, end report and
+done rise, and fails a case on a report without done, or on start ready
+high while locked, while held or in the cycle after a take. A collar left
+out of a run is compared before and after it, in its nine read-back words
+from RB_STATUS to RB_FIRST_BITS, every word of its SRAM model and its count
+of SRAM accesses.
 
 March C- on 4,096 words, with the 4,096×72 collar on the bus, measured
 41,005 cycles from the start write to done, including the collar reports
