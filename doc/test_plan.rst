@@ -675,7 +675,11 @@ memsel_zero        A scheduled start with an empty mask in March mode sets
 (seed 207, cycle   the analyser done bit (RB_STATUS bit 1) of collar 0, whose
 2128)              depth equals DEPTH, from 0x100200 to 0x100202, although no
                    collar is in test and a RUN_END out of test must have no
-                   effect.
+                   effect. The bit is the analyser verdict of the March-mode
+                   run before, which the collar finishes in every mode. With
+                   collar 0 read six times more before the record, the bit
+                   rises between cycles 784 and 799, after that run's done
+                   in cycle 761, and the March-mode check passes.
 =================  ===========================================================
 
 4.5 Open questions on the specification

@@ -605,9 +605,15 @@ rows at a time.
 
 ## Known issues
 
-- A scheduled March run with an empty mask sets the analyser done bit
-  (RB_STATUS bit 1) of collar 0 on the March unit bench, whose depth equals
-  DEPTH, although no collar is in test (`memsel_zero`).
+- The empty-mask case of the March unit bench (`memsel_zero`) finds the
+  analyser done bit (RB_STATUS bit 1) of collar 0 changed across a
+  scheduled run with an empty mask. That run does not reach the collar. The
+  bit comes from the March-mode run before it, because the collar gives its
+  analyser the finish pulse in every mode, where the collar section of the
+  March specification gives it only outside March mode. The verdict is
+  ready about 30 cycles after that run's done, and the bench reads collar 0
+  first, before it is ready. The fix belongs in the collar, which is left
+  unchanged here.
 - At quadrant level a segment is cut only by a stop, the lock and a
   functional reset. Power-on reset and TAP reset in a running segment are
   not tested there, and the parser's wait after a stop is bounded only on
