@@ -505,3 +505,153 @@ seeds, and ``perf-lbist`` the time target on ``PERF_LBIST_SEEDS`` (seed 1
 unless set). ``test-scan`` runs short forms of each. Power-on reset and TAP
 reset in the middle of a running segment are not tested at quadrant level,
 and the parser's wait after a stop is bounded only on the endpoint bench.
+
+4. BIST scheduler at quadrant level
+===================================
+
+4.1 Testbench
+-------------
+
+The quadrant scheduler testbench ``kd_sched_top_tb`` holds ``kd_top`` with
+every engine that a batch can name. It reuses the models of the other
+quadrant benches by instantiation, as given in the following table.
+
+=========================  ==================================================
+Part                       Behaviour
+=========================  ==================================================
+Network                    Four routers, 32 endpoints and a core model of 64
+                           chains behind each, on the response ring
+Ring relay                 One relay between the last endpoint and the hub.
+                           A test can hold it, so the answers of stopped
+                           endpoints stay on the ring past a second timeout
+Memories                   128 collars with SRAM models (``kd_mem_slot``).
+                           Even memories are 64×8 with two spare rows and
+                           one spare column, odd ones 128×16 with four and
+                           two, read latency 1 and 2
+eFuse and package          The eFuse macro model with blank fuses, and the
+                           die-to-die package model with optional shorts
+Hosts                      APB and JTAG masters, the AXI memory with a
+                           settable latency, and processor programs built
+                           with ``kd_asm_pkg``
+Endpoint mirrors           ``ep_ref`` of the scan reference package per
+                           endpoint, which gives each segment's signature
+Scheduler model            ``kd_sched_ref`` stepped every cycle
+Budget monitor             Engine activity at the pins, charged per job
+=========================  ==================================================
+
+Because the handshakes between the scheduler and its engines are inside
+``kd_top``, the reference model is fed from the scheduler's own input ports
+through hierarchical references. These references feed the model only. No
+check compares the model with the scheduler's outputs. The checks compare
+the model with the registers read over APB and with the pins of the
+quadrant.
+
+The budget monitor samples every cycle at the falling edge. An engine is
+active in a cycle when its op bus carries a WRITE or READ (they reach only
+collars in test, which are the selected ones), when ``o_d2d_test_en`` is
+high, or when an endpoint's core sees its shift or capture enable. Each
+active engine is charged with the weight of the job that holds it in the
+model, and the sum must not exceed BUDGET. Activity on an engine that no
+job holds is an error, except while a test runs an engine directly. Every
+March take must put RUN_START (all collars selected) or ABORT (a partial
+selection) on its op bus two cycles later, and every interconnect take must
+raise ``o_d2d_test_en`` three cycles later.
+
+After each batch the testbench reads every entry's JOB_STATE, JOB_START
+and JOB_END and the registers STATUS to CYCLE, and compares them with the
+model. The JOB_START values of the jobs started in the batch must be at
+least ``max(3, STAGGER)`` apart. The batch number fields of JOB_STATE and
+STATUS are compared on a result line of their own (``-job-batch``), so a
+known difference there does not hide the rest of a case.
+
+4.2 Tests
+---------
+
+Every test takes ``+TEST=<name>`` and ``+SEED=<n>``, boots the quadrant
+from power-on reset, has a cycle watchdog and prints one PASS or FAIL line,
+plus the ``-job-batch`` line. The tests are given in the following table.
+
+=============  ===============================================================
+Test           Checks
+=============  ===============================================================
+mixed_proc     A processor program sends the endpoint CONFIG packets, writes
+               the table (two March jobs, one interconnect job, two logic
+               BIST jobs, one with a barrier), BUDGET, STAGGER and RUN, and
+               waits with RWAIT on STATUS. Every job passes, both logic BIST
+               jobs answer with the mirrors' signatures, and the engines
+               show no fail.
+config_fetch   The program enqueues the CONFIG descriptors of a new seed and
+               pattern count through pattern fetch, at 200 cycles of AXI
+               latency, and writes RUN right after. The endpoints answer with
+               the new signature and pattern count.
+timeout        Interconnect, March and logic BIST jobs that time out end
+               TIMED_OUT. The interconnect engine and the controller show
+               aborted, the endpoints answer ABORTED, and no engine is
+               active for 2,000 cycles after the batch.
+refuse_busy    An endpoint set with LB_COUNT zero refuses the start, and one
+               running a segment begun before RUN marks it busy. Both jobs
+               end ERROR, with REFUSED and BUSY in the answers.
+own_block      During a batch that names controller 1 and the interconnect
+               engine, RB_SEL and CTRL abort of controller 1, interconnect
+               CTRL abort and the fuse program command answer error. RB_SEL
+               and RB_DATA keep their values, the fuse code is
+               PROG_ERR_BLOCKED and no fuse bit is programmed.
+abort          ABORT at a random point of a batch of five jobs. The batch
+               ends ABORTED and no engine is active afterwards.
+lock           The software lock in mid-batch. The model ends the batch at
+               once, scheduler accesses and RUN answer error, no engine is
+               active, and after power-on reset the first access answers
+               error (locked until the boot) and STATUS reads zero.
+reset_func     A functional reset in mid-batch, then an access in the first
+               cycle after it. STATUS, STATES_LO and LOAD read zero, no
+               batch done event is recorded, the engines stop, and a new
+               batch passes.
+reset_por      The same with power-on reset. The first access answers error,
+               because the fuse lock is set until the boot.
+reset_tap      TRST and then five TMS highs in mid-batch, each followed by an
+               access that shows the batch running. The batch ends with the
+               model's results, every job passed.
+mem_sel        Two direct and two scheduled March runs in repair mode with
+               random masks and stuck-at faults in random memories. FAIL_MASK
+               equals the selected faulty memories, every log entry lies in
+               the selection, every selected memory is written, and every
+               unselected memory keeps its words, its write count and its
+               collar's status and spare read-backs.
+lost           A logic BIST job whose stop answers are held on the ring is
+               lost, and its charge is held into the next batch, where a
+               second logic BIST job waits until the late answer releases
+               it. A second lost job is released by RELEASE, and its late
+               answer changes nothing.
+schedule       Seeded random batches of two to nine jobs of every kind, with
+               random weights, timeouts, barriers, stop-on-fail flags,
+               STAGGER values including 0 and 1,023, failing interconnect
+               runs and random ABORTs, each compared with the model.
+perf           The concurrency target (4.3).
+=============  ===============================================================
+
+A lost job with a late report cannot be made from a long March or
+interconnect run, because their abort ends the run within three cycles of
+the abort pulse. Only a timeout of one or two cycles loses such a job. The
+``lost`` test therefore delays the endpoints' answers on the ring.
+
+4.3 Concurrency target
+----------------------
+
+The ``perf`` test runs four March C- jobs (one per controller, every memory
+selected, DEPTH 128), the interconnect test on 512 lanes and logic BIST on
+32 endpoints (64 chains of 1,000, P = 100), with weights 100, 150 and 400.
+The first batch has a budget of half the total weight. It must end within
+the schedule of the model from the job durations read from JOB_START and
+JOB_END, plus 64 cycles per job. The second has the total weight as budget
+and must end within the longest job plus 64 cycles per job. The batch
+length is read from CYCLE.
+
+4.4 Running
+-----------
+
+``make test-sched-top`` runs the CI subset, one seed per test and four
+random batches in ``schedule``. ``make perf-sched`` runs the concurrency
+target and ``make sched-top-long`` runs ``schedule`` on five seeds of 30
+batches. The bench is built under the machine's lock for quadrant builds.
+Built with ``COVERAGE=1`` it binds ``kd_cov_sched``, whose cover points are
+taken from a copy of the reference model stepped at the scheduler's ports.

@@ -45,6 +45,7 @@ SUITE_DATA = {
     "test-mem":     ["mem-"],
     "perf-march":   ["perf-march"],
     "test-ict-top": ["ict-top-"],
+    "test-sched-top": ["sched-top-"],
 }
 UNCOVERED_SUITES = {
     "openocd": "the session is started by its own script with no data-file argument",
