@@ -106,12 +106,17 @@
                                              inout kd_scan_ref_pkg::word_q_t pairs,
                                              input bit good_expect = 1'b1);
     logic [31:0] sig;
-    sig = '0;
+    int          first;
+    sig   = '0;
+    first = -1;
     for (int e = 0; e < NUM_EPS; e++) begin
       if (!mask[e]) continue;
       for (int i = 0; i + 1 < pairs.size(); i += 2) refs[e].config_pair(pairs[i], pairs[i + 1]);
-      sig = refs[e].lb_predict(1'b1, refs[e].lb_count);
+      if (first < 0) first = e;
     end
+    // Every endpoint of a set starts from the same core state, so one
+    // prediction serves the set
+    if (first >= 0) sig = refs[first].lb_predict(1'b1, refs[first].lb_count);
     pairs.push_back(32'(EP_REG_LB_EXPECT));
     pairs.push_back(good_expect ? sig : ~sig);
     for (int e = 0; e < NUM_EPS; e++) if (mask[e]) refs[e].config_pair(pairs[pairs.size() - 2], pairs[pairs.size() - 1]);
@@ -638,6 +643,7 @@
     set_limits(50, 0);
     run_batch();
     wait_batch(100_000);
+    mon_direct_ok = 1'b0;
     compare_model("refuse-busy");
     expect_state(0, JS_ERROR, "refused start");
     expect_state(1, JS_ERROR, "busy start");
@@ -1113,6 +1119,8 @@
   // ===========================================================================
   // Concurrency target
   // ===========================================================================
+  localparam int unsigned SCH_PICK_DELAY_T = 2;
+
   // Batch length bound from the model: jobs taken in table order whenever
   // they fit, with the observed durations, the pick delay and the spacing
   function automatic longint unsigned model_schedule(input longint unsigned dur [SCHED_JOBS],
@@ -1151,8 +1159,6 @@
     for (int j = 0; j < int'(n); j++) if (finish[j] > worst) worst = finish[j];
     return worst;
   endfunction
-
-  localparam int unsigned SCH_PICK_DELAY_T = 2;
 
   task automatic t_perf();
     logic [31:0]     v;
