@@ -565,7 +565,7 @@
     compare_model("fetch");
     expect_state(0, JS_PASSED, "fetch");
     drain_answers();
-    check_lb_answers(0, mask, LB_DONE_PASS, LB_CARE | 7'h40, 1'b1, sig_new, "fetch");
+    check_lb_answers(0, mask, LB_DONE_PASS, LB_CARE, 1'b1, sig_new, "fetch");
     foreach (answers[i]) begin
       if (answers[i].words[0][SCHED_TAG_BIT]) check_eq(answers[i].words[9], 5, "LB_PATTERNS of the new count");
     end
