@@ -466,7 +466,9 @@ module kd_sched_top_tb;
   // Budget monitor from engine activity at the pins
   // ===========================================================================
   // Activity in a cycle: a WRITE or READ on a March op bus (it reaches the
-  // collars in test, which are the selected ones), test drive on the lanes,
+  // collars in test, which are the selected ones, and none while locked,
+  // when the op bus still carries one command before its ABORT), test drive
+  // on the lanes,
   // and a shift or capture enable at a core. Each is charged with the weight
   // of the job that holds the engine, and the sum must fit the budget.
   bit              mon_on            = 1'b0;
@@ -528,7 +530,7 @@ module kd_sched_top_tb;
     foreach (charged[j]) charged[j] = 1'b0;
     if (mon_on && por_n && rst_n) begin
       for (int c = 0; c < NUM_MBIST; c++) begin
-        if (mop[c].cmd == MCMD_WRITE || mop[c].cmd == MCMD_READ) begin
+        if ((mop[c].cmd == MCMD_WRITE || mop[c].cmd == MCMD_READ) && !lock) begin
           any = 1'b1;
           h   = model.holder(KIND_MARCH, c);
           if (h >= 0) charged[h] = 1'b1;

@@ -56,8 +56,11 @@
     wait (func_rst_n === 1'b1);
     wait_cycles(4);
     wait_unlocked();
-    u_pkg.check_en = 1'b1;
-    mon_on         = 1'b1;
+    // The fuse program output is random until the first edge of reset, which
+    // the macro model can count as a short pulse
+    u_efuse.violations = 0;
+    u_pkg.check_en     = 1'b1;
+    mon_on             = 1'b1;
   endtask
 
   // ===========================================================================
