@@ -144,6 +144,7 @@ The main make targets are listed in the following table.
 | `perf-comp` | Shift rate of compressed patterns broadcast to 32 endpoints; a shorter case runs in `test-scan` |
 | `test-ep-lbist`, `lbist-sig`, `lbist-detect`, `lbist-unknown`, `lbist-ref` | Logic BIST endpoint bench, its signature, detection and unknowns targets, and the reference model on the specification's worked example; `lbist-ci` runs every case on one seed in `make test` |
 | `test-sched`, `sched-schedule` | BIST scheduler unit bench: directed cases and four seeds of 100 random batches, and the schedule target on ten seeds of 100 batches. Every output is compared with the reference model in every cycle, and a monitor checks the budget and the start spacing from the engines' ports |
+| `test-sched-top`, `perf-sched`, `sched-top-long` | BIST scheduler on the whole quadrant: a seeded case of each plan item, the concurrency target, and five seeds of 30 random batches; every job's start, end and result is compared with the reference model (test plan, section 4) |
 | `lbist-example` | The worked example of the endpoint specification, section 4.6, computed from the document, also run by `make test` |
 | `scan-lbist`, `perf-lbist`, `lbist-field` | Logic BIST quadrant tests, the segment and answer time target, and the field-use program on three seeds; short forms run in `test-scan` |
 | `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, seven to thirteen per unit |
@@ -672,6 +673,11 @@ rows at a time.
   A RELEASE that frees a lost March job clears the pending endpoints of a
   running logic BIST job that fall under the March job's memory-select
   mask, so that job never ends and the batch hangs (`release_held`).
+- The quadrant scheduler bench (`test-sched-top`) shows the JOB_STATE
+  batch number difference above on its `-job-batch` lines, listed in
+  `dv/known_issues.txt`. Its cover points (`kd_cov_sched`) are hit only
+  when `test-sched-top` runs in the coverage build, which the CI suite list
+  does not hold yet.
 - The interconnect engine's unit reference model was written by its
   designer; the whole-quadrant interconnect tests use an independent model.
 - The BIST scheduler's budget proofs (`sched-budget-small` at 4 jobs and
