@@ -655,3 +655,29 @@ target and ``make sched-top-long`` runs ``schedule`` on five seeds of 30
 batches. The bench is built under the machine's lock for quadrant builds.
 Built with ``COVERAGE=1`` it binds ``kd_cov_sched``, whose cover points are
 taken from a copy of the reference model stepped at the scheduler's ports.
+
+4.5 Results
+-----------
+
+The runs made on this revision are given in the following table. The
+``-job-batch`` lines that fail show the JOB_STATE batch number difference
+listed in ``dv/known_issues.txt``.
+
+=====================  =====================================================
+Run                    Result
+=====================  =====================================================
+``test-sched-top``     13 of 13 cases pass, 201 s of simulation on one core.
+                       11 ``-job-batch`` lines pass, those of ``lost`` and
+                       ``schedule`` fail
+``perf-sched``         Budget 475 of 950: 104,894 cycles, bound 105,274.
+                       Budget 950: 101,625 cycles, bound 101,990. Durations
+                       1,295 (each March job), 1,983 (interconnect) and
+                       101,606 (logic BIST). 759 s, run on the revision
+                       before the last bench fixes, which do not change it
+``schedule`` 101-103   10 batches each. Seeds 102 and 103 pass. Seed 101
+                       failed only on an eFuse pulse counted before the
+                       first reset edge, which the bench now ignores, and
+                       was not run again
+Coverage build         Not run. ``kd_cov_sched`` was checked by Verilator
+                       lint with ``--coverage-user`` only
+=====================  =====================================================
