@@ -182,6 +182,7 @@ The main make targets are listed in the following table.
 | `comp-gen`, `comp-encode`, `comp-detect` | Compressed-mode generator, encoding and detection targets on the endpoint bench; `comp-ci` runs a seeded subset of each in `make test` |
 | `perf-comp` | Shift rate of compressed patterns broadcast to 32 endpoints; a shorter case runs in `test-scan` |
 | `test-ep-lbist`, `lbist-sig`, `lbist-detect`, `lbist-unknown`, `lbist-ref` | Logic BIST endpoint bench, its signature, detection and unknowns targets, and the reference model on the specification's worked example; `lbist-ci` runs every case on one seed in `make test` |
+| `test-sched-top`, `perf-sched`, `sched-top-long` | BIST scheduler on the whole quadrant: a seeded case of each plan item, the concurrency target, and five seeds of 30 random batches; every job's start, end and result is compared with the reference model (test plan, section 6) |
 | `lbist-example` | The worked example of the endpoint specification, section 4.6, computed from the document, also run by `make test` |
 | `scan-lbist`, `perf-lbist`, `lbist-field` | Logic BIST quadrant tests, the segment and answer time target, and the field-use program on three seeds; short forms run in `test-scan` |
 | `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, seven to thirteen per unit |
