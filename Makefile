@@ -22,7 +22,7 @@ SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
 
 # Suites run by `make test` and `make coverage`, one PASS or FAIL line per case,
 # longest first so that the suites side by side end close together
-TEST_SUITES ?= test-mem+perf-march test-scan+perf-net test-ict-top test-mbist test-top-ctl \
+TEST_SUITES ?= test-mem+perf-march test-scan+perf-net test-ict-top test-sched-top test-mbist test-top-ctl \
                test-far+comp-ci+lbist-ci test-proc ctl-test ict-ci test-lock test-ra test-hub \
                test-fuse test-sched openocd comp-tables+lbist-example
 
@@ -63,7 +63,7 @@ endif
 # Each of these has a seeded subset in CI. The benches are built in a folder
 # of their own, and the endpoint benches at -O1 for the long runs.
 REGRESS_BUILD  ?= build/regress
-REGRESS_SUITES ?= mutants-regress perf-ict ra-check test-mem-full sched-schedule \
+REGRESS_SUITES ?= mutants-regress perf-ict ra-check test-mem-full sched-schedule perf-sched+sched-top-long \
                   scan-lbist+lbist-field+perf-lbist+perf-comp+scan-long \
                   test-ep-lbist+lbist-sig+lbist-detect+lbist-unknown comp-gen+comp-detect+comp-encode
 

@@ -43,7 +43,7 @@ SCHED_TOP_LONG_BATCHES ?= 30
 
 $(SCHED_TOP_BIN): $(SCHED_TOP_RTL) $(SCHED_TOP_DV) dv/tb_sched/kd_sched_top_tests.svh
 	@mkdir -p $(SCHED_TOP_DIR)
-	$(VERILATOR) $(SCHED_TOP_FLAGS) -Mdir $(SCHED_TOP_DIR)/obj $(SCHED_TOP_RTL) $(SCHED_TOP_DV) \
+	$(BIG_BUILD_PREFIX) $(VERILATOR) $(SCHED_TOP_FLAGS) -Mdir $(SCHED_TOP_DIR)/obj $(SCHED_TOP_RTL) $(SCHED_TOP_DV) \
 	  > $(SCHED_TOP_DIR)/build.log 2>&1 || (tail -40 $(SCHED_TOP_DIR)/build.log; exit 1)
 
 # One process per case; a case that stops without its result line fails
