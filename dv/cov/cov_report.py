@@ -35,6 +35,7 @@ SUITE_DATA = {
     "comp-ci":      ["comp-"],
     "lbist-ci":     ["far-lbist-ref", "far-ep-lbist_"],
     "test-hub":     ["hub-"],
+    "test-sched":   ["sched-"],
     "ict-ci":       ["ict-ci", "ict-reset_first", "ict-perf-ci"],
     "perf-ict":     ["perf-ict"],
     "test-top-ctl": ["top-ctl-"],
@@ -45,6 +46,7 @@ SUITE_DATA = {
     "test-mem":     ["mem-"],
     "perf-march":   ["perf-march"],
     "test-ict-top": ["ict-top-"],
+    "test-sched-top": ["sched-top-"],
 }
 UNCOVERED_SUITES = {
     "openocd": "the session is started by its own script with no data-file argument",

@@ -26,7 +26,15 @@ module kd_ict
   // BIST status
   output logic                                         o_done,
   output logic                                         o_fail,
-  output logic                                         o_irq_done
+  output logic                                         o_irq_done,
+
+  // BIST scheduler
+  input  logic                                         i_sched_start_valid,
+  output logic                                         o_sched_start_ready,
+  input  logic                                         i_sched_abort,
+  output logic                                         o_sched_end,
+  output eng_end_e                                     o_sched_end_result,
+  input  logic                                         i_sched_own
 );
 
   ict_cfg_t                 cfg;
@@ -40,6 +48,8 @@ module kd_ict
   logic [ICT_ENTRY_W-1:0]   res_rd_idx;
   logic                     res_rd_valid;
   ict_entry_t               res_rd_entry;
+  logic                     run_end;
+  logic                     sched_run;
 
   kd_ict_regs u_regs (
     .i_clk           (i_clk),
@@ -52,6 +62,7 @@ module kd_ict
     .o_cfg           (cfg),
     .o_start         (start),
     .o_abort         (abort),
+    .o_sched_run     (sched_run),
     .i_result        (result),
     .o_lane_rd       (lane_rd),
     .o_lane_rd_lane  (lane_rd_lane),
@@ -61,7 +72,14 @@ module kd_ict
     .i_res_rd_valid  (res_rd_valid),
     .i_res_rd_entry  (res_rd_entry),
     .i_remap_valid   (o_d2d_remap_valid),
-    .i_remap_lane    (o_d2d_remap_lane)
+    .i_remap_lane    (o_d2d_remap_lane),
+    .i_run_end           (run_end),
+    .i_sched_start_valid (i_sched_start_valid),
+    .o_sched_start_ready (o_sched_start_ready),
+    .i_sched_abort       (i_sched_abort),
+    .o_sched_end         (o_sched_end),
+    .o_sched_end_result  (o_sched_end_result),
+    .i_sched_own         (i_sched_own)
   );
 
   kd_ict_seq u_seq (
@@ -71,6 +89,7 @@ module kd_ict
     .i_cfg             (cfg),
     .i_start           (start),
     .i_abort           (abort),
+    .i_sched_run       (sched_run),
     .o_result          (result),
     .i_lane_rd         (lane_rd),
     .i_lane_rd_lane    (lane_rd_lane),
@@ -86,7 +105,8 @@ module kd_ict
     .o_d2d_remap_lane  (o_d2d_remap_lane),
     .o_done            (o_done),
     .o_fail            (o_fail),
-    .o_irq_done        (o_irq_done)
+    .o_irq_done        (o_irq_done),
+    .o_run_end         (run_end)
   );
 
 endmodule

@@ -35,6 +35,16 @@ module kd_net_hub
   input  logic [FLIT_W-1:0]             i_inl_data,
   input  logic                          i_inl_last,
 
+  // BIST scheduler packets
+  input  logic                          i_sch_run,
+  input  logic                          i_sch_req_valid,
+  output logic                          o_sch_req_ready,
+  input  pkt_req_t                      i_sch_req,
+  input  logic                          i_sch_valid,
+  output logic                          o_sch_ready,
+  input  logic [FLIT_W-1:0]             i_sch_data,
+  input  logic                          i_sch_last,
+
   // AXI4 read master
   output logic                          o_arvalid,
   input  logic                          i_arready,
@@ -68,6 +78,13 @@ module kd_net_hub
   output logic [NUM_EPS-1:0]            o_ans_match,
   output logic [NUM_EPS-1:0]            o_ans_fail,
 
+  // BIST scheduler answers
+  output logic                          o_sch_ans_valid,
+  output logic [EP_ID_W-1:0]            o_sch_ans_ep,
+  output logic [FLIT_W-1:0]             o_sch_ans_tag,
+  output logic [FLIT_W-1:0]             o_sch_ans_status,
+  output logic [LB_ST_W-1:0]            o_sch_ans_lb_status,
+
   // Interrupt events
   output logic                          o_irq_fetch_error,
   output logic                          o_irq_rsp_overflow
@@ -79,6 +96,8 @@ module kd_net_hub
   logic                                rready;
   logic                                inl_req_ready;
   logic                                inl_ready;
+  logic                                sch_req_ready;
+  logic                                sch_ready;
   logic [NUM_ROUTERS-1:0]              net_valid;
   logic                                ring_ready;
 
@@ -89,6 +108,8 @@ module kd_net_hub
   assign o_rready        = rready && i_rst_n;
   assign o_inl_req_ready = inl_req_ready && i_rst_n;
   assign o_inl_ready     = inl_ready && i_rst_n;
+  assign o_sch_req_ready = sch_req_ready && i_rst_n;
+  assign o_sch_ready     = sch_ready && i_rst_n;
   assign o_net_valid     = net_valid & {NUM_ROUTERS{i_rst_n}};
   assign o_ring_ready    = ring_ready && i_rst_n;
 
@@ -165,6 +186,14 @@ module kd_net_hub
     .o_inl_ready       (inl_ready),
     .i_inl_data        (i_inl_data),
     .i_inl_last        (i_inl_last),
+    .i_sch_run         (i_sch_run),
+    .i_sch_req_valid   (i_sch_req_valid),
+    .o_sch_req_ready   (sch_req_ready),
+    .i_sch_req         (i_sch_req),
+    .i_sch_valid       (i_sch_valid),
+    .o_sch_ready       (sch_ready),
+    .i_sch_data        (i_sch_data),
+    .i_sch_last        (i_sch_last),
     .o_net_valid       (net_valid),
     .i_net_ready       (i_net_ready),
     .o_net_flit        (o_net_flit)
@@ -174,21 +203,26 @@ module kd_net_hub
   // Response sink and NET registers
   // ===========================================================================
   kd_rsp_sink u_sink (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_reg_valid     (i_net_reg_valid),
-    .i_reg_req       (i_reg_req),
-    .o_reg_rsp_valid (o_net_reg_rsp_valid),
-    .o_reg_rsp       (o_net_reg_rsp),
-    .o_group         (group),
-    .i_ring_valid    (i_ring_valid),
-    .o_ring_ready    (ring_ready),
-    .i_ring_flit     (i_ring_flit),
-    .i_sync_tag      (i_sync_tag),
-    .i_sync_tag_load (i_sync_tag_load),
-    .o_ans_match     (o_ans_match),
-    .o_ans_fail      (o_ans_fail),
-    .o_irq_overflow  (o_irq_rsp_overflow)
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_reg_valid         (i_net_reg_valid),
+    .i_reg_req           (i_reg_req),
+    .o_reg_rsp_valid     (o_net_reg_rsp_valid),
+    .o_reg_rsp           (o_net_reg_rsp),
+    .o_group             (group),
+    .i_ring_valid        (i_ring_valid),
+    .o_ring_ready        (ring_ready),
+    .i_ring_flit         (i_ring_flit),
+    .i_sync_tag          (i_sync_tag),
+    .i_sync_tag_load     (i_sync_tag_load),
+    .o_ans_match         (o_ans_match),
+    .o_ans_fail          (o_ans_fail),
+    .o_sch_ans_valid     (o_sch_ans_valid),
+    .o_sch_ans_ep        (o_sch_ans_ep),
+    .o_sch_ans_tag       (o_sch_ans_tag),
+    .o_sch_ans_status    (o_sch_ans_status),
+    .o_sch_ans_lb_status (o_sch_ans_lb_status),
+    .o_irq_overflow      (o_irq_rsp_overflow)
   );
 
 endmodule

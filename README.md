@@ -55,6 +55,15 @@ d2d lanes <------------------------->| interconnect engine, A2, 528 lanes, remap
   segments whose signature equals one segment's, a compare with an expected
   signature, and READs held until a segment ends. The network never waits
   for a segment (endpoint specification, section 4).
+- Power-budgeted BIST scheduling in register block 10: a table of up to 16
+  March, interconnect and logic BIST jobs run as one batch under a power
+  budget, with a stagger between starts, barriers, stop on fail, timeouts
+  with a stop and a second timeout, charges of lost jobs held across
+  batches, and a result, start cycle and end cycle per job. The March
+  controllers select their memories (MEM_SEL), the engines take scheduled
+  starts by handshake and report every end, and the network root takes the
+  scheduler as a third source once the packets requested before RUN have
+  left (scheduler specification, `doc/interface/sched.rst`).
 
 Every unit is in RTL and wired into `kd_top`. No output is held inactive.
 
@@ -95,6 +104,24 @@ BIST. The figures of this revision are given in the following table.
 | Logic BIST detection, 1,000 single capture faults | every fault that changes the compacted unload changes the signature, seeds 1 to 4 | `lbist-detect` |
 | Line and branch coverage | 99.0% and 98.0% (target 90%), `rtl/ep` 100.0% and 98.8%, 209 of 209 cover points | `ci` (`cov-report`) |
 | Mutants of the CI subset | 40 of 40 killed or proved (38 killed, 2 proved); every one of the 13 logic BIST rows killed in its own run | `mutants-ci`, `mutants` |
+
+Power-budgeted BIST scheduling followed. It adds `rtl/sched` and changes
+the network root and response sink (`rtl/net`), the March controller, the
+interconnect engine, the fuse controller, the register bus, the global
+registers and `kd_top`. The synthesis, layout and gate-level figures of
+those units in the tables below were measured before this change and were
+not measured again, except where a row says so. The scheduler's own
+figures are given in the following table.
+
+| Figure | Result | Make target |
+|---|---|---|
+| Schedule, 1,000 seeded batches at unit level (seeds 201 to 210) | every start cycle, end cycle, result and register answer equal to the reference model; 5,531 starts and 6,702 job ends of every result | `sched-schedule` |
+| Budget and start spacing, every unit case and batch | the load computed from the engines' ports never above BUDGET, taken starts at least max(3, STAGGER) cycles apart | `test-sched`, `sched-schedule` |
+| Budget proof: a job starts only when it fits, LOAD equals the sum of charged weights | proved by induction at 4 jobs, the sum bound at 16 jobs | `formal` (sched-budget, sched-pkt, sched-sum) |
+| Synthesis of kd_bist_sched alone at 2,604 ps, slow corner | 33,085 cells, +612.2 ps | `synth` (`SYNTH_RUNS=kd_bist_sched:kd_bist_sched:`) |
+| March memory select, direct and scheduled, random masks, unit bench with RTL collars | only the selected memories tested; content, read-back words and repair of the others unchanged | `test-mbist` (memsel, memsel_sched, memsel_repair) |
+| Quadrant scheduler cases: a batch run by a processor program, configuration fetched just before RUN, timeouts, refused and busy starts, refusals during a batch, ABORT, lock, each reset alone, memory select, a lost charge, random batches | 13 of 13 pass with the budget monitor at the quadrant's ports in every case, this revision | `test-sched-top` |
+| Concurrency: four March C- jobs, the interconnect test on 512 lanes and logic BIST on 32 endpoints (64 chains of 1,000, P = 100) | with a budget of 475 of 950, 104,894 cycles (bound 105,274); with 950, 101,625 cycles (bound 101,990) | `perf-sched`, on the quadrant bench before the scheduler's last RTL fixes |
 
 ## Build and test
 
@@ -150,12 +177,14 @@ The main make targets are listed in the following table.
 | `lint`, `elab` | Lint and elaboration of the four shipped tops |
 | `test` | All suites below, ending with `N passed, N failed` |
 | `ctl-test`, `test-proc`, `test-hub`, `test-far`, `test-mbist`, `test-ra`, `test-fuse`, `ict-ci` | Unit testbenches |
+| `test-sched`, `sched-schedule` | BIST scheduler unit bench: directed cases and four seeds of 100 random batches, and the schedule target on ten seeds of 100 batches (in `make regress`). Every output is compared with the reference model in every cycle, and a monitor checks the budget and the start spacing from the engines' ports |
 | `test-top-ctl`, `test-scan`, `test-mem`, `test-ict-top`, `test-lock` | Whole-quadrant tests |
 | `openocd` | OpenOCD over remote_bitbang to four chained quadrants |
 | `comp-tables` | Checks of the scan compression tables against the specification, primitivity and encoding rate, also run by `make test` |
 | `comp-gen`, `comp-encode`, `comp-detect` | Compressed-mode generator, encoding and detection targets on the endpoint bench; `comp-ci` runs a seeded subset of each in `make test` |
 | `perf-comp` | Shift rate of compressed patterns broadcast to 32 endpoints; a shorter case runs in `test-scan` |
 | `test-ep-lbist`, `lbist-sig`, `lbist-detect`, `lbist-unknown`, `lbist-ref` | Logic BIST endpoint bench, its signature, detection and unknowns targets, and the reference model on the specification's worked example; `lbist-ci` runs every case on one seed in `make test` |
+| `test-sched-top`, `perf-sched`, `sched-top-long` | BIST scheduler on the whole quadrant: a seeded case of each plan item, the concurrency target, and five seeds of 30 random batches; every job's start, end and result is compared with the reference model (test plan, section 6) |
 | `lbist-example` | The worked example of the endpoint specification, section 4.6, computed from the document, also run by `make test` |
 | `scan-lbist`, `perf-lbist`, `lbist-field` | Logic BIST quadrant tests, the segment and answer time target, and the field-use program on three seeds; short forms run in `test-scan` |
 | `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, seven to thirteen per unit |
@@ -169,7 +198,7 @@ The main make targets are listed in the following table.
 | `pnr`, `pnr-report` | ASAP7 layout by the OpenROAD flow, and its figures, outside CI |
 | `gls` | Gate-level simulation of the synthesized netlists, outside CI |
 | `model` | Murphi models of the REGACC crossing and the root ordering, outside CI |
-| `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch, collar repair and the interconnect table clear (`doc/formal.rst`); run by `make ci` |
+| `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch, collar repair, the interconnect table clear and the scheduler budget (`doc/formal.rst`); run by `make ci` |
 | `equiv-mbist` | Sequential equivalence of the split March controller with its single-module form (`doc/formal.rst`, section 4.1), outside CI |
 | `equiv-ep-parse` | Sequential equivalence of the endpoint parser with its form before the kind functions returned once (`doc/formal.rst`, section 4.2), outside CI |
 | `synth-sta` | Timing and crossing report of the last synthesized netlists again, outside CI |
@@ -607,6 +636,10 @@ stops at 600 s.
 | pfetch-small-cover, every entry written and unread | cover | 45 cycles | smtbmc yices | 14 | PASS |
 | collar-repair | prove | induction | abc pdr | 1 | PASS |
 | ict-clear (kd_ict at package sizes) | prove | induction | abc pdr | 12 | PASS |
+| sched-pkt, the scheduler packet builder's start offer | prove | induction | smtbmc yices | 1 | PASS |
+| sched-sum, load sum bound at 16 jobs | prove | induction | smtbmc yices | 76 | PASS |
+| sched-sum-small, the same at 4 jobs | prove | induction | smtbmc yices | 3 | PASS |
+| sched-budget, fit at every start and LOAD as the sum of charged weights, 4 jobs | prove | induction | smtbmc yices | 10 | PASS |
 
 The reduced fetch sizes are the parameters `MAX_OUTSTANDING` and
 `BUFFER_DEPTH` of `kd_pfetch`, whose defaults are the shipped 16 bursts and
@@ -614,11 +647,19 @@ The reduced fetch sizes are the parameters `MAX_OUTSTANDING` and
 280 cycles from reset, beyond a cover search, so that state is covered at
 the reduced sizes.
 
-`make equiv-mbist` (outside CI) proves the March controller, split into
+The four scheduler rows come from a run of all 20 proofs on the scheduler's
+revision, which passed every proof in 6 minutes 24 seconds. The budget
+proof runs at 4 jobs on the scheduler's register, job and admission blocks,
+with the packet builder's guarantees and the load sum bound (at 16 jobs
+too) proved on their own (`doc/formal.rst`, section 2.6).
+
+`make equiv-mbist` (outside CI) proved the March controller, split into
 `kd_mbist_ctrl` with its register, verdict, fail log and read-back blocks,
 equal to its single-module form at the commit before the split. A miter of
 the two flattened designs goes to ABC `dprove`, whose induction closed it
-in 45 s (`doc/formal.rst`, section 4.1).
+in 45 s (`doc/formal.rst`, section 4.1). The controller has since gained
+the scheduler's ports and MEM_SEL, so its ports no longer match the
+single-module form and the target does not build on this revision.
 
 `make equiv-ep-parse` (outside CI) proves the endpoint parser
 `kd_scan_ep_parse` equal to its form before its kind functions were
@@ -730,6 +771,15 @@ The clean-clone run of the previous revision, on eight cores, ended with
 
 ## Known issues
 
+- The empty-mask case of the March unit bench (`memsel_zero`) finds the
+  analyser done bit (RB_STATUS bit 1) of collar 0 changed across a
+  scheduled run with an empty mask. That run does not reach the collar. The
+  bit comes from the March-mode run before it, because the collar gives its
+  analyser the finish pulse in every mode, where the collar section of the
+  March specification gives it only outside March mode. The verdict is
+  ready about 30 cycles after that run's done, and the bench reads collar 0
+  first, before it is ready. The fix belongs in the collar, which is left
+  unchanged here.
 - At quadrant level a segment is cut only by a stop, the lock and a
   functional reset. Power-on reset and TAP reset in a running segment are
   not tested there, and the parser's wait after a stop is bounded only on
@@ -804,6 +854,25 @@ The clean-clone run of the previous revision, on eight cores, ended with
   once.
 - The interconnect engine's unit reference model was written by its
   designer; the whole-quadrant interconnect tests use an independent model.
+- Five scheduler cover points (a failed March job, a failed, aborted and
+  skipped interconnect job, and STAGGER at 1,023) are not reached by the
+  CI subset of `test-sched-top`, and are listed in `dv/known_issues.txt`.
+  The unit bench runs STAGGER at 1,023, but carries no cover module.
+- At quadrant level a March or interconnect job can be lost only with a
+  timeout of one or two cycles, because an abort ends either run within
+  three cycles. The quadrant `lost` case holds the response ring instead,
+  so its late answer and its RELEASE are real, and lost March and
+  interconnect jobs are tested at unit level only.
+- The scheduler and the changed parts of the March controller and root
+  have no mutant rows yet. The hub bench ties the scheduler inputs low, so
+  the root's third source and the sink's tap are tested through the
+  quadrant scheduler bench only.
+- kd_top was not synthesized again with the scheduler, and no layout or
+  gate-level run covers the changed units (kd_net_hub, kd_mbist_ctrl,
+  kd_ict, kd_fuse_ctrl, kd_regbus, kd_glb_regs) or kd_bist_sched.
+- The scheduler's budget proof runs at 4 jobs. The sum of the weights is
+  proved at 16 jobs on its own, and the harness reads the RTL's load sum,
+  eligibility and request registers by name.
 
 ## Layout of the repository
 
