@@ -22,7 +22,7 @@ SIM_FLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
 
 # Suites run by `make test` and `make coverage`, one PASS or FAIL line per case,
 # longest first so that the suites side by side end close together
-TEST_SUITES ?= test-mem+perf-march test-scan+perf-net test-ict-top test-sched-top test-mbist test-top-ctl \
+TEST_SUITES ?= test-mem+perf-march test-scan+perf-net test-ict-top test-mbist test-top-ctl test-sched-top \
                test-far+comp-ci+lbist-ci test-proc ctl-test ict-ci test-lock test-ra test-hub \
                test-fuse test-sched openocd comp-tables+lbist-example
 
