@@ -765,6 +765,26 @@ CPU-minutes, as given in the following table.
 | `comp-encode` | 3 of 3 | 53 | 53 |
 | `lbist-sig`, `lbist-detect`, `lbist-unknown`, `comp-detect` | 8 of 8 | 15 | 15 |
 
+A second clean-clone run was started on cores 0 and 1, of the revision
+that merged the scheduler's unit and engine benches, before the quadrant
+scheduler bench joined CI (`67bc548`), with no build lock and every other
+build of the machine pinned to cores 2 to 7. It ran with an empty HOME and
+the machine's PATH only. The suites that had ended after 66 minutes are
+given in the following table, as the runner printed them. Every case
+passed. The run had not ended when this README was written.
+
+| Suite | Cases passed | Wall (s) | CPU (s) |
+|---|---|---|---|
+| `mutants-ci` (no coverage) | 30 rows and the subset check | 3,078 | 2,017 |
+| `test-mem` (no coverage) | 13 of 13 | 3,031 | 2,022 |
+| `test-scan` | 29 of 29 | 1,989 | 1,278 |
+| `test-ict-top` | 9 of 9 | 1,394 | 969 |
+| `perf-march` (no coverage) | 1 of 1 | 201 | 179 |
+| `perf-net` | 1 of 1 | 43 | 29 |
+
+Their CPU times are higher than the first run's, because the other cores
+ran builds and simulations that share the memory bandwidth and caches.
+
 The clean-clone run of the previous revision, on eight cores, ended with
 568 passed, 0 failed in 60 minutes of wall time and 263.9 CPU-minutes, with
 40 mutant rows four at a time and every endpoint bench at `-O1`.
@@ -789,13 +809,17 @@ The clean-clone run of the previous revision, on eight cores, ended with
   holds its first header for the settle count after reset. The endpoint
   specification does not fix the delay from the input port to the parser,
   so the endpoint bench places each segment's cycle 0 by its first shift.
-- The simulation budget, a CI run in under 120 minutes on two cores, is
-  not shown. The two-core run of this revision on the shared machine
-  waited up to 64 minutes for the build lock, and the kernel killed its
-  scan bench compiler for lack of memory, and it was stopped after 114
-  minutes (Suite times). The suites measured on two cores used 93
-  CPU-minutes, and the whole run is estimated at 134 CPU-minutes, about 67
-  minutes on two cores.
+- The simulation budget, a CI run in under 120 minutes on two cores and
+  the 100 minutes asked of it, is not shown and is likely missed. The
+  second two-core run (Suite times), of the revision before the quadrant
+  scheduler bench joined CI, used 107 CPU-minutes in its first 66 minutes
+  and had not ended when this README was written. The quadrant scheduler
+  suite then added about 45 CPU-minutes (its coverage build took 2,150
+  CPU-seconds and 3.3 GB on other cores, its 13 cases 540 s). The
+  quadrant benches (memory, scan, interconnect, control and scheduler)
+  each build their own kd_top model, and the memory and scheduler benches
+  each compile 128 collar copies; sharing one build, or running the
+  scheduler cases in an existing quadrant bench, is the next step.
 - The quadrant scan bench's testbench process compiles to one C++
   coroutine of 68 MB, because Verilator inlines every test task into the
   initial process. One compiler process builds it in about eight minutes
