@@ -812,8 +812,8 @@ The clean-clone run of the previous revision, on eight cores, ended with
 - The simulation budget, a CI run in under 120 minutes on two cores and
   the 100 minutes asked of it, is not shown and is likely missed. The
   second two-core run (Suite times), of the revision before the quadrant
-  scheduler bench joined CI, used 107 CPU-minutes in its first 66 minutes
-  and had not ended when this README was written. The quadrant scheduler
+  scheduler bench joined CI, had finished suites of 108 CPU-minutes after
+  66 minutes and had not ended when this README was written. The quadrant scheduler
   suite then added about 45 CPU-minutes (its coverage build took 2,150
   CPU-seconds and 3.3 GB on other cores, its 13 cases 540 s). The
   quadrant benches (memory, scan, interconnect, control and scheduler)
