@@ -673,8 +673,8 @@ logic BIST belong to the netlist before the rewrite.
 
 ### Suite times
 
-The CI run of this revision was measured on two cores of the shared 8-core
-machine: a fresh clone, HOME set to an empty folder, and `taskset -c 0,1
+The first two-core CI run, of the revision that fitted CI to two cores, was
+measured on two cores of the shared 8-core machine: a fresh clone, HOME set to an empty folder, and `taskset -c 0,1
 bash .ci/run` under `/usr/bin/time -v`. On that machine every
 whole-quadrant bench build must hold a machine-wide lock, which the run
 took through `BIG_BUILD_PREFIX`, and other developers' builds ran on cores
