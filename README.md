@@ -677,12 +677,12 @@ The first two-core CI run, of the revision that fitted CI to two cores, was
 measured on two cores of the shared 8-core machine: a fresh clone, HOME set to an empty folder, and `taskset -c 0,1
 bash .ci/run` under `/usr/bin/time -v`. On that machine every
 whole-quadrant bench build must hold a machine-wide lock, which the run
-took through `BIG_BUILD_PREFIX`, and other developers' builds ran on cores
+took through `BIG_BUILD_PREFIX`, and other builds on the machine ran on cores
 2 to 7 (a few of their proof processes also on cores 0 and 1). The run
 gave no valid time, for two reasons. Its quadrant bench builds waited for
 the lock for 1,399 s (scan bench), 2,011 s (memory bench), 2,049 s
 (`test-ict-top`) and 3,845 s (the second scan build), while other
-developers' builds held it, so all three suite slots waited with no
+builds on the machine held it, so all three suite slots waited with no
 work from the 11th to the 23rd minute and again from the 78th. The kernel
 also killed the compiler of the scan bench at 8.5 GB (Known issues) while
 a layout held 12 GB of the machine's 24 GB, so `test-scan` failed and
