@@ -769,9 +769,11 @@ A second clean-clone run was started on cores 0 and 1, of the revision
 that merged the scheduler's unit and engine benches, before the quadrant
 scheduler bench joined CI (`67bc548`), with no build lock and every other
 build of the machine pinned to cores 2 to 7. It ran with an empty HOME and
-the machine's PATH only. The suites that had ended after 66 minutes are
+the machine's PATH only. The suites that had ended after 76 minutes are
 given in the following table, as the runner printed them. Every case
-passed. The run had not ended when this README was written.
+passed. The run had not ended when this README was written, with
+`test-mbist`, the other unit suites, `test-lock`, `openocd`, lint, elab,
+the proofs and the coverage report still to come.
 
 | Suite | Cases passed | Wall (s) | CPU (s) |
 |---|---|---|---|
@@ -781,6 +783,10 @@ passed. The run had not ended when this README was written.
 | `test-ict-top` | 9 of 9 | 1,394 | 969 |
 | `perf-march` (no coverage) | 1 of 1 | 201 | 179 |
 | `perf-net` | 1 of 1 | 43 | 29 |
+| `test-top-ctl` | 24 of 24 | 1,170 | 787 |
+| `test-far` | 30 of 30 | 591 | 401 |
+| `lbist-ci` | 11 of 11 | 372 | 221 |
+| `comp-ci` | 4 of 4 | 120 | 60 |
 
 Their CPU times are higher than the first run's, because the other cores
 ran builds and simulations that share the memory bandwidth and caches.
@@ -812,8 +818,8 @@ The clean-clone run of the previous revision, on eight cores, ended with
 - The simulation budget, a CI run in under 120 minutes on two cores and
   the 100 minutes asked of it, is not shown and is likely missed. The
   second two-core run (Suite times), of the revision before the quadrant
-  scheduler bench joined CI, had finished suites of 108 CPU-minutes after
-  66 minutes and had not ended when this README was written. The quadrant scheduler
+  scheduler bench joined CI, had finished suites of 133 CPU-minutes after
+  76 minutes and had not ended when this README was written. The quadrant scheduler
   suite then added about 45 CPU-minutes (its coverage build took 2,150
   CPU-seconds and 3.3 GB on other cores, its 13 cases 540 s). The
   quadrant benches (memory, scan, interconnect, control and scheduler)
