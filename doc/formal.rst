@@ -447,42 +447,124 @@ stopped on an internal assertion, and the runner counts either as a failure.
 sequencer ``kd_mbist_ctrl_seq``, the register block ``kd_mbist_ctrl_regs``,
 the verdict collection ``kd_mbist_ctrl_verdict``, the fail mask and log
 ``kd_mbist_ctrl_log`` and the read-back ``kd_mbist_ctrl_rb``. Until the split,
-all but the sequencer were one module. ``make equiv-mbist`` proves that the
-split left the behaviour at the controller ports unchanged. It runs on its
-own, outside ``make formal`` and CI.
+all but the sequencer were one module. Since then the controller has gained
+MEM_SEL and the scheduler port (March specification, sections 1.10 and
+1.11). ``make equiv-mbist`` proves that with the scheduler idle and MEM_SEL
+all ones the present controller behaves at its ports as the single-module
+form did. It runs on its own, outside ``make formal`` and CI.
 
 The check reads ``kd_mbist_ctrl.sv`` and ``kd_mbist_ctrl_seq.sv`` of the last
 commit before the split (``EQUIV_MBIST_REV``) with ``git show``, so it needs a
-clone with history. Both forms are elaborated by Yosys ``read_slang`` at the
-package sizes with ``SYNTHESIS`` defined, flattened and joined in a miter
-(``miter -equiv -flatten``). ABC ``dprove -F 2`` then proves the miter output
-constant, as the mutant runner does for survivors. Every input is free in
-every cycle, reset included, and every flop of both copies starts at zero, so
-the proof covers every input sequence that begins with a reset. Only
-"Networks are equivalent" prints PASS. A difference, an undecided proof, a
-tool error or a time-out (15 minutes for Yosys, 30 for ABC) prints FAIL.
+clone with history. The present controller is placed in the formal wrapper
+``formal/kd_mbist_ctrl_idle.sv``, which has the port list of the old form
+and handles the scheduler ports as given in the following table.
+
+=======================  ==========  ==========================================
+Port                     Wrapper     Reason
+=======================  ==========  ==========================================
+``i_sched_start_valid``  0           No scheduled start is requested
+``i_sched_mem_sel``      all ones    Read only when a start is taken
+``i_sched_abort``        0           No scheduled abort
+``i_sched_own``          0           No batch owns the controller
+``o_sched_start_ready``  open        Not in the old form, left out of the
+``o_sched_end``                      compare
+``o_sched_end_result``
+=======================  ==========  ==========================================
+
+The wrapper keeps the register bus away from MEM_SEL with a multiplexer on
+the address. When the offset is 0x80 it sets address bit 0, so the request
+meets an unaligned offset that both forms answer with error, and MEM_SEL
+keeps its reset value. For every request sequence that never addresses
+0x80 the address passes unchanged.
+
+Both forms are elaborated by Yosys ``read_slang`` at the package sizes with
+``SYNTHESIS`` defined, flattened and joined in a miter (``miter -equiv
+-flatten``). Every input is free in every cycle, reset included. Every flop
+of both forms starts at zero except MEM_SEL, which starts at its reset value
+of all ones, because from zero the present form would refuse a CTRL start
+written before the first reset. The proof therefore covers every input
+sequence that begins with a reset.
+
+The verdict block now ORs the acknowledge mask over the RUN_START slots of
+a pass, where the old form loaded it from its one slot. The two agree
+because the mask is clear whenever a RUN_START slot reaches the verdict
+block. That holds in every reachable state, but induction on the miter
+starts from states with any tag queue content, so it fails there, and every
+flop that depends on the mask fails with it. The check is therefore made in
+two steps:
+
+1. On the wrapper alone, ABC ``pdr`` proves that the acknowledge mask is
+   zero whenever the last tag of the queue carries RUN_START.
+2. The wrapper assumes the same property in the miter, where Yosys writes
+   it as an AIGER constraint. ABC ``scorr -c`` computes the signal
+   correspondence under the constraint, which on this revision reduces the
+   miter output to a constant. ``fold`` and ``dprove -F 2`` then finish the
+   proof.
+
+The assumption removes no behaviour, because step 1 holds for every state
+that the wrapper reaches from the same start with the same free inputs. The
+lemma reads ``fail_tag`` and ``u_verdict.acked_r`` by hierarchical name, so
+a rename of either stops the elaboration and the check fails. Only a proved
+lemma and "Networks are equivalent", or "UNSATISFIABLE" when the folded
+miter has no flops left, print PASS. A difference, an undecided proof, a
+tool error or a time-out (15 minutes for each Yosys run and for PDR, 30 for
+the miter) prints FAIL.
 
 The storage array of the fail log FIFO has no reset. The proof assumes that
-it starts equal in both copies, at zero. Its initial content cannot reach a
+it starts equal in both forms, at zero. Its initial content cannot reach a
 port, because ``MB_LOG_TAG`` and ``MB_LOG_MASK`` read as zero until the
 FIFO's reset count holds an entry, and every other register of the
 controller is reset.
 
-The result on the shared machine is given in the following table.
+The results on the shared machine, under a load of about 30 on eight cores,
+are given in the following table. Times include the Yosys elaboration.
 
-=================  ======  =========  =======================================  =====
-Miter              Flops   AND nodes  Result                                   Time
-=================  ======  =========  =======================================  =====
-kd_mbist_ctrl,     5,736   51,721     Equivalent. Latch correspondence and     45 s
-old and new                           1-step induction reduce the miter to
-                                      a constant
-=================  ======  =========  =======================================  =====
+==========================  ======  =========  ===========================  ========
+Proof                       Flops   AND nodes  Result                       Time
+==========================  ======  =========  ===========================  ========
+Split controller against    5,736   51,721     Equivalent. Latch            45 s
+the old form, before the                       correspondence and 1-step
+scheduler port                                 induction reduce the miter
+                                               to a constant
+Acknowledge lemma on the    443     7,490      Proved by PDR, invariant of  21 s
+present controller                             659 clauses
+Present controller,         5,833   54,133     Equivalent. Signal           430 s
+scheduler idle, against                        correspondence under the
+the old form                                   lemma leaves no flop in the
+                                               cone of the miter output
+==========================  ======  =========  ===========================  ========
 
-The check was also run against two deliberate faults in the new RTL. With
-the log overflow count decremented instead of incremented, dprove found the
-difference in frame 420, after the log fills, in about 4 minutes. With the
-answer condition of the register block changed from AND to OR, it found the
-difference in frame 1.
+Without the lemma, ``dprove -F 2`` left the miter undecided after 410 s.
+Its induction kept 5,631 flops, and PDR stopped at its time limit in frame
+16.
+
+Against the split alone, before the scheduler port, the check found two
+deliberate faults: the log overflow count decremented instead of
+incremented (frame 420, after the log fills, in about 4 minutes) and the
+answer condition of the register block changed from AND to OR (frame 1).
+The present check was run against two differences planted in scratch copies
+of the present RTL, both in logic added for the scheduler. The results are
+given in the following table.
+
+========================================  ============================  ========
+Planted difference                        Result                        Time
+========================================  ============================  ========
+Injection ready cut by the scheduler's    Not equivalent, frame 2       604 s
+start ready flop instead of a take
+RB_SEL write refused when the controller  Not equivalent, frame 1       358 s
+is not owned
+========================================  ============================  ========
+
+The check says nothing about MEM_SEL values other than all ones or about
+scheduled runs. Those are covered by simulation. On the March unit bench
+(``make test-mbist``) cases memsel, memsel_sched, memsel_repair and
+memsel_zero drive MEM_SEL, and memsel_sched and sched_ready to
+sched_collide drive the scheduler port. On the quadrant scheduler bench
+(``make test-sched-top``) case mem_sel runs partial selections started
+directly and by the scheduler, and cases abort, lock, own_block and the
+three reset cases run scheduled March jobs through aborts, the lock,
+ownership and resets. The scheduler unit bench (``make test-sched``)
+replaces the engines by models, so it does not exercise the controller.
 
 4.2 Endpoint parser
 -------------------
