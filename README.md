@@ -199,7 +199,7 @@ The main make targets are listed in the following table.
 | `gls` | Gate-level simulation of the synthesized netlists, outside CI |
 | `model` | Murphi models of the REGACC crossing and the root ordering, outside CI |
 | `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch, collar repair, the interconnect table clear and the scheduler budget (`doc/formal.rst`); run by `make ci` |
-| `equiv-mbist` | Sequential equivalence of the split March controller with its single-module form (`doc/formal.rst`, section 4.1), outside CI |
+| `equiv-mbist` | Sequential equivalence of the March controller, with the scheduler idle and MEM_SEL all ones, with its single-module form (`doc/formal.rst`, section 4.1), outside CI |
 | `equiv-ep-parse` | Sequential equivalence of the endpoint parser with its form before the kind functions returned once (`doc/formal.rst`, section 4.2), outside CI |
 | `synth-sta` | Timing and crossing report of the last synthesized netlists again, outside CI |
 
@@ -658,8 +658,14 @@ too) proved on their own (`doc/formal.rst`, section 2.6).
 equal to its single-module form at the commit before the split. A miter of
 the two flattened designs goes to ABC `dprove`, whose induction closed it
 in 45 s (`doc/formal.rst`, section 4.1). The controller has since gained
-the scheduler's ports and MEM_SEL, so its ports no longer match the
-single-module form and the target does not build on this revision.
+the scheduler's ports and MEM_SEL. The target now places it in a formal
+wrapper that holds the scheduler inputs idle and keeps the register bus off
+MEM_SEL. A lemma on the acknowledge mask of the verdict block is proved on
+the wrapper by ABC `pdr` and assumed in the miter, where `scorr -c` reduced
+the output to a constant. The whole target passed in 451 s on the loaded
+shared machine, and it found each of two differences planted in the
+scheduler logic in frame 1 or 2. MEM_SEL values other than all ones and
+scheduled runs are left to `test-mbist` and `test-sched-top`.
 
 `make equiv-ep-parse` (outside CI) proves the endpoint parser
 `kd_scan_ep_parse` equal to its form before its kind functions were
