@@ -26,8 +26,10 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -39,8 +41,13 @@ WORK = ROOT / "build" / "mutants"
 CACHE = WORK / "objcache"
 OBJCACHE = ROOT / "dv" / "mutants" / "objcache.py"
 PROOF_ROWS = {}
+# CPU seconds of the row that the thread runs, proofs included
+COUNTED = threading.local()
 # A row shares two cores with three other builds in a two-core CI run
 TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "1800"))
+# MUTANT_SPLIT=1 runs every row's suite a second time in its copy, where the
+# bench is already built, to give the CPU time of the tests apart from the build
+SPLIT = os.environ.get("MUTANT_SPLIT", "0") == "1"
 
 # Rows that CI runs beside each unit's first four. The far unit's four rows
 # in the compressed-mode generator and compactor were drawn after its first
@@ -153,12 +160,11 @@ tee -o {copy}/equiv.status equiv_status -assert
 """
     (copy / "equiv.ys").write_text(script)
     try:
-        proc = subprocess.run(["yosys", "-q", str(copy / "equiv.ys")], stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, text=True, timeout=600)
-    except (subprocess.TimeoutExpired, FileNotFoundError):
+        returncode, _ = run_tool(["yosys", "-q", str(copy / "equiv.ys")], copy / "equiv.log", 600)
+    except FileNotFoundError:
         return False
     status = copy / "equiv.status"
-    if proc.returncode == 0 and status.exists() and \
+    if returncode == 0 and status.exists() and \
             "Equivalence successfully proven" in status.read_text():
         return True
     return prove_sequential(top, gold, gate, copy)
@@ -203,29 +209,24 @@ write_aiger {copy}/miter.aig
     (copy / "miter.ys").write_text(script)
     env = dict(os.environ, TMPDIR="/tmp")
     try:
-        proc = subprocess.run(["yosys", "-q", str(copy / "miter.ys")], stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, text=True, timeout=900, env=env)
-        if proc.returncode != 0:
+        returncode, _ = run_tool(["yosys", "-q", str(copy / "miter.ys")], copy / "miter.log", 900,
+                                 env)
+        if returncode != 0:
             return False
-        proc = subprocess.run(["yosys-abc", "-c",
-                               f"read_aiger {copy}/miter.aig; strash; dprove -F 2"],
-                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                              timeout=1200)
-    except (subprocess.TimeoutExpired, FileNotFoundError):
+        returncode, out = run_tool(["yosys-abc", "-c",
+                                    f"read_aiger {copy}/miter.aig; strash; dprove -F 2"],
+                                   copy / "dprove.log", 1200)
+    except FileNotFoundError:
         return False
-    (copy / "dprove.log").write_text(proc.stdout)
-    return proc.returncode == 0 and "Networks are equivalent" in proc.stdout
+    return returncode == 0 and "Networks are equivalent" in out
 
 
 def driver_proof(tree, name, build):
     """One SymbiYosys proof of run_formal.py, run on the RTL of one tree."""
-    try:
-        proc = subprocess.run([sys.executable, str(tree / "formal" / "run_formal.py"), "--build",
-                               str(build), name], stdout=subprocess.PIPE,
-                              stderr=subprocess.STDOUT, text=True, timeout=1200)
-    except subprocess.TimeoutExpired:
-        return False
-    return proc.returncode == 0 and bool(re.search(rf"^PASS {re.escape(name)}$", proc.stdout, re.M))
+    build.mkdir(parents=True, exist_ok=True)
+    returncode, out = run_tool([sys.executable, str(tree / "formal" / "run_formal.py"), "--build",
+                                str(build), name], build.parent / f"{build.name}.log", 1200)
+    return returncode == 0 and bool(re.search(rf"^PASS {re.escape(name)}$", out, re.M))
 
 
 def prove_in_context(row, copy, driver, harness):
@@ -255,9 +256,43 @@ proc; flatten; opt_clean
     return dprove(script, copy)
 
 
+def run_counted(args, log, timeout, env):
+    """Runs a command with its output in a log, as (exit code, CPU seconds).
+
+    The CPU time is the user and system time of the command and of every
+    process it waited for. The exit code is None after a time-out, which
+    stops the whole process group."""
+    with open(log, "w") as out:
+        proc = subprocess.Popen(args, stdout=out, stderr=subprocess.STDOUT, env=env,
+                                start_new_session=True)
+    deadline = time.time() + timeout
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            break
+        if time.time() > deadline:
+            os.killpg(proc.pid, signal.SIGKILL)
+            pid, status, usage = os.wait4(proc.pid, 0)
+            proc.returncode = -9
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.5)
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    return proc.returncode, usage.ru_utime + usage.ru_stime
+
+
+def run_tool(args, log, timeout, env=None):
+    """run_counted for one step of a row, as (exit code, output), its CPU
+    time added to the row's"""
+    returncode, cpu = run_counted(args, log, timeout, env or os.environ)
+    COUNTED.cpu += cpu
+    return returncode, Path(log).read_text(errors="replace")
+
+
 def run_one(row):
     start = time.time()
+    COUNTED.cpu = 0.0
     row, verdict, out = run_row(row)
+    row["cpu"] = COUNTED.cpu
     return row, verdict, time.time() - start
 
 
@@ -288,17 +323,16 @@ def run_row(row):
             "LIGHT=1", "COVERAGE=0"]
     args += shlex.split(row["target_args"])
     env = dict(os.environ, OBJCACHE=f"{sys.executable} {OBJCACHE}", KD_OBJCACHE_DIR=str(CACHE))
-    try:
-        proc = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                              timeout=TIMEOUT, env=env)
-    except subprocess.TimeoutExpired:
+    returncode, out = run_tool(args, WORK / f"{row['id']}.log", TIMEOUT, env)
+    if returncode is None:
         return row, "timeout", ""
-    out = proc.stdout
-    (WORK / f"{row['id']}.log").write_text(out)
+    if SPLIT:
+        # The bench is built now, so a second run costs the tests alone
+        _, row["cpu_run"] = run_counted(args, WORK / f"{row['id']}.rerun.log", TIMEOUT, env)
     results = re.findall(r"^\s*(PASS|FAIL)\b", out, re.M)
     if "FAIL" in results:
         verdict = "killed"
-    elif proc.returncode != 0 or not results:
+    elif returncode != 0 or not results:
         # The suite stopped before any test ran: a build error is no kill
         verdict = "not-built"
     elif row["id"] in PROOF_ROWS:
@@ -344,7 +378,10 @@ def main(argv):
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, verdict, seconds in pool.map(run_one, rows):
             results.append((row, verdict))
-            where = f"{row['unit']} {row['file']}:{row['line']}, {seconds:.0f} s"
+            cpu = f"{row.get('cpu', 0):.0f} s CPU"
+            if "cpu_run" in row:
+                cpu += f", {row['cpu'] - row['cpu_run']:.0f} build and {row['cpu_run']:.0f} run"
+            where = f"{row['unit']} {row['file']}:{row['line']}, {seconds:.0f} s, {cpu}"
             if verdict == "killed":
                 print(f"PASS mutant-{row['id']} killed ({where})", flush=True)
             elif verdict == "equivalent":
@@ -354,7 +391,9 @@ def main(argv):
             else:
                 print(f"FAIL mutant-{row['id']} {verdict} ({where}, {row['operator']})", flush=True)
     killed = sum(1 for _, v in results if v == "killed")
-    print(f"mutants: {killed} of {len(results)} killed, {time.time() - start:.0f} s with {jobs} jobs")
+    cpu = sum(r.get("cpu", 0) for r, _ in results)
+    print(f"mutants: {killed} of {len(results)} killed, {time.time() - start:.0f} s with {jobs} jobs, "
+          f"{cpu:.0f} s CPU in the suites")
     return 0
 
 
