@@ -10,8 +10,10 @@ before takes its object from the cache instead. The key is the command line
 with file contents in place of paths, the contents of every header in the
 build folder and those of every file that the source includes from it (a
 grouped source includes generated ones), so any change to what the compiler
-reads misses. Precompiled headers, dependency files and sources other than
-the generated ones and Verilator's own are not cached."""
+reads misses. The two precompiled headers of a bench are cached the same
+way, because GCC takes a precompiled header built in another folder. Dependency
+files and sources other than the generated ones and Verilator's own are not
+cached."""
 import hashlib
 import os
 import re
@@ -43,9 +45,15 @@ def local_includes(source):
 
 def main(argv):
     command = argv[1:]
-    if "-c" not in command or "c++-header" in command:
+    if "-c" not in command:
         return subprocess.call(command)
-    sources = [a for a in command if a.endswith(".cpp") and os.path.isfile(a)]
+    if "c++-header" in command:
+        # Precompiled header: the file after the language names the header
+        sources = [a for a in command[command.index("c++-header") + 1:] if os.path.isfile(a)][:1]
+        if "-o" not in command:
+            return subprocess.call(command)
+    else:
+        sources = [a for a in command if a.endswith(".cpp") and os.path.isfile(a)]
     if len(sources) != 1 or not (os.path.dirname(os.path.abspath(sources[0])) == os.getcwd()
                                  or "/verilator/include/" in os.path.abspath(sources[0])):
         return subprocess.call(command)
