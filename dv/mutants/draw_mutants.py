@@ -6,10 +6,13 @@
 line's fault from a fixed list of operators. Rows are only ever appended;
 an existing row is never redrawn. Usage:
 
-    draw_mutants.py UNIT COUNT SUITE TARGET_ARGS FILE...
+    draw_mutants.py [--since REV] UNIT COUNT SUITE TARGET_ARGS FILE...
 
 UNIT names the unit, SUITE the make target that runs its tests and
-TARGET_ARGS the make variables selecting the killing tests."""
+TARGET_ARGS the make variables selecting the killing tests. COUNT is the
+unit's total, so a later call with a higher count adds the difference.
+--since REV draws only from the lines that were added or changed after the
+Git revision REV, for rows of a change to a unit that already has rows."""
 import hashlib
 import re
 import subprocess
@@ -82,13 +85,30 @@ def mutate(text):
     return None, None
 
 
+def changed_lines(path, since):
+    """Line numbers of the file that differ from the revision."""
+    diff = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", since, "--", str(path)],
+                          capture_output=True, text=True, check=True).stdout
+    changed = set()
+    for first, length in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first, length = int(first), int(length or "1")
+        changed.update(range(first, first + length))
+    return changed
+
+
 def main(argv):
+    since = None
+    if argv[1] == "--since":
+        since = argv[2]
+        argv = argv[:1] + argv[3:]
     unit, count, suite, target_args = argv[1], int(argv[2]), argv[3], argv[4]
     files = [Path(f) for f in argv[5:]]
     pool = []
     for f in files:
+        keep = changed_lines(f, since) if since else None
         for number, text in candidate_lines(ROOT / f):
-            pool.append(f"{f}:{number}")
+            if keep is None or number in keep:
+                pool.append(f"{f}:{number}")
     # shuf reads its randomness from a fixed byte stream derived from the unit
     seed = ROOT / "build" / "mutants" / f"random_source_{unit}"
     seed.parent.mkdir(parents=True, exist_ok=True)
