@@ -69,11 +69,18 @@ ra-lint:
 empty :=
 space := $(empty) $(empty)
 comma := ,
+# Checks run by test-ra, and the simulators they need
+RA_CHECKS     ?= directed bitlist check
+ra_checks_has  = $(filter $(1),$(RA_CHECKS))
+RA_CHECK_BINS := $(if $(call ra_checks_has,directed),$(RA_BUILD)/directed/Vtb_kd_ra_directed) \
+                 $(if $(call ra_checks_has,bitlist),$(RA_BUILD)/bitlist/Vtb_kd_ra_bitlist) \
+                 $(if $(call ra_checks_has,check),$(RA_TB_BINS))
+
 .PHONY: test-ra
-test-ra: $(RA_BUILD)/directed/Vtb_kd_ra_directed $(RA_BUILD)/bitlist/Vtb_kd_ra_bitlist $(RA_TB_BINS)
-	@if $(MAKE) --no-print-directory ra-directed 2>&1 | tee $(RA_BUILD)/directed.log | grep -q '^TB PASS'; \
-	  then echo "PASS ra-directed seed=$(RA_SEED)"; else tail -20 $(RA_BUILD)/directed.log; echo "FAIL ra-directed seed=$(RA_SEED)"; fi
-	@if $(MAKE) --no-print-directory ra-bitlist 2>&1 | tee $(RA_BUILD)/bitlist.log | grep -q '^TB PASS'; \
-	  then echo "PASS ra-bitlist seed=$(RA_SEED)"; else tail -20 $(RA_BUILD)/bitlist.log; echo "FAIL ra-bitlist seed=$(RA_SEED)"; fi
-	@if $(MAKE) --no-print-directory ra-check-ci 2>&1 | tee $(RA_BUILD)/check.log | grep -q '^disagreements 0$$'; \
-	  then echo "PASS ra-check-ci seed=$(RA_SEED)"; else tail -20 $(RA_BUILD)/check.log; echo "FAIL ra-check-ci seed=$(RA_SEED)"; fi
+test-ra: $(RA_CHECK_BINS)
+	$(if $(call ra_checks_has,directed),@if $(MAKE) --no-print-directory ra-directed 2>&1 | tee $(RA_BUILD)/directed.log | grep -q '^TB PASS'; \
+	  then echo "PASS ra-directed seed=$(RA_SEED)"; else tail -20 $(RA_BUILD)/directed.log; echo "FAIL ra-directed seed=$(RA_SEED)"; fi)
+	$(if $(call ra_checks_has,bitlist),@if $(MAKE) --no-print-directory ra-bitlist 2>&1 | tee $(RA_BUILD)/bitlist.log | grep -q '^TB PASS'; \
+	  then echo "PASS ra-bitlist seed=$(RA_SEED)"; else tail -20 $(RA_BUILD)/bitlist.log; echo "FAIL ra-bitlist seed=$(RA_SEED)"; fi)
+	$(if $(call ra_checks_has,check),@if $(MAKE) --no-print-directory ra-check-ci 2>&1 | tee $(RA_BUILD)/check.log | grep -q '^disagreements 0$$'; \
+	  then echo "PASS ra-check-ci seed=$(RA_SEED)"; else tail -20 $(RA_BUILD)/check.log; echo "FAIL ra-check-ci seed=$(RA_SEED)"; fi)
