@@ -172,9 +172,10 @@ include formal/equiv_ep_parse.mk
 mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py
 
-# Two control and two data rows of every unit's share and the four rows of
-# the compressed-mode generator and compactor, less the ten slow rows that
-# run in `make regress`: 30 rows, 16 in control logic
+# Two control and two data rows of every unit's share, the four rows of the
+# compressed-mode generator and compactor, the March scheduler start row and
+# a network root row, less the ten slow rows that run in `make regress`:
+# 36 rows, 20 in control logic
 mutants-ci:
 	@$(PYTHON) dv/mutants/run_mutants.py --ci
 

@@ -50,9 +50,10 @@ TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "1800"))
 SPLIT = os.environ.get("MUTANT_SPLIT", "0") == "1"
 
 # Rows that CI runs beside each unit's first four. The far unit's four rows
-# in the compressed-mode generator and compactor were drawn after its first
-# share and would otherwise never be picked.
-CI_EXTRA_ROWS = ("M065", "M066", "M067", "M068")
+# in the compressed-mode generator and compactor, the March row in the
+# scheduler start handshake and the root row were drawn after their units'
+# first shares and would otherwise never be picked.
+CI_EXTRA_ROWS = ("M065", "M066", "M067", "M068", "M095", "M096")
 
 # Rows of that subset that run in `make regress` instead of CI. Each builds
 # an endpoint bench of its own or proves its survivor in context, and its
@@ -61,7 +62,7 @@ REGRESS_ROWS = ("M025", "M026", "M030", "M057", "M065", "M066", "M067", "M068", 
 
 # The CI subset must keep this many rows, half of them in control logic,
 # and a row of every unit
-CI_MIN_ROWS = 30
+CI_MIN_ROWS = 36
 
 
 def load_rows():
