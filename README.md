@@ -120,6 +120,7 @@ figures are given in the following table.
 | Budget proof: a job starts only when it fits, LOAD equals the sum of charged weights | proved by induction at 4 jobs, the sum bound at 16 jobs | `formal` (sched-budget, sched-pkt, sched-sum) |
 | Synthesis of kd_bist_sched alone at 2,604 ps, slow corner | 33,085 cells, +612.2 ps | `synth` (`SYNTH_RUNS=kd_bist_sched:kd_bist_sched:`) |
 | March memory select, direct and scheduled, random masks, unit bench with RTL collars | only the selected memories tested; content, read-back words and repair of the others unchanged | `test-mbist` (memsel, memsel_sched, memsel_repair) |
+| Mutants of the scheduler (M087 to M092), the March controller's scheduler port and MEM_SEL (M093 to M095), the root (M096, M098) and the sink's tap (M097) | 10 killed by unit benches, M096 proved equivalent; M098 needs the quadrant scheduler bench and was not run (Known issues) | `mutants-ci`, `mutants` |
 | Quadrant scheduler cases: a batch run by a processor program, configuration fetched just before RUN, timeouts, refused and busy starts, refusals during a batch, ABORT, lock, each reset alone, memory select, a lost charge, random batches | 13 of 13 pass with the budget monitor at the quadrant's ports in every case, this revision | `test-sched-top` |
 | Concurrency: four March C- jobs, the interconnect test on 512 lanes and logic BIST on 32 endpoints (64 chains of 1,000, P = 100) | with a budget of 475 of 950, 104,894 cycles (bound 105,274); with 950, 101,625 cycles (bound 101,990) | `perf-sched`, on the quadrant bench before the scheduler's last RTL fixes |
 
@@ -133,7 +134,7 @@ make ci
 
 It runs lint (Verilator `-Wall`, slang, Verible), elaboration (Yosys
 `read_slang`, no latch, loop, undriven or multiply driven net), the
-SymbiYosys proofs, every test suite, the coverage report and 30 of the
+SymbiYosys proofs, every test suite, the coverage report and 36 of the
 mutants, and ends with the line `N passed, N failed`. Every suite but the
 quadrant memory bench (`test-mem`, `perf-march`) is built with coverage, and
 those runs count as the test run. The memory bench is built once, without
@@ -159,14 +160,19 @@ so a shared machine can hold them to one at a time with a lock.
 report. A mutant is killed by a
 failing test or the cycle watchdog. The make variables of each CI row select
 the test that kills it where its suite can select one, and the C++ objects
-that a mutation leaves unchanged are compiled once per bench and shared by
-the copies (`dv/mutants/objcache.py`). A survivor counts only if Yosys proves
+and precompiled headers that a mutation leaves unchanged are compiled once
+per bench and shared by the copies (`dv/mutants/objcache.py`). Each row's
+line gives its wall time and the CPU time of its build, tests and proofs.
+A survivor counts only if Yosys proves
 it equivalent (`equiv_induct`, or ABC `dprove` on a miter of the two designs
 when that does not close). A row listed in `dv/mutants/proofs.tsv` is proved
 instead in two parts: a SymbiYosys proof that the real design keeps an
 assumption on the module's inputs, and ABC `dprove` of the module against
 the mutant under that assumption (`doc/formal.rst`, section 3).
 `dv/mutants/waivers.tsv` lists the waived rows with their reasons.
+Rows are drawn by `dv/mutants/draw_mutants.py`, and the rows of a change to
+a unit that already has rows (M093 to M098) only from the lines changed
+after the revision given with `--since`.
 `.ci/run` installs what is missing and runs it. The tools are Verilator 5,
 Yosys with `read_slang`, slang, Verible, Python 3 with NumPy, and OpenOCD.
 
@@ -187,8 +193,8 @@ The main make targets are listed in the following table.
 | `test-sched-top`, `perf-sched`, `sched-top-long` | BIST scheduler on the whole quadrant: a seeded case of each plan item, the concurrency target, and five seeds of 30 random batches; every job's start, end and result is compared with the reference model (test plan, section 6) |
 | `lbist-example` | The worked example of the endpoint specification, section 4.6, computed from the document, also run by `make test` |
 | `scan-lbist`, `perf-lbist`, `lbist-field` | Logic BIST quadrant tests, the segment and answer time target, and the field-use program on three seeds; short forms run in `test-scan` |
-| `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, seven to thirteen per unit |
-| `mutants-ci` | Two control and two data rows of every unit and the four compressed-mode rows, less the ten rows of `mutants-regress`: 30 rows, 16 in control logic, every unit; run by `make ci` |
+| `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, six to thirteen per unit |
+| `mutants-ci` | Two control and two data rows of every unit, the four compressed-mode rows, the March start handshake row M095 and the root row M096, less the ten rows of `mutants-regress`: 36 rows, 20 in control logic, every unit; run by `make ci` |
 | `mutants-regress` | M025, M026, M030, M065 to M068, M076 and M077, which each build an endpoint bench of their own, and M057, proved in context; run by `make regress` |
 | `regress` | The full runs whose seeded subsets are in CI: `mutants-regress`, `perf-ict`, `ra-check`, `test-mem-full`, `scan-lbist`, `lbist-field`, `perf-lbist`, `perf-comp`, `scan-long`, `test-ep-lbist` on seeds 1 and 2, `lbist-sig`, `lbist-detect`, `lbist-unknown`, `comp-gen`, `comp-detect` and `comp-encode`, without coverage, in `build/regress`, the endpoint benches at `-O1` |
 | `coverage` | All suites of `test` built with coverage, then the coverage report; `make ci` runs it without the memory bench |
@@ -347,7 +353,7 @@ exercise have the same RTL in this revision.
 | Line and branch coverage of `rtl/ep`, the endpoint suites only, after the parser's kind functions were made to return once | at least 90% each | 100.0% of lines (193 of 193), 100.0% of branches (248 of 248), 49 of 49 endpoint cover points, this revision | `test-far`, `comp-ci`, `lbist-ci` with `COVERAGE=1` |
 | Line and branch coverage, every suite with the memory bench, before the compressed mode | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `coverage` |
 | SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
-| Mutants of the CI subset | killed or proved equivalent, at most two waived | 30 of 30 (29 killed, M050 proved) in the two-core run, and the 10 rows moved to `make regress` 10 of 10 (9 killed, M057 proved); M023 and M054 waived outside the subset | `mutants-ci`, `mutants-regress` |
+| Mutants of the CI subset | killed or proved equivalent, at most two waived | 36 of 36 (34 killed, M050 and M096 proved) on cores 2 to 7 of the shared machine, this revision; 30 of 30 in the two-core run of the previous subset, and the 10 rows moved to `make regress` 10 of 10 (9 killed, M057 proved); M023 and M054 waived outside the subset | `mutants-ci`, `mutants-regress` |
 | Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,379.2 ps, on the release RTL and on this revision | `synth` |
 | Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 14 of 14 runs pass on the release RTL, and kd_scan_ep with logic BIST on this revision | `pnr` |
 
@@ -791,6 +797,36 @@ the proofs and the coverage report still to come.
 Their CPU times are higher than the first run's, because the other cores
 ran builds and simulations that share the memory bandwidth and caches.
 
+The mutant subset was measured again on cores 2 to 7 of the shared
+machine, two rows at a time beside other builds, before and after the
+scheduler, March and root rows joined it. In between, each CI row was given
+a single killing test or bench where its suite can select one (the
+interconnect rows run `ci`, M074 runs `lbist_config`, and the analyser rows
+the directed bench through `RA_CHECKS`), and the precompiled headers were
+added to the shared objects. The CPU time per unit, build, tests and proofs
+included, is given in the following table. The 30 old rows went from 1,819
+to 1,510 CPU-seconds, and the 36 rows of the subset used 1,782 CPU-seconds
+in 1,344 s of wall time, 34 killed and 2 proved.
+
+| Unit | Rows before | CPU before (s) | Rows after | CPU after (s) |
+|---|---|---|---|---|
+| mbist | 4 | 533 | 5 | 514 |
+| lbist | 2 | 242 | 2 | 268 |
+| ict | 3 | 276 | 3 | 258 |
+| proc | 4 | 240 | 4 | 196 |
+| sched | 0 | 0 | 4 | 177 |
+| ctl | 4 | 158 | 4 | 144 |
+| hub | 4 | 90 | 5 | 91 |
+| fuse | 4 | 80 | 4 | 56 |
+| ra | 4 | 175 | 4 | 50 |
+| far | 1 | 28 | 1 | 26 |
+
+The first row of every bench builds it from scratch and takes most of its
+unit's time, as the shared objects serve only the later rows. The later
+March, interconnect and logic BIST rows still cost 70 to 140 CPU-seconds
+each, because a mutation changes large generated files of their benches
+(in the March bench, the 1.3 MB file that evaluates the whole design).
+
 The clean-clone run of the previous revision, on eight cores, ended with
 568 passed, 0 failed in 60 minutes of wall time and 263.9 CPU-minutes, with
 40 mutant rows four at a time and every endpoint bench at `-O1`.
@@ -893,10 +929,13 @@ The clean-clone run of the previous revision, on eight cores, ended with
   three cycles. The quadrant `lost` case holds the response ring instead,
   so its late answer and its RELEASE are real, and lost March and
   interconnect jobs are tested at unit level only.
-- The scheduler and the changed parts of the March controller and root
-  have no mutant rows yet. The hub bench ties the scheduler inputs low, so
-  the root's third source and the sink's tap are tested through the
-  quadrant scheduler bench only.
+- Mutant row M098 (the root's drain after RUN) can be killed only by the
+  quadrant scheduler bench, because the hub bench ties the scheduler inputs
+  low. It is left out of the CI subset and has not been run yet, as its
+  whole-quadrant build found no free build slot. The CI subset's root row,
+  M096, is proved equivalent, so no CI row tests the root's third source.
+- Mutant row M091 is killed only by the packet builder's own assertion
+  (`a_pending_owned`), not by the scheduler bench's reference model.
 - kd_top was not synthesized again with the scheduler, and no layout or
   gate-level run covers the changed units (kd_net_hub, kd_mbist_ctrl,
   kd_ict, kd_fuse_ctrl, kd_regbus, kd_glb_regs) or kd_bist_sched.
