@@ -162,8 +162,9 @@ failing test or the cycle watchdog. The make variables of each CI row select
 the test that kills it where its suite can select one, and the C++ objects
 and precompiled headers that a mutation leaves unchanged are compiled once
 per bench and shared by the copies (`dv/mutants/objcache.py`). Each row's
-line gives its wall time and the CPU time of its build, tests and proofs.
-A survivor counts only if Yosys proves
+line gives its wall time and the CPU time of its build, tests and proofs,
+and `MUTANT_SPLIT=1` runs each row's suite a second time in its built copy
+to give the tests' part. A survivor counts only if Yosys proves
 it equivalent (`equiv_induct`, or ABC `dprove` on a miter of the two designs
 when that does not close). A row listed in `dv/mutants/proofs.tsv` is proved
 instead in two parts: a SymbiYosys proof that the real design keeps an
