@@ -173,9 +173,9 @@ mutants:
 	@$(PYTHON) dv/mutants/run_mutants.py
 
 # Two control and two data rows of every unit's share, the four rows of the
-# compressed-mode generator and compactor, the March scheduler start row and
-# a network root row, less the ten slow rows that run in `make regress`:
-# 36 rows, 20 in control logic
+# compressed-mode generator and compactor, the March scheduler start row, a
+# network root row and the sink's tap row, less the ten slow rows that run in
+# `make regress`: 37 rows, 20 in control logic
 mutants-ci:
 	@$(PYTHON) dv/mutants/run_mutants.py --ci
 

@@ -51,9 +51,9 @@ SPLIT = os.environ.get("MUTANT_SPLIT", "0") == "1"
 
 # Rows that CI runs beside each unit's first four. The far unit's four rows
 # in the compressed-mode generator and compactor, the March row in the
-# scheduler start handshake and the root row were drawn after their units'
+# scheduler start handshake, the root row and the sink's tap row were drawn after their units'
 # first shares and would otherwise never be picked.
-CI_EXTRA_ROWS = ("M065", "M066", "M067", "M068", "M095", "M096")
+CI_EXTRA_ROWS = ("M065", "M066", "M067", "M068", "M095", "M096", "M097")
 
 # Rows of that subset that run in `make regress` instead of CI. Each builds
 # an endpoint bench of its own or proves its survivor in context, and its
@@ -62,7 +62,7 @@ REGRESS_ROWS = ("M025", "M026", "M030", "M057", "M065", "M066", "M067", "M068", 
 
 # The CI subset must keep this many rows, half of them in control logic,
 # and a row of every unit
-CI_MIN_ROWS = 36
+CI_MIN_ROWS = 37
 
 
 def load_rows():

@@ -195,7 +195,7 @@ The main make targets are listed in the following table.
 | `lbist-example` | The worked example of the endpoint specification, section 4.6, computed from the document, also run by `make test` |
 | `scan-lbist`, `perf-lbist`, `lbist-field` | Logic BIST quadrant tests, the segment and answer time target, and the field-use program on three seeds; short forms run in `test-scan` |
 | `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, six to thirteen per unit |
-| `mutants-ci` | Two control and two data rows of every unit, the four compressed-mode rows, the March start handshake row M095 and the root row M096, less the ten rows of `mutants-regress`: 36 rows, 20 in control logic, every unit; run by `make ci` |
+| `mutants-ci` | Two control and two data rows of every unit, the four compressed-mode rows, the March start handshake row M095, the root row M096 and the sink's tap row M097, less the ten rows of `mutants-regress`: 37 rows, 20 in control logic, every unit; run by `make ci` |
 | `mutants-regress` | M025, M026, M030, M065 to M068, M076 and M077, which each build an endpoint bench of their own, and M057, proved in context; run by `make regress` |
 | `regress` | The full runs whose seeded subsets are in CI: `mutants-regress`, `perf-ict`, `ra-check`, `test-mem-full`, `scan-lbist`, `lbist-field`, `perf-lbist`, `perf-comp`, `scan-long`, `test-ep-lbist` on seeds 1 and 2, `lbist-sig`, `lbist-detect`, `lbist-unknown`, `comp-gen`, `comp-detect` and `comp-encode`, without coverage, in `build/regress`, the endpoint benches at `-O1` |
 | `coverage` | All suites of `test` built with coverage, then the coverage report; `make ci` runs it without the memory bench |
@@ -941,6 +941,7 @@ The clean-clone run of the previous revision, on eight cores, ended with
   low. It is left out of the CI subset and has not been run yet, as its
   whole-quadrant build found no free build slot. The CI subset's root row,
   M096, is proved equivalent, so no CI row tests the root's third source.
+  The sink's tap row M097 joined the CI subset after that run.
 - Mutant row M091 is killed only by the packet builder's own assertion
   (`a_pending_owned`), not by the scheduler bench's reference model.
 - kd_top was not synthesized again with the scheduler, and no layout or
