@@ -2961,6 +2961,58 @@ module kd_mbist_tb;
   endtask
 
   // ===========================================================================
+  // Tests
+  // ===========================================================================
+  // Each test has an initial process of its own. Verilator inlines the test
+  // tasks into the process that calls them, and one process holding every
+  // test compiled to a single C++ coroutine that gcc optimizes slowly. The
+  // deep build holds only the two cases that need its collars.
+  bit test_go      = 1'b0;
+  bit test_running = 1'b0;
+  bit test_done    = 1'b0;
+
+`define KD_MBIST_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_running = 1'b1; \
+      CALL; \
+      test_done = 1'b1; \
+    end \
+  end
+
+`ifndef KD_MBIST_DEEP
+  `KD_MBIST_TEST("marchc",            test_marchc())
+  `KD_MBIST_TEST("march_a",           test_march_a())
+  `KD_MBIST_TEST("march_y",           test_march_y())
+  `KD_MBIST_TEST("march_col",         test_march_col())
+  `KD_MBIST_TEST("march_col_runs",    test_march_col_runs())
+  `KD_MBIST_TEST("random",            test_random())
+  `KD_MBIST_TEST("repair",            test_repair())
+  `KD_MBIST_TEST("final_pass",        test_final_pass())
+  `KD_MBIST_TEST("spare_joint",       test_spare_joint())
+  `KD_MBIST_TEST("unrep_joint",       test_unrep_joint())
+  `KD_MBIST_TEST("clear_soft_retire", test_clear_soft_retire())
+  `KD_MBIST_TEST("verdict_late",      test_verdict_late())
+  `KD_MBIST_TEST("lock",              test_lock())
+  `KD_MBIST_TEST("regs",              test_regs())
+  `KD_MBIST_TEST("reset",             test_reset())
+  `KD_MBIST_TEST("memsel",            test_memsel(1'b0))
+  `KD_MBIST_TEST("memsel_sched",      test_memsel(1'b1))
+  `KD_MBIST_TEST("memsel_repair",     test_memsel_repair(seed[0]))
+  `KD_MBIST_TEST("memsel_zero",       test_memsel_zero())
+  `KD_MBIST_TEST("sched_ready",       test_sched_ready())
+  `KD_MBIST_TEST("sched_end",         test_sched_end())
+  `KD_MBIST_TEST("sched_own",         test_sched_own())
+  `KD_MBIST_TEST("sched_collide",     test_sched_collide())
+`else
+  `KD_MBIST_TEST("full_depth",        test_full_depth())
+  `KD_MBIST_TEST("odd_depth",         test_odd_depth())
+`endif
+
+`undef KD_MBIST_TEST
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -3001,36 +3053,13 @@ module kd_mbist_tb;
     tick(3);
     ref_reset();
 
-    case (test_name)
-      "marchc":  test_marchc();
-      "march_a": test_march_a();
-      "march_y": test_march_y();
-      "march_col": test_march_col();
-      "march_col_runs": test_march_col_runs();
-      "random":  test_random();
-      "repair":  test_repair();
-      "final_pass": test_final_pass();
-      "spare_joint": test_spare_joint();
-      "unrep_joint": test_unrep_joint();
-      "clear_soft_retire": test_clear_soft_retire();
-      "verdict_late": test_verdict_late();
-      "lock":    test_lock();
-      "regs":    test_regs();
-      "reset":   test_reset();
-      "memsel":  test_memsel(1'b0);
-      "memsel_sched": test_memsel(1'b1);
-      "memsel_repair": test_memsel_repair(seed[0]);
-      "memsel_zero": test_memsel_zero();
-      "sched_ready": test_sched_ready();
-      "sched_end": test_sched_end();
-      "sched_own": test_sched_own();
-      "sched_collide": test_sched_collide();
-`ifdef KD_MBIST_DEEP
-      "full_depth": test_full_depth();
-      "odd_depth": test_odd_depth();
-`endif
-      default:   fail_check({"unknown test ", test_name});
-    endcase
+    test_go = 1'b1;
+    tick(2);
+    if (!test_running) begin
+      fail_check({"unknown test ", test_name});
+      test_done = 1'b1;
+    end
+    wait (test_done);
 
     for (int k = 0; k < NCOL; k++) begin
       if (lock_viol[k] != 0) fail_check($sformatf("collar %0d lock violations", k));

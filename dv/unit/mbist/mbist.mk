@@ -19,7 +19,8 @@ MBIST_TB    := dv/unit/mbist/kd_mbist_tb_pkg.sv dv/unit/mbist/kd_sram_model.sv \
 MBIST_FLAGS := --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
                --x-assign unique --x-initial unique $(KD_VFLAGS)
 
-# The deep build adds a 16,384x144 collar and a 3,000x40 collar
+# The deep build adds a 16,384x144 collar and a 3,000x40 collar, and holds
+# only the two cases that need them
 MBIST_DEEP_BUILD ?= $(BUILD)/mbist_deep
 MBIST_DEEP_BIN   := $(MBIST_DEEP_BUILD)/obj/Vkd_mbist_tb
 
