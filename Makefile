@@ -26,6 +26,11 @@ TEST_SUITES ?= test-mem+perf-march test-scan+perf-net test-ict-top test-mbist te
                test-far+comp-ci+lbist-ci test-proc ctl-test ict-ci test-lock test-ra test-hub \
                test-fuse test-sched openocd comp-tables+lbist-example
 
+# Verilator's run-time library is compiled once for each set of flags and
+# shared by every bench. A caller's own OBJCACHE takes precedence.
+OBJCACHE ?= $(PYTHON) $(CURDIR)/dv/vlt_rtcache.py
+export OBJCACHE
+
 # Command put before every whole-quadrant bench build, such as a lock that
 # keeps a shared machine to one of these builds at a time
 BIG_BUILD_PREFIX ?=

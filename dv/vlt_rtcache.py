@@ -7,8 +7,8 @@
 Every bench compiles Verilator's run-time library (verilated.cpp and its
 siblings) into its own folder, with the same flags as every other bench of
 its kind. A compile of one of those sources takes its object from the cache
-when the same command line was seen before with the same library files.
-Every other compile runs the compiler unchanged."""
+when the same command line was seen before with the same compiler and
+library files. Every other compile runs the compiler unchanged."""
 import hashlib
 import os
 import subprocess
@@ -37,10 +37,12 @@ def main(argv):
             or not sources[0].name.startswith("verilated") or not sources[0].is_absolute():
         return subprocess.call(command)
 
-    # Key: the command line without the object name, and the library files
+    # Key: the command line without the object name, the compiler's version
+    # and the library files
     output = Path(command[command.index("-o") + 1])
     key = hashlib.sha256()
     key.update("\0".join(arg for arg in command if arg != str(output)).encode())
+    key.update(subprocess.run([command[0], "--version"], capture_output=True).stdout)
     key.update(library_digest(sources[0].parent).encode())
     cached = CACHE / f"{key.hexdigest()}.o"
     if cached.is_file():
