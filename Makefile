@@ -66,14 +66,15 @@ endif
 # Regression: the full sweeps and the mutant rows that CI leaves out
 # -----------------------------------------------------------------------------
 # Each of these has a seeded subset in CI. The benches are built in a folder
-# of their own, and the endpoint benches at -O1 for the long runs.
+# of their own, the endpoint benches at -O1 and the analyser benches at -Os
+# for the long runs.
 REGRESS_BUILD  ?= build/regress
 REGRESS_SUITES ?= mutants-regress perf-ict ra-check test-mem-full sched-schedule perf-sched+sched-top-long \
                   scan-lbist+lbist-field+perf-lbist+perf-comp+scan-long \
                   test-ep-lbist+lbist-sig+lbist-detect+lbist-unknown comp-gen+comp-detect+comp-encode
 
 regress:
-	@$(PYTHON) dv/run_suites.py BUILD=$(REGRESS_BUILD) FAR_OPT=-O1 $(REGRESS_SUITES)
+	@$(PYTHON) dv/run_suites.py BUILD=$(REGRESS_BUILD) FAR_OPT=-O1 RA_OPT=-Os $(REGRESS_SUITES)
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped top, Verible style lint

@@ -6,7 +6,12 @@
 BUILD       ?= build
 RA_BUILD    ?= $(BUILD)/ra
 RA_SEED     ?= 1
-RA_VFLAGS   ?= --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD
+# The CI checks run for seconds, so the six benches are compiled
+# unoptimized. `make regress` builds them at -Os for the 20,000 maps of
+# ra-check.
+RA_OPT      ?= -O0
+RA_VFLAGS   ?= --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Wno-SYMRSVDWORD \
+               -CFLAGS $(RA_OPT)
 RA_RTL      := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ra_pkg.sv rtl/mbist/kd_ra_bitlist.sv \
                rtl/mbist/kd_ra_alloc.sv rtl/mbist/kd_ra.sv
 
