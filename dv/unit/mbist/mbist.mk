@@ -16,8 +16,11 @@ MBIST_RTL   := rtl/pkg/kd_pkg.sv rtl/pkg/kd_mbist_pkg.sv rtl/pkg/kd_ra_pkg.sv \
 MBIST_TB    := dv/unit/mbist/kd_mbist_tb_pkg.sv dv/unit/mbist/kd_sram_model.sv \
                dv/unit/mbist/kd_collar_slot.sv dv/unit/mbist/kd_mbist_tb.sv \
                $(call kd_cov_src,kd_cov_march.sv $(COV_COLLAR_BINDS))
+# Per-cycle code at -O1: the two builds and their cases cost about 10% less
+# than at the default -Os, and the cases run eight times slower at -O0
 MBIST_FLAGS := --binary --timing --assert -j 2 -O2 -Wno-fatal -Wno-lint -Wno-style \
-               --x-assign unique --x-initial unique $(KD_VFLAGS)
+               --x-assign unique --x-initial unique $(KD_VFLAGS) \
+               $(if $(filter 1,$(LIGHT)),,-MAKEFLAGS OPT_FAST=-O1)
 
 # The deep build adds a 16,384x144 collar and a 3,000x40 collar, and holds
 # only the two cases that need them
