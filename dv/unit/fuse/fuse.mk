@@ -7,10 +7,14 @@ FUSE_SEEDS := 1 7
 
 FUSE_BIN := $(BUILD)/fuse/obj/Vtb_fuse
 
+# The 18 cases run for about a second in all, so the C++ is compiled
+# unoptimized
+FUSE_VFLAGS := $(SIM_FLAGS) $(KD_VFLAGS) -CFLAGS -O0
+
 $(FUSE_BIN): rtl/pkg/kd_pkg.sv rtl/pkg/kd_fuse_pkg.sv $(RTL_COMMON) $(wildcard rtl/fuse/*.sv) dv/ref/kd_fuse_ref_pkg.sv \
              dv/models/kd_efuse_model.sv dv/unit/fuse/tb_fuse.sv
 	@mkdir -p $(BUILD)/fuse
-	$(VERILATOR) $(SIM_FLAGS) $(KD_VFLAGS) --top-module tb_fuse -Mdir $(BUILD)/fuse/obj $^ > $(BUILD)/fuse/build.log 2>&1 \
+	$(VERILATOR) $(FUSE_VFLAGS) --top-module tb_fuse -Mdir $(BUILD)/fuse/obj $^ > $(BUILD)/fuse/build.log 2>&1 \
 	  || (tail -30 $(BUILD)/fuse/build.log; exit 1)
 
 .PHONY: test-fuse
