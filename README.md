@@ -156,7 +156,15 @@ system) of all its processes, build included, and the last lines give the
 totals. `BIG_BUILD_PREFIX` is put before every whole-quadrant bench build,
 so a shared machine can hold them to one at a time with a lock.
 `make ci CI_COVERAGE=0` runs every suite without coverage and skips the
-report. A mutant is killed by a
+report. In the March unit bench every case starts in an initial process of
+its own, because Verilator inlines the test tasks into the process that
+calls them, and gcc at `-Os` spent over 11 CPU-minutes on the one 18 MB
+coroutine that held them all. Its deep build holds only the two cases that
+need its collars, and its per-cycle code is compiled at `-O1`. The TAP,
+register bus, test processor, fuse and analyser unit benches run for
+seconds and are compiled at `-O0`. Verilator's run-time library is compiled
+once for each set of flags and shared by all benches (`dv/vlt_rtcache.py`,
+as Verilator's `OBJCACHE`). A mutant is killed by a
 failing test or the cycle watchdog. The make variables of each CI row select
 the test that kills it where its suite can select one, and the C++ objects
 that a mutation leaves unchanged are compiled once per bench and shared by
@@ -794,6 +802,27 @@ ran builds and simulations that share the memory bandwidth and caches.
 The clean-clone run of the previous revision, on eight cores, ended with
 568 passed, 0 failed in 60 minutes of wall time and 263.9 CPU-minutes, with
 40 mutant rows four at a time and every endpoint bench at `-O1`.
+
+The unit suites were then measured one build and one run at a time under
+`/usr/bin/time`, built with coverage as CI builds them, on cores 2 to 7 of
+the loaded machine. The following table gives the CPU seconds (user and
+system) of each build and run before and after the changes to their builds
+(Build and test). Builds after the changes took the run-time objects from
+the shared cache where an earlier build had compiled them, which saves
+about 16 s a build. Before the change, the five-collar build of the March
+unit bench took 1,123 CPU-seconds and its deep build 1,673, most of them
+in one gcc process on each build's coroutine. Its cases passed before and
+after, but for the known `memsel_zero` failure. The coverage report of the
+TAP, register bus, test processor, fuse and analyser suites is the same
+line for line before and after.
+
+| Suite | Build before | Run before | Build after | Run after |
+|---|---|---|---|---|
+| `test-mbist` (38 cases) | 2,796 | 113 | 386 | 129 |
+| `ctl-test` (2 cases) | 231 | 1 | 106 | 4 |
+| `test-proc` (23 cases) | 199 | 2 | 64 | 4 |
+| `test-ra` (3 checks) | 184 | 1 | 114 | 4 |
+| `test-fuse` (18 cases) | 111 | 1 | 31 | 3 |
 
 ## Known issues
 
