@@ -495,6 +495,21 @@ module kd_scan_tb;
     end
   end
 
+  // No hub or router port takes a transfer in reset. The hub's handshake
+  // outputs are gated by its reset synchronizer, and the router readies are
+  // flops that fall at the first edge of reset.
+  always @(posedge clk) begin
+    if (!(rst_n && por_n) && (pready || arvalid || rready || net_valid != '0 || hub_ring_ready))
+    begin
+      rst_errors++;
+      if (rst_errors <= 5) $display("ERROR hub: handshake output high in reset at cycle %0d", cycle);
+    end
+    if (!net_rst_n && net_rst_seen && rt_ready != '0) begin
+      rst_errors++;
+      if (rst_errors <= 5) $display("ERROR router: input ready high in reset at cycle %0d", cycle);
+    end
+  end
+
   // ===========================================================================
   // Logic BIST monitors: endpoint ports, core pins, answers at the hub
   // ===========================================================================
