@@ -548,29 +548,44 @@
     end
   endtask
 
-  // A stop in the middle of a segment. The stop packet also writes CHAINS,
-  // which the parser must take after the segment end, and the SHIFT right
-  // behind it must take full effect. A READ held before the stop and the
-  // tagged READ after that SHIFT give the same words.
+  // A stop in the middle of a segment. The stop packet also writes DEAD,
+  // which the parser must take after the segment end, so the CAPTURE right
+  // behind it runs with the new D; a CHAINS write and a SHIFT follow and
+  // must take full effect. A READ held before the stop and the tagged READ
+  // after that SHIFT give the same words.
   task automatic t_lbist_stop();
     logic [31:0]     status;
     longint unsigned t_mark;
     longint unsigned last;
     longint unsigned worst;
     longint unsigned t_stop;
+    longint unsigned wait_worst;
     int unsigned     count;
     int unsigned     packets;
+    int unsigned     lat;
+    int unsigned     c_len;
+    int unsigned     dead;
+    int unsigned     dead_new;
+    int              n_cal;
+    int              n_cap;
     word_q_t         pairs;
     lb_event_t       ev;
     resp_t           a;
     resp_t           b;
     stall_pct = 0;
     axi_knobs(60, 30, 80, 80);
-    count = 6 + $urandom % 3;
+    count    = 6 + $urandom % 3;
+    dead     = 1 + $urandom % 3;
+    dead_new = 1 + dead % 3;
     bcast_setup(63, 300, 6);
     p_begin();
-    p_config_ep(DEST_BROADCAST, 0, 63, 300, $urandom % 2, $urandom % 3, $urandom % 3, 1);
+    p_config_ep(DEST_BROADCAST, 0, 63, 300, $urandom % 2, $urandom % 3, dead, 1);
     p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
+    p_nsync_drain('1);
+
+    // Idle endpoints time the FIFO with a CAPTURE
+    n_cal = ops.size();
+    p_capture(DEST_BROADCAST, 0);
     void'(p_lbist(DEST_BROADCAST, 0, 0, lb_regs(lb_seed(), count, lb_random_mask(5)),
                   lb_ctrl(1, 1)));
     p_read(DEST_BROADCAST, 0);
@@ -578,9 +593,12 @@
     pairs.delete();
     pairs.push_back(32'(EP_REG_LB_CTRL));
     pairs.push_back(32'h1 << LB_CTRL_STOP_BIT);
-    pairs.push_back(32'(EP_REG_CHAINS));
-    pairs.push_back(32'd64);
+    pairs.push_back(32'(EP_REG_DEAD));
+    pairs.push_back(32'(dead_new));
     p_config(DEST_BROADCAST, 0, pairs);
+    n_cap = ops.size();
+    p_capture(DEST_BROADCAST, 0);
+    p_config(DEST_BROADCAST, 0, pair(32'(EP_REG_CHAINS), 32'd64));
     p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100, 0, 1, -1, LB_MARK);
 
     // The held answers are in once that SHIFT has left pattern fetch
@@ -597,29 +615,83 @@
     expect_halt(status, MAIN_HALT);
     wait_quiet();
 
-    // Shifts of each segment up to the first SHIFT behind the stop
-    worst = 0;
+    // Shifts of each segment up to the CAPTURE behind the stop
+    worst      = 0;
+    wait_worst = 0;
     for (int e = 0; e < NUM_EPS; e++) begin
+      longint unsigned x;
+      longint unsigned bound;
+      longint unsigned n0;
+      int              k_cal;
+      int              k_stop;
+      int              k_cap;
       check_eq(lb_ctrl_seen[e].size(), 2, $sformatf("endpoint %0d LB_CTRL pairs at the port", e));
       if (lb_ctrl_seen[e].size() != 2) continue;
-      t_stop = lb_ctrl_seen[e][1].cycle;
-      ev     = lb_planned(e, count);
+      t_stop    = lb_ctrl_seen[e][1].cycle;
+      ev        = lb_planned(e, count);
       ev.chains = 63;
-      t_mark = lb_first_marked(e, t_stop);
-      check(t_mark != LB_NONE,
-            $sformatf("endpoint %0d: no SHIFT after the stop", e));
+      ev.dead   = dead_new;
+      c_len     = lb_cap_len(ev);
+      ev.dead   = dead;
+      t_mark    = lb_first_marked(e, t_stop);
+      check(t_mark != LB_NONE, $sformatf("endpoint %0d: no SHIFT after the stop", e));
+
+      // Port to parser latency, from the CAPTURE on the idle endpoint
+      k_cal = lb_capture_after(e, ops[n_cal].header(), 0);
+      n0    = (k_cal < 0) ? LB_NONE : lb_low_after(e, lb_pkts[e][k_cal].last);
+      if (n0 == LB_NONE || n0 < lb_pkts[e][k_cal].last + 2 || n0 > lb_pkts[e][k_cal].last + 41)
+      begin
+        check(1'b0, $sformatf("endpoint %0d: no capture sequence of the CAPTURE on the idle endpoint",
+                              e));
+        continue;
+      end
+      lat = n0 - lb_pkts[e][k_cal].last - 1;
+
+      // The parser takes the flit after the stop pair no later than
+      // C + 6 cycles after it, then one flit a cycle as they arrive: the
+      // DEAD pair, then the CAPTURE, whose sequence starts in the cycle
+      // after its mask flit is taken
+      k_stop = lb_config_after(e, t_stop - 4);
+      k_cap  = lb_capture_after(e, ops[n_cap].header(), t_stop);
+      x      = t_stop + lat;
+      n0     = lb_low_after(e, x + 1);
+      if (k_stop < 0 || k_cap < 0 || n0 == LB_NONE || n0 > t_mark) begin
+        check(1'b0, $sformatf("endpoint %0d: no capture sequence of the CAPTURE behind the stop", e));
+        continue;
+      end
+      bound = x + lb_cap_len(ev) + 7;
+      if (lb_pkts[e][k_stop].last + lat > bound) bound = lb_pkts[e][k_stop].last + lat;
+      bound++;
+      if (lb_pkts[e][k_cap].first + lat > bound) bound = lb_pkts[e][k_cap].first + lat;
+      bound++;
+      if (lb_pkts[e][k_cap].last + lat > bound) bound = lb_pkts[e][k_cap].last + lat;
+      bound++;
+      if (n0 - x > wait_worst) wait_worst = n0 - x;
+      check(n0 <= bound,
+            $sformatf({"stop wait: endpoint %0d took the stop pair in cycle %0d and began the ",
+                       "CAPTURE behind it in cycle %0d, after cycle %0d (C + 6 = %0d, latency %0d)"},
+                      e, x, n0, bound, lb_cap_len(ev) + 6, lat));
+      foreach (lb_low_runs[e][i]) begin
+        if (lb_low_runs[e][i].first == n0) begin
+          check_eq(lb_low_runs[e][i].len, c_len,
+                   $sformatf("endpoint %0d: cycles of the CAPTURE behind the stop, D %0d", e,
+                             dead_new));
+        end
+      end
+
       // The parser takes the stop pair after it enters, so the sequence runs
       // at least to the cycle after that
-      last = lb_observe(e, lb_ctrl_seen[e][0].cycle, ev, LB_STOP, t_mark, t_stop + 1);
+      last = lb_observe(e, lb_ctrl_seen[e][0].cycle, ev, LB_STOP, n0, t_stop + 1);
       check(last <= t_stop + LB_STOP_SLACK,
             $sformatf("endpoint %0d: shift at cycle %0d, %0d cycles after the stop entered",
                       e, last, last - t_stop));
       if (last > t_stop && last - t_stop > worst) worst = last - t_stop;
 
-      // No capture sequence begins after the stop has been taken
+      // No capture sequence but the CAPTURE's begins after the stop has been
+      // taken
       foreach (lb_low_runs[e][i]) begin
-        if (lb_low_runs[e][i].first > t_stop + LB_STOP_SLACK && lb_low_runs[e][i].first < t_mark)
-        begin
+        if (lb_low_runs[e][i].first > t_stop + LB_STOP_SLACK && lb_low_runs[e][i].first < t_mark
+            && lb_low_runs[e][i].first != n0) begin
           check(1'b0, $sformatf("endpoint %0d: capture sequence at cycle %0d, %0d cycles after the stop entered",
                                 e, lb_low_runs[e][i].first, lb_low_runs[e][i].first - t_stop));
         end
@@ -627,15 +699,17 @@
     end
     $display("INFO %s: last segment shift at most %0d cycles after the stop pair entered",
              test_name, worst);
+    $display("INFO %s: CAPTURE behind the stop began at most %0d cycles after the stop pair was taken",
+             test_name, wait_worst);
     check_links(ops.size(), -1);
     apply_ops(ops.size(), -1);
     for (int e = 0; e < NUM_EPS; e++) begin
       check(refs[e].lb_events.size() == 2 && refs[e].lb_events[1].outcome == LB_STOPPED,
             $sformatf("endpoint %0d: the stop met the running segment", e));
-      check_eq(refs[e].answers.size(), 3, $sformatf("endpoint %0d reference answers", e));
-      if (refs[e].answers.size() == 3) begin
-        a = refs[e].answers[0];
-        b = refs[e].answers[1];
+      check_eq(refs[e].answers.size(), 4, $sformatf("endpoint %0d reference answers", e));
+      if (refs[e].answers.size() == 4) begin
+        a = refs[e].answers[1];
+        b = refs[e].answers[2];
         for (int w = 1; w < RESP_WORDS; w++) begin
           check_eq(a[w], b[w], $sformatf("endpoint %0d reference %s of the READs around the stop",
                                          e, resp_name(w)));
@@ -644,11 +718,38 @@
     end
     lb_expect_status('1, 7'(1) << LB_ST_ABORTED_BIT, '1, "after the stop");
     drain_responses(packets);
-    check_eq(packets, 3 * NUM_EPS, "answers after the stop");
+    check_eq(packets, 4 * NUM_EPS, "answers after the stop");
     expect_no_answers_left();
     sync_all();
     core_compare();
   endtask
+
+  // The first CAPTURE with header hdr that entered endpoint e after cycle t
+  function automatic int lb_capture_after(input int e, input word_t hdr,
+                                          input longint unsigned t);
+    foreach (lb_pkts[e][k]) begin
+      if (lb_pkts[e][k].first > t && lb_pkts[e][k].hdr == hdr && lb_pkts[e][k].flits == 2) begin
+        return k;
+      end
+    end
+    return -1;
+  endfunction
+
+  // The CONFIG packet open at endpoint e after cycle t
+  function automatic int lb_config_after(input int e, input longint unsigned t);
+    pkt_hdr_t h;
+    foreach (lb_pkts[e][k]) begin
+      h = pkt_hdr_t'(lb_pkts[e][k].hdr);
+      if (lb_pkts[e][k].last > t && h.ptype == PKT_CONFIG) return k;
+    end
+    return -1;
+  endfunction
+
+  // First cycle with scan enable low at endpoint e after cycle t
+  function automatic longint unsigned lb_low_after(input int e, input longint unsigned t);
+    foreach (lb_low_runs[e][i]) if (lb_low_runs[e][i].first > t) return lb_low_runs[e][i].first;
+    return LB_NONE;
+  endfunction
 
   // Answers that reached the hub's ring input after cycle t, against the
   // reference, which must have given exactly these
@@ -785,11 +886,12 @@
     end
   endtask
 
-  // Functional reset alone in a segment. The chains keep the shifts made;
-  // the START set up in the release cycle runs a program whose continue is
-  // refused, whose READ finds the LBIST words cleared, and whose new segment
-  // passes.
-  task automatic t_lbist_reset();
+  // Functional or power-on reset alone in a segment. The chains keep the
+  // shifts made; the START set up in the release cycle runs a program whose
+  // continue is refused, whose READ finds the LBIST words cleared, and whose
+  // new segment passes. Power-on reset relocks the quadrant, so its START is
+  // refused and the program starts once the lifecycle read has unlocked it.
+  task automatic t_lbist_reset(input comp_rst_e kind);
     logic [31:0]     status;
     logic            err;
     int              n1;
@@ -834,8 +936,15 @@
     lb_mon_on = 1'b1;
     start_at(MAIN_PC);
     wait_mid_lbist(300, 300 + 300 + $urandom % (300 * (count - 2)));
-    lb_pulse_reset(n1, pc2, err);
-    check_eq(err, 1'b0, "START in the first cycle after functional reset");
+    lb_pulse_reset(kind, n1, pc2, err);
+    if (kind == RST_FUNC) begin
+      check_eq(err, 1'b0, "START in the first cycle after functional reset");
+    end else begin
+      check_eq(err, 1'b1, "START in the first cycle after power-on reset refused");
+      wait_unlocked();
+      check_eq(lb_answers.size(), 0, "answers at the hub after power-on reset");
+      start_at(pc2);
+    end
     wait_stop(status);
     expect_halt(status, MAIN_HALT);
     wait_quiet();
@@ -854,17 +963,23 @@
     lb_check_whole('1, ends, starts);
   endtask
 
-  // Functional reset at a negative edge in a segment; the reference takes the
-  // first n1 ops and the shifts the pins made, and is compared with the
-  // chains. An APB START at pc is set up in the release cycle.
-  task automatic lb_pulse_reset(input int n1, input int unsigned pc, output logic err);
+  // Functional or power-on reset at a negative edge in a segment; the
+  // reference takes the first n1 ops and the shifts the pins made, and is
+  // compared with the chains. An APB START at pc is set up in the release
+  // cycle. Power-on reset also resets the TAP, which then reads IDCODE from
+  // the first TCK edge that follows TMS.
+  task automatic lb_pulse_reset(input comp_rst_e kind, input int n1, input int unsigned pc,
+                                output logic err);
     lb_event_t       ev;
     longint unsigned t_reset;
+    string           what;
+    what = (kind == RST_FUNC) ? "functional reset" : "power-on reset";
     @(negedge clk);
-    rst_n   = 1'b0;
+    if (kind == RST_FUNC) rst_n = 1'b0;
+    else por_n = 1'b0;
     t_reset = cycle;
-    $display("INFO %s: functional reset at cycle %0d, endpoint 0 at shift %0d", test_name,
-             cycle, core_shifts[0]);
+    $display("INFO %s: %s at cycle %0d, endpoint 0 at shift %0d", test_name, what, cycle,
+             core_shifts[0]);
     check_eq(lb_answers.size(), 0, "answers at the hub before the reset, with the READ held");
     wait_cycles(3);
     apply_ops(n1, -1);
@@ -883,10 +998,144 @@
     mon_clear();
     lb_mon_clear();
     fork
-      rst_n = 1'b1;
+      if (kind == RST_FUNC) rst_n = 1'b1;
+      else por_n = 1'b1;
       u_apb.write(ra(BLOCK_PROC, PROC_CTRL), (32'(pc) << CTRL_PC_LSB) | 32'h1, err);
+      if (kind == RST_POR) lb_idcode_first(1'b1, what);
     join
     $display("INFO %s: reset released, START answered at cycle %0d", test_name, cycle);
+  endtask
+
+  // IDCODE scan that leaves Test-Logic-Reset at the first TCK edge that
+  // follows TMS. After TRST or power-on reset the first two edges hold the
+  // state whatever TMS is, so they are clocked with TMS high.
+  task automatic lb_idcode_first(input bit held, input string what);
+    logic [63:0] tdo;
+    u_jtag.state = TAP_TEST_LOGIC_RESET;
+    if (held) u_jtag.clock_n(1'b1, 2);
+    u_jtag.dr_scan(0, 32, '0, tdo);
+    check_eq(tdo[31:0], kd_ref_pkg::idcode(2'd1), $sformatf("IDCODE right after %s", what));
+  endtask
+
+  task automatic lb_regacc_scan(input logic write, input logic [15:0] addr,
+                                output kd_ref_pkg::regacc_capture_t cap);
+    logic [63:0] tdo;
+    u_jtag.dr_scan(0, REGACC_W, 64'(kd_ref_pkg::regacc_pack(write, addr, '0)), tdo);
+    cap = kd_ref_pkg::regacc_unpack(tdo[REGACC_W-1:0]);
+  endtask
+
+  task automatic lb_select_regacc();
+    logic [7:0] captured;
+    u_jtag.ir_scan(0, 8'(IR_REGACC), captured);
+    check_eq(captured, 8'(IR_CAPTURE_VALUE), "Capture-IR value");
+    u_jtag.idle(2);
+  endtask
+
+  // TRST, or five TMS highs, alone in a segment. A REGACC read done before
+  // the reset leaves its answer in the host view, which the reset must
+  // clear. After the reset an IDCODE scan leaves Test-Logic-Reset at the
+  // first TCK edge that follows TMS, an APB read starts in the first i_clk
+  // cycle after the reset ends, and REGACC reads the processor still
+  // running. The segment must run whole and its held READ must carry the
+  // reference signature.
+  task automatic t_lbist_tap(input bit trst);
+    logic [31:0]     status;
+    logic [31:0]     v;
+    longint unsigned ends [NUM_EPS];
+    longint unsigned starts [NUM_EPS];
+    longint unsigned t_reset;
+    longint unsigned t_release;
+    longint unsigned t_done;
+    int unsigned     count;
+    string           what;
+    logic [NUM_EPS-1:0] clean;
+    kd_ref_pkg::regacc_capture_t cap;
+    what  = trst ? "TRST" : "Test-Logic-Reset";
+    stall_pct = $urandom % 10;
+    axi_knobs(60, 30, 80, 80);
+    count = 32;
+    bcast_setup(64, 300, 6);
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 64, 300, $urandom % 2, $urandom % 3, $urandom % 3, 1);
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100);
+    void'(p_lbist(DEST_BROADCAST, 0, 0, lb_regs(lb_seed(), count, lb_random_mask(5)),
+                  lb_ctrl(1, 1)));
+    p_nsync('1);
+    p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 80);
+    p_end();
+    load_program();
+    mon_clear();
+    lb_mon_clear();
+    lb_mon_on = 1'b1;
+    start_at(MAIN_PC);
+
+    // A REGACC read whose answer waits in the host view
+    lb_select_regacc();
+    lb_regacc_scan(1'b0, ra(BLOCK_GLOBAL, GLB_ID), cap);
+    check(!cap.busy, "REGACC read of ID taken");
+    u_jtag.idle(8);
+    wait_mid_lbist(300, 600 + $urandom % 1200);
+
+    // The reset
+    @(negedge clk);
+    t_reset = cycle;
+    $display("INFO %s: %s at cycle %0d, endpoint 0 at shift %0d", test_name, what, cycle,
+             core_shifts[0]);
+    if (trst) begin
+      // Driven here rather than by the BFM's TRST task, which clocks a third
+      // edge with TMS high and so delays the first access by one TCK
+      u_jtag.o_trst_n = 1'b0;
+      wait_cycles(20 + $urandom % 20);
+      @(negedge clk);
+      u_jtag.o_trst_n = 1'b1;
+      t_release = cycle;
+      fork
+        apb_rd(ra(BLOCK_PROC, PROC_STATUS), v);
+        lb_idcode_first(1'b1, what);
+      join
+    end else begin
+      u_jtag.tlr_reset();
+      fork
+        lb_idcode_first(1'b0, what);
+        begin
+          @(posedge tck);
+          t_release = cycle;
+          apb_rd(ra(BLOCK_PROC, PROC_STATUS), v);
+        end
+      join
+    end
+    check_eq(v[2:0], PROC_RUNNING, $sformatf("APB PROC_STATUS right after %s", what));
+
+    // The host view was cleared, and REGACC reaches the running processor
+    lb_select_regacc();
+    lb_regacc_scan(1'b0, ra(BLOCK_PROC, PROC_STATUS), cap);
+    check(!cap.busy && !cap.done && !cap.error && !cap.overrun && cap.rdata == '0,
+          $sformatf("REGACC capture after %s: busy %0b done %0b error %0b overrun %0b rdata 0x%08h",
+                    what, cap.busy, cap.done, cap.error, cap.overrun, cap.rdata));
+    u_jtag.idle(8);
+    lb_regacc_scan(1'b0, ra(BLOCK_GLOBAL, GLB_ID), cap);
+    check(cap.done && !cap.error, $sformatf("REGACC read of PROC_STATUS after %s answered", what));
+    check_eq(cap.rdata[2:0], PROC_RUNNING, $sformatf("REGACC PROC_STATUS after %s", what));
+    t_done = cycle;
+    $display("INFO %s: reset released at cycle %0d, TAP accesses done at cycle %0d", test_name,
+             t_release, t_done);
+
+    wait_stop(status);
+    finish_run(status);
+    lb_check_whole('1, ends, starts);
+
+    // The reset and the accesses after it fell inside every segment
+    for (int e = 0; e < NUM_EPS; e++) begin
+      check(starts[e] != 0 && starts[e] < t_reset && t_done < ends[e],
+            $sformatf("endpoint %0d: segment from cycle %0d to %0d does not hold the %s and the accesses (cycles %0d to %0d)",
+                      e, starts[e], ends[e], what, t_reset, t_done));
+    end
+
+    // Defect-free cores pass the compare
+    for (int e = 0; e < NUM_EPS; e++) clean[e] = refs[e].defects.size() == 0;
+    lb_expect_status(clean, (7'(1) << LB_ST_DONE_BIT) | (7'(1) << LB_ST_PASS_BIT),
+                     (7'(1) << LB_ST_DONE_BIT) | (7'(1) << LB_ST_PASS_BIT) | (7'(1) << LB_ST_ABORTED_BIT),
+                     $sformatf("after %s", what));
   endtask
 
   // A continue after a compressed SHIFT between two segments gives the

@@ -1183,7 +1183,10 @@
       "lbist_subset": t_lbist_subset();
       "lbist_stop":  t_lbist_stop();
       "lbist_lock":  t_lbist_lock();
-      "lbist_reset": t_lbist_reset();
+      "lbist_reset": t_lbist_reset(RST_FUNC);
+      "lbist_por":   t_lbist_reset(RST_POR);
+      "lbist_trst":  t_lbist_tap(1'b1);
+      "lbist_tlr":   t_lbist_tap(1'b0);
       "lbist_continue": t_lbist_continue();
       "lbist_field": t_lbist_field();
       "perf_lbist":  t_perf_lbist(1000, 100);

@@ -18,8 +18,8 @@ SCAN_TESTS := matrix deliver axi_err fetch_dest_mask rsp_drop bcast_read inline_
               format
 SCAN_COMP_TESTS := comp_bcast comp_mode comp_mixed comp_sizes comp_axi_err comp_frame comp_lock \
               comp_reset_func comp_reset_por comp_reset_tap comp_encode perf_comp_short
-SCAN_LBIST_TESTS := lbist_bcast lbist_subset lbist_stop lbist_lock lbist_reset lbist_continue \
-              lbist_field perf_lbist_short
+SCAN_LBIST_TESTS := lbist_bcast lbist_subset lbist_stop lbist_lock lbist_reset lbist_por \
+              lbist_trst lbist_tlr lbist_continue lbist_field perf_lbist_short
 LBIST_FIELD_SEEDS ?= 1 2 3
 PERF_LBIST_SEEDS  ?= 1
 
