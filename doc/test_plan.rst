@@ -250,7 +250,11 @@ Cut SHIFTs                 After an abort, framing error, lock or reset the
                            compares against the chains as they were left.
 Reset monitor              Scan, shift and capture enables and scan-in are
                            low at every edge in reset, and every endpoint
-                           ready is low from the second edge.
+                           ready is low from the second edge. The hub's
+                           ``o_pready``, ``o_arvalid``, ``o_rready``,
+                           ``o_net_valid`` and ``o_ring_ready`` are low at
+                           every edge in reset, and every router input
+                           ready from the second edge.
 =========================  ==================================================
 
 Routers and endpoints take ``i_rst_n`` combined with ``i_por_n``, as the
@@ -465,12 +469,22 @@ lbist_subset      A segment on a group of endpoints while SHIFT packets serve
                   the others. Packets to running endpoints are consumed with
                   the busy error, and a broadcast SHIFT takes effect at the
                   others only.
-lbist_stop        A stop in a segment, in a packet that also writes CHAINS,
-                  which takes effect after the segment end, with SHIFTs right
-                  behind it taking full effect. The segment keeps its
-                  sequence until the cycle after the stop enters, no shift
-                  comes more than 34 cycles after that, and no capture
-                  sequence begins after the stop is taken.
+lbist_stop        A stop in a segment, in a packet that also writes DEAD,
+                  which must take effect after the segment end, so the
+                  CAPTURE right behind it runs with the new D. A CHAINS write
+                  and SHIFTs follow and take full effect. The segment keeps
+                  its sequence until the cycle after the stop enters, no
+                  shift comes more than 34 cycles after that, and no capture
+                  sequence but the CAPTURE's begins after the stop is taken.
+                  The parser's wait is bounded as in the endpoint
+                  specification: it takes the flit after the stop pair
+                  within C + 6 cycles and then one flit a cycle as they
+                  arrive, so the CAPTURE's sequence must begin within
+                  C + 10 cycles of the cycle the stop pair is taken, or later
+                  only as far as its flits arrived later, else the test
+                  fails with "stop wait". The cycle the stop is taken is its
+                  port cycle plus the port-to-parser latency, measured on a
+                  CAPTURE sent to the idle endpoints before the segment.
 lbist_lock        The software lock in a segment gates the pins in the cycle
                   it rises, and the sequence is kept up to the lock. The held
                   READ is answered at the abort with ABORTED and the abort
@@ -479,9 +493,30 @@ lbist_lock        The software lock in a segment gates the pins in the cycle
                   continue is refused and a new segment passes.
 lbist_reset       A functional reset in a segment, with the sequence kept
                   until the reset and no answer at the hub before it, then a
-                  program whose continue is refused, whose READ shows
+                  program started by an APB write in the first cycle after
+                  the reset, whose continue is refused, whose READ shows
                   REFUSED alone with LB_PATTERNS and LB_MISR zero, and whose
                   new segment passes.
+lbist_por         Power-on reset alone in a segment, with the sequence kept
+                  until the reset and the held READ never answered. The APB
+                  START in the first cycle after the reset is refused
+                  because the quadrant relocks, and an IDCODE scan leaves
+                  Test-Logic-Reset at the first TCK edge that follows TMS.
+                  Once the lifecycle read has unlocked the quadrant, the
+                  program runs as in lbist_reset.
+lbist_trst        TRST alone in a segment of 32 patterns, after a REGACC
+                  read whose answer waits in the host view. After the reset
+                  an IDCODE scan leaves Test-Logic-Reset at the first TCK
+                  edge that follows TMS, an APB read starts in the first
+                  i_clk cycle after the reset ends and finds the processor
+                  running, the next REGACC capture shows the host view
+                  cleared, and a REGACC read finds the processor running.
+                  The reset and these accesses fall inside every endpoint's
+                  segment, which must keep its whole sequence, and the held
+                  READ must be answered after the segment end with the
+                  model's words, PASS at every core without defects.
+lbist_tlr         As lbist_trst, with five TMS highs from Run-Test/Idle in
+                  place of TRST.
 lbist_continue    A compressed SHIFT between two segments, and a continue
                   that gives the one-segment signature.
 lbist_field       The field-use program: three idle slots signalled on a sync
@@ -507,435 +542,7 @@ each. ``make lbist-ci``, run by ``make ci``, runs the model check and every
 endpoint case on seed 3. ``make -f dv/tb_scan/scan.mk scan-lbist`` runs
 the quadrant tests and ``lbist-field`` the field-use program on three
 seeds, and ``perf-lbist`` the time target on ``PERF_LBIST_SEEDS`` (seed 1
-unless set). ``test-scan`` runs short forms of each. Power-on reset and TAP
-reset in the middle of a running segment are not tested at quadrant level,
-and the parser's wait after a stop is bounded only on the endpoint bench.
+unless set). ``test-scan`` runs short forms of each.
 
 4. Engine ports of the BIST scheduler
-=====================================
-
-4.1 Testbenches
----------------
-
-The March controller, the interconnect engine and the fuse controller are
-tested at their scheduler ports on their own unit benches, with the
-testbench in the place of ``kd_bist_sched``. The March bench
-(``kd_mbist_tb``) keeps its five RTL collars and SRAM models. Its monitor
-records the start ready, the injection ready and the op-bus command of every
-cycle, and lists the takes, the end reports with their results and the
-cycles in which done rises. A case fails when an end report comes in a cycle
-in which done does not rise with the done event, and when the start ready
-is high while locked, while held or from the second cycle of a reset on, or
-in the cycle after a take. The interconnect bench has the same monitor, with
-the cycles in which ``o_d2d_test_en`` rises in place of the op bus.
-
-A collar left out of a run is compared before and after it. The comparison
-covers the nine read-back words from RB_STATUS to RB_FIRST_BITS (fail state,
-analyser verdict, spare words and first fail), every word of its SRAM model
-including the spare rows and columns, and its count of SRAM accesses, which
-must not move. Faults are planted in such collars before the run, so a run
-that reached one would change its read-back words, the log, FAIL_MASK and
-LATE_MASK. The selected collars are checked against the March reference
-model run on the selected memories only, and each must see every operation
-of every pass at its own depth. The op-bus record of a run must show the
-commands of the memory select section of the March specification, and the
-length of a run on a mask of *s* collars is compared with the same run on
-all collars.
-
-4.2 Tests
----------
-
-The March cases are given in the following table.
-
-==============  ==============================================================
-Case            Checks
-==============  ==============================================================
-memsel          An analysis on every collar with random faults (MEM_SEL at
-                its reset value, the commands and cycles as before), a CTRL
-                apply, new faults everywhere, then the same analysis on a
-                random mask written to MEM_SEL. Algorithm, depth, background
-                and mask come from the seed.
-memsel_sched    The same with the mask loaded by a scheduled start, and one
-                end report with the run's result.
-memsel_repair   A two-pass repair run on every collar, an analysis that
-                leaves every analyser with an unmerged verdict, then a
-                two-pass repair run on collars 1 and 2 and random collars
-                above the bench. APPLY reaches only the selected collars and
-                the run takes 1 + 3(*s* - 1) cycles more. Odd seeds start it
-                through the scheduler port, even seeds through CTRL.
-memsel_zero     MEM_SEL reset value and read-back, a CTRL start with MEM_SEL
-                zero refused with nothing issued, a MEM_SEL write in a run
-                refused, a scheduled start with an empty mask in March and
-                analysis modes (ABORT, NOP, the sweeps, RUN_END, a pass one
-                cycle after the full mask in March mode and 28 cycles before
-                it in analysis mode, no collar touched), and MEM_SEL after a
-                controller reset.
-sched_ready     Start ready after a controller reset, while idle with valid
-                low, under the fuse hold and the lock (a held valid is taken
-                in the cycle either falls), through a scheduled run and a
-                direct run (the queued start is taken in the cycle after
-                done), around a register read-back and an injected READBACK,
-                and after CTRL apply and clear soft repair.
-sched_end       Pass, fail, a fault in an unselected collar only, a late
-                pass, the scheduler abort in mid-run (ABORT two cycles and
-                done three cycles later), in the take cycle (only the ABORT
-                reaches the collars) and from five cycles before the natural
-                end to one after it, CTRL abort and the lock in a scheduled
-                run, the scheduler abort in a direct run and while idle, and
-                a controller reset in a scheduled run (no report).
-sched_own       While owned, CTRL start, abort, apply and clear soft repair
-                (with and without clear log) and RB_SEL answer error and
-                change neither the op bus, STATUS, RB_SEL, RB_DATA nor the
-                spares. MODE, MEM_SEL, LOG_POP and clear log alone are
-                accepted. A CTRL abort of an owned run is refused, the run
-                reports when the ownership falls in it, and CTRL abort is
-                accepted again. Without ownership the same writes act.
-sched_collide   A take with a request in the same cycle: CTRL start (owned
-                and not), apply, clear soft repair, RB_SEL, owned CTRL
-                abort, MODE, MEM_SEL, UCODE0 and DEPTH writes, LOG_POP,
-                clear log, and STATUS and MEM_SEL reads. Then CTRL abort and
-                the scheduler abort in the take cycle, an injection waiting
-                in the take cycle, and the fuse hold rising in the cycle
-                after the take with a fuse READBACK waiting.
-==============  ==============================================================
-
-The interconnect cases run in two processes, given in the following table.
-
-==============  ======================  ======================================
-Test            Cases                   Checks
-==============  ======================  ======================================
-sched_port      ict-sched-ready         Start ready after reset, under the
-                                        lock (a held valid taken as it falls),
-                                        through a scheduled run and behind a
-                                        direct run
-                ict-sched-end           Clean, failing and random scheduled
-                                        runs against the model, too many
-                                        faulty nets reported as a fail at
-                                        done, and a direct run of the same
-                                        length with no report
-                ict-sched-abort         Scheduler abort in mid-run, in the
-                                        take cycle and from four cycles before
-                                        the natural end to one after it, CTRL
-                                        abort, the lock in mid-run and in the
-                                        cycle after the take, the lock in the
-                                        cycle before done in a direct and a
-                                        scheduled run, scheduler aborts
-                                        outside a scheduled run, and a reset
-                                        in a scheduled run
-sched_own       ict-sched-own           CTRL start and abort refused while
-                                        owned (idle and busy), other
-                                        registers accepted, ownership falling
-                                        in a run, and a direct run when not
-                                        owned
-                ict-sched-collide       Requests in the take cycle: CTRL start
-                                        (owned and not), owned CTRL abort,
-                                        CONFIG and SETTLE writes, RES_DATA,
-                                        RES_AUX and LANE_DATA reads, STATUS
-                                        and CONFIG reads, a RES_ADDR write,
-                                        and CTRL abort not owned
-==============  ======================  ======================================
-
-The fuse cases are prog_block (the program command refused with
-``PROG_ERR_BLOCKED`` and no fuse read, pulse, op-bus command or interrupt,
-``PROG_ERR_LOCKED`` when also locked, the timing registers, ARRAY_DATA and
-the lifecycle lock unaffected, and a command accepted before the block rises
-programming its block) and prog_block_crc (``PROG_ERR_BLOCKED`` ahead of a
-sticky boot CRC error, then ``PROG_ERR_CRC`` once unblocked).
-
-4.3 Running
------------
-
-``make test-mbist`` runs the March cases on the seeds listed in
-``MBIST_TESTS`` (memsel on 201 and 202, memsel_sched on 203 and 204,
-memsel_repair on 205 and 206, and the other cases on 207 to 211).
-``make ict-ci`` runs sched_port and sched_own on ``ICT_SEED`` and
-``make test-fuse`` runs the fuse cases on seeds 1 and 7.
-
-4.4 Results
------------
-
-The new cases were run on the unit benches built from this revision, each
-on the seeds of 4.3, together with the earlier March cases on their seeds
-(random on 101 to 103 only) and ``make ict-ci`` with ``ICT_SEED`` 1. The
-earlier cases still pass, and March C- still takes 41,005 cycles with
-MEM_SEL at its reset value. The fuse cases and the March cases memsel,
-memsel_sched, memsel_repair, sched_end, sched_own and sched_collide pass, as
-do ict-sched-ready, ict-sched-end, ict-sched-own and ict-sched-collide.
-ict-sched-abort first failed on seed 1 in cycle 26,498, where a scheduled
-abort two cycles before done, on a failing run, left STATUS at 0x24
-(aborted and fail). A scheduled run now drops fail when it is aborted, and
-the case passes with ``ICT_SEED`` 1 and 5. A direct run keeps fail there, as
-the release RTL did, and the interconnect specification now says so. In
-analysis mode memsel_zero found the empty-mask run ending 28 cycles before
-the full-mask run (cycle 5,502), where the memory select section gave one
-cycle after it. That holds in March mode only. The section now gives the end
-for each mode, and the case checks it. The remaining failures are given in
-the following table. They are design or
-specification faults, and the cases stay in the suites as known issues.
-
-=================  ===========================================================
-Case               Failure
-=================  ===========================================================
-memsel_zero        A scheduled start with an empty mask in March mode sets
-(seed 207, cycle   the analyser done bit (RB_STATUS bit 1) of collar 0, whose
-2128)              depth equals DEPTH, from 0x100200 to 0x100202, although no
-                   collar is in test and a RUN_END out of test must have no
-                   effect. The bit is the analyser verdict of the March-mode
-                   run before, which the collar finishes in every mode. With
-                   collar 0 read six times more before the record, the bit
-                   rises between cycles 784 and 799, after that run's done
-                   in cycle 761, and the March-mode check passes.
-=================  ===========================================================
-
-4.5 Open questions on the specification
----------------------------------------
-
-* The start ready of both engines is a register with a synchronous reset,
-  so it can be high in the first cycle in which ``i_rst_n`` is low. The
-  specifications do not say what a take in that cycle means. The scheduler
-  shares the reset, so the benches check the ready only from the second
-  cycle of a reset on.
-* How long a read-back counts as in flight is not given to the cycle. The
-  March bench requires the start ready low from the cycle after the RB_SEL
-  write or the injected READBACK up to its answer, and high again within two
-  cycles of it. On this revision it is high in the cycle after the answer.
-* The injection port accepts a command in the cycle in which done rises.
-  The bench accepts that, because the run has issued its last command by
-  then.
-
-5. BIST scheduler
-=================
-
-5.1 Testbench
--------------
-
-The scheduler is tested on its own bench ``kd_sched_tb`` (``dv/unit/sched``)
-against ``kd_sched_ref_pkg``, a reference model written from the scheduler
-specification without the RTL package's tables. The model is stepped once a
-cycle from what the bench sees at the scheduler's ports (engine ready
-signals, end reports, root takes and answers) and predicts every output in
-every cycle, including every register answer, so each start and each result
-is checked in the cycle it happens. After every batch the bench reads back
-all registers of all 16 jobs and compares them with the model.
-
-The bench holds four March controller models and an interconnect model with
-random duration, result and ready, engines that never answer, end reports in
-the cycle of a timeout or an ABORT, late reports after a job is lost and
-reports from engines no job holds. A root model takes the third source's
-requests and words with random delays after a stream of packets requested
-before RUN. 32 endpoint models behind a sink-tap model answer the
-scheduler's READs with segments of random length, refusal, a busy error
-from a segment begun before RUN, a fail, an abort on stop, or no answer.
-A monitor adds up the weights of the running engines and endpoint segments
-seen at the ports, fails when the sum exceeds BUDGET, and checks that taken
-starts are at least max(3, STAGGER) cycles apart.
-
-5.2 Cases
----------
-
-The cases are given in the following table. ``make test-sched`` runs every
-directed case on its own seed and four random seeds of 100 batches.
-``make sched-schedule`` runs ten seeds (201 to 210) of 100 batches.
-
-================  =============================================================
-Case              Checks
-================  =============================================================
-basic             One job of each kind, passed
-results           Every result of every kind, the logic BIST error result of
-                  a refused and of a busy endpoint (BS-1)
-refuse            Jobs refused at RUN: illegal kind or target, weight above
-                  BUDGET, empty mask
-stagger           STAGGER of 0, 1, 3, 4, 37 and 1,023 between taken starts,
-                  and 1,024 refused
-barrier           A barrier job held until every job above it has ended
-stop_on_fail      The batch stopped by a failing job, pending jobs skipped
-sof_abort_lock    A stop-on-fail job ended by ABORT and by the lock
-release_idle      RELEASE with no held charge during a batch
-release_held      RELEASE of a lost March job beside a running logic BIST job
-lost              A job lost at its second timeout, its charge held into the
-                  next batch and released by a late report (BS-4)
-abort             ABORT with jobs pending, running and stopping
-lock              The lock in mid-batch, RUN refused while locked
-reset             A functional reset in mid-batch, a register access in the
-                  first cycle after it
-regs              Reset values, illegal writes, writes refused during a batch
-meet              The meetings of the specification's section 9
-fuse              A March job held by the fuse controller's busy
-random            Seeded batches of every kind, result and meeting
-================  =============================================================
-
-6. BIST scheduler at quadrant level
-===================================
-
-6.1 Testbench
--------------
-
-The quadrant scheduler testbench ``kd_sched_top_tb`` holds ``kd_top`` with
-every engine that a batch can name. It reuses the models of the other
-quadrant benches by instantiation, as given in the following table.
-
-=========================  ==================================================
-Part                       Behaviour
-=========================  ==================================================
-Network                    Four routers, 32 endpoints and a core model of 64
-                           chains behind each, on the response ring
-Ring relay                 One relay between the last endpoint and the hub.
-                           A test can hold it, so the answers of stopped
-                           endpoints stay on the ring past a second timeout
-Memories                   128 collars with SRAM models (``kd_mem_slot``).
-                           Even memories are 64×8 with two spare rows and
-                           one spare column, odd ones 128×16 with four and
-                           two, read latency 1 and 2
-eFuse and package          The eFuse macro model with blank fuses, and the
-                           die-to-die package model with optional shorts
-Hosts                      APB and JTAG masters, the AXI memory with a
-                           settable latency, and processor programs built
-                           with ``kd_asm_pkg``
-Endpoint mirrors           ``ep_ref`` of the scan reference package per
-                           endpoint, which gives each segment's signature
-Scheduler model            ``kd_sched_ref`` stepped every cycle
-Budget monitor             Engine activity at the pins, charged per job
-=========================  ==================================================
-
-Because the handshakes between the scheduler and its engines are inside
-``kd_top``, the reference model is fed from the scheduler's own input ports
-through hierarchical references. These references feed the model only. No
-check compares the model with the scheduler's outputs. The checks compare
-the model with the registers read over APB and with the pins of the
-quadrant.
-
-The budget monitor samples every cycle at the falling edge. An engine is
-active in a cycle when its op bus carries a WRITE or READ (they reach only
-collars in test, which are the selected ones), when ``o_d2d_test_en`` is
-high, or when an endpoint's core sees its shift or capture enable. Each
-active engine is charged with the weight of the job that holds it in the
-model, and the sum must not exceed BUDGET. Activity on an engine that no
-job holds is an error, except while a test runs an engine directly. Every
-March take must put RUN_START (all collars selected) or ABORT (a partial
-selection) on its op bus two cycles later, and every interconnect take must
-raise ``o_d2d_test_en`` three cycles later.
-
-After each batch the testbench reads every entry's JOB_STATE, JOB_START
-and JOB_END and the registers STATUS to CYCLE, and compares them with the
-model. The JOB_START values of the jobs started in the batch must be at
-least ``max(3, STAGGER)`` apart. The batch number fields of JOB_STATE and
-STATUS are compared on a result line of their own (``-job-batch``), so a
-known difference there does not hide the rest of a case.
-
-6.2 Tests
----------
-
-Every test takes ``+TEST=<name>`` and ``+SEED=<n>``, boots the quadrant
-from power-on reset, has a cycle watchdog and prints one PASS or FAIL line,
-plus the ``-job-batch`` line. The tests are given in the following table.
-
-=============  ===============================================================
-Test           Checks
-=============  ===============================================================
-mixed_proc     A processor program sends the endpoint CONFIG packets, writes
-               the table (two March jobs, one interconnect job, two logic
-               BIST jobs, one with a barrier), BUDGET, STAGGER and RUN, and
-               waits with RWAIT on STATUS. Every job passes, both logic BIST
-               jobs answer with the mirrors' signatures, and the engines
-               show no fail.
-config_fetch   The program enqueues the CONFIG descriptors of a new seed and
-               pattern count through pattern fetch, at 200 cycles of AXI
-               latency, and writes RUN right after. The endpoints answer with
-               the new signature and pattern count.
-timeout        Interconnect, March and logic BIST jobs that time out end
-               TIMED_OUT. The interconnect engine and the controller show
-               aborted, the endpoints answer ABORTED, and no engine is
-               active for 2,000 cycles after the batch.
-refuse_busy    An endpoint set with LB_COUNT zero refuses the start, and one
-               running a segment begun before RUN marks it busy. Both jobs
-               end ERROR, with REFUSED and BUSY in the answers.
-own_block      During a batch that names controller 1 and the interconnect
-               engine, RB_SEL and CTRL abort of controller 1, interconnect
-               CTRL abort and the fuse program command answer error. RB_SEL
-               and RB_DATA keep their values, the fuse code is
-               PROG_ERR_BLOCKED and no fuse bit is programmed.
-abort          ABORT at a random point of a batch of five jobs. The batch
-               ends ABORTED and no engine is active afterwards.
-lock           The software lock in mid-batch. The model ends the batch at
-               once, scheduler accesses and RUN answer error, no engine is
-               active, and after power-on reset the first access answers
-               error (locked until the boot) and STATUS reads zero.
-reset_func     A functional reset in mid-batch, then an access in the first
-               cycle after it. STATUS, STATES_LO and LOAD read zero, no
-               batch done event is recorded, the engines stop, and a new
-               batch passes.
-reset_por      The same with power-on reset. The first access answers error,
-               because the fuse lock is set until the boot.
-reset_tap      TRST and then five TMS highs in mid-batch, each followed by an
-               access that shows the batch running. The batch ends with the
-               model's results, every job passed.
-mem_sel        Two direct and two scheduled March runs in repair mode with
-               random masks and stuck-at faults in random memories. FAIL_MASK
-               equals the selected faulty memories, every log entry lies in
-               the selection, every selected memory is written, and every
-               unselected memory keeps its words, its write count and its
-               collar's status and spare read-backs.
-lost           A logic BIST job whose stop answers are held on the ring is
-               lost, and its charge is held into the next batch, where a
-               second logic BIST job waits until the late answer releases
-               it. A second lost job is released by RELEASE, and its late
-               answer changes nothing.
-schedule       Seeded random batches of two to nine jobs of every kind, with
-               random weights, timeouts, barriers, stop-on-fail flags,
-               STAGGER values including 0 and 1,023, failing interconnect
-               runs and random ABORTs, each compared with the model.
-perf           The concurrency target (4.3).
-=============  ===============================================================
-
-A lost job with a late report cannot be made from a long March or
-interconnect run, because their abort ends the run within three cycles of
-the abort pulse. Only a timeout of one or two cycles loses such a job. The
-``lost`` test therefore delays the endpoints' answers on the ring.
-
-6.3 Concurrency target
-----------------------
-
-The ``perf`` test runs four March C- jobs (one per controller, every memory
-selected, DEPTH 128), the interconnect test on 512 lanes and logic BIST on
-32 endpoints (64 chains of 1,000, P = 100), with weights 100, 150 and 400.
-The first batch has a budget of half the total weight. It must end within
-the schedule of the model from the job durations read from JOB_START and
-JOB_END, plus 64 cycles per job. The second has the total weight as budget
-and must end within the longest job plus 64 cycles per job. The batch
-length is read from CYCLE.
-
-6.4 Running
------------
-
-``make test-sched-top`` runs the CI subset, one seed per test and four
-random batches in ``schedule``. ``make perf-sched`` runs the concurrency
-target and ``make sched-top-long`` runs ``schedule`` on five seeds of 30
-batches. The bench is built under the machine's lock for quadrant builds.
-Built with ``COVERAGE=1`` it binds ``kd_cov_sched``, whose cover points are
-taken from a copy of the reference model stepped at the scheduler's ports.
-
-6.5 Results
------------
-
-The runs made on this revision are given in the following table. The
-``-job-batch`` lines that fail show the JOB_STATE batch number difference
-listed in ``dv/known_issues.txt``.
-
-=====================  =====================================================
-Run                    Result
-=====================  =====================================================
-``test-sched-top``     13 of 13 cases pass, 201 s of simulation on one core.
-                       11 ``-job-batch`` lines pass, those of ``lost`` and
-                       ``schedule`` fail
-``perf-sched``         Budget 475 of 950: 104,894 cycles, bound 105,274.
-                       Budget 950: 101,625 cycles, bound 101,990. Durations
-                       1,295 (each March job), 1,983 (interconnect) and
-                       101,606 (logic BIST). 759 s, run on the revision
-                       before the last bench fixes, which do not change it
-``schedule`` 101-103   10 batches each. Seeds 102 and 103 pass. Seed 101
-                       failed only on an eFuse pulse counted before the
-                       first reset edge, which the bench now ignores, and
-                       was not run again
-Coverage build         Not run. ``kd_cov_sched`` was checked by Verilator
-                       lint with ``--coverage-user`` only
-=====================  =====================================================
+==============================
