@@ -806,10 +806,17 @@ The clean-clone run of the previous revision, on eight cores, ended with
   ready about 30 cycles after that run's done, and the bench reads collar 0
   first, before it is ready. The fix belongs in the collar, which is left
   unchanged here.
-- At quadrant level a segment is cut only by a stop, the lock and a
-  functional reset. Power-on reset and TAP reset in a running segment are
-  not tested there, and the parser's wait after a stop is bounded only on
-  the endpoint bench.
+- At quadrant level a segment has been cut in a run only by a stop, the
+  lock and a functional reset. The tests of power-on reset, TRST and
+  Test-Logic-Reset alone in a running segment (`lbist_por`, `lbist_trst`,
+  `lbist_tlr`), the stop wait bound added to `lbist_stop` and the hub and
+  router reset monitor are in `test-scan` and `scan-lbist`, but they have
+  not been run yet, because the scan bench could not be built (next item).
+- The scan bench's root evaluation function is one C++ file of about
+  76 MB, and gcc needs about 9.5 GB to compile it at `-O0`. With a layout
+  and other builds running on the 24 GB machine, the build was killed for
+  memory four times, with the flags of `scan.mk` and with output groups off
+  or smaller output splits, which do not split that function.
 - The first start after a functional reset reaches cycle 0 of its segment
   one cycle later than a start into an idle endpoint, because the parser
   holds its first header for the settle count after reset. The endpoint
