@@ -705,6 +705,47 @@ module kd_scan_tb;
   assign hub_ring_valid       = rin_valid[NUM_EPS-1];
   assign hub_ring_flit        = rin_flit[NUM_EPS-1];
 
+  // ===========================================================================
+  // Phase trace, on with +phases
+  // ===========================================================================
+  logic [NUM_EPS-1:0] pin_shift;
+  logic [NUM_EPS-1:0] pin_cap;
+  for (genvar e = 0; e < NUM_EPS; e++) begin : g_pins
+    assign pin_shift[e] = g_ep[e].shift_en;
+    assign pin_cap[e]   = g_ep[e].cap_en;
+  end
+
+  kd_scan_phase_mon u_phase (
+    .i_clk            (clk),
+    .i_rst_n          (rst_n && por_n),
+    .i_cycle          (cycle),
+    .i_net_valid      (net_valid),
+    .i_net_ready      (net_ready),
+    .i_net_flit       (net_flit),
+    .i_ep_valid       (ep_valid),
+    .i_ep_ready       (ep_ready),
+    .i_ep_flit        (ep_flit),
+    .i_shift_en       (pin_shift),
+    .i_cap_en         (pin_cap),
+    .i_ring_valid     (ring_valid),
+    .i_ring_ready     (ring_ready),
+    .i_ring_flit      (ring_flit),
+    .i_hub_ring_valid (hub_ring_valid),
+    .i_hub_ring_ready (hub_ring_ready),
+    .i_hub_ring_flit  (hub_ring_flit),
+    .i_psel           (psel),
+    .i_penable        (penable),
+    .i_pready         (pready),
+    .i_pwrite         (pwrite),
+    .i_paddr          (paddr),
+    .i_pwdata         (pwdata),
+    .i_prdata         (prdata),
+    .i_arvalid        (arvalid),
+    .i_arready        (arready),
+    .i_rvalid         (rvalid),
+    .i_rready         (rready)
+  );
+
   function automatic int unsigned link_errors();
     return g_rt[0].u_gate.errors + g_rt[1].u_gate.errors + g_rt[2].u_gate.errors
            + g_rt[3].u_gate.errors;

@@ -22,6 +22,8 @@ SCAN_LBIST_TESTS := lbist_bcast lbist_subset lbist_stop lbist_lock lbist_reset l
               lbist_trst lbist_tlr lbist_continue lbist_field perf_lbist_short
 LBIST_FIELD_SEEDS ?= 1 2 3
 PERF_LBIST_SEEDS  ?= 1
+# Extra run options, for example +phases for the phase trace
+SCAN_PLUSARGS     ?=
 
 SCAN_BIN   := $(SCAN_DIR)/obj/Vkd_scan_tb
 SCAN_ENC   := $(SCAN_DIR)/comp_encode.txt
@@ -34,7 +36,7 @@ SCAN_DV    := dv/ref/kd_ref_pkg.sv dv/ref/kd_comp_ref_pkg.sv dv/ref/kd_lbist_ref
               dv/tb/kd_jtag_bfm.sv dv/tb/kd_quad_harness.sv dv/models/kd_efuse_model.sv \
               dv/tb_scan/kd_scan_ref_pkg.sv dv/tb_scan/kd_axi_mem_bfm.sv \
               dv/tb_scan/kd_scan_core_model.sv dv/tb_scan/kd_link_throttle.sv \
-              dv/tb_scan/kd_scan_tb.sv $(call kd_cov_src,$(COV_TOP_BINDS) kd_cov_ep.sv kd_cov_ep_lbist.sv)
+              dv/tb_scan/kd_scan_phase_mon.sv dv/tb_scan/kd_scan_tb.sv $(call kd_cov_src,$(COV_TOP_BINDS) kd_cov_ep.sv kd_cov_ep_lbist.sv)
 SCAN_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
               -Wno-style -Wno-MULTIDRIVEN -O2 --x-assign unique --x-initial unique \
               -MAKEFLAGS "OPT_SLOW=-O0 OPT_GLOBAL=-O0 OPT_FAST=-O0" --output-groups 8 \
@@ -57,7 +59,7 @@ $(SCAN_ENC): dv/comp/kd_comp_encode.py
 # One line per run: the PASS or FAIL line of the log, or FAIL when none
 define scan_run
 	$(SCAN_BIN) +test=$(1) +seed=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 \
-	  +encoded=$(SCAN_ENC) \
+	  +encoded=$(SCAN_ENC) $(SCAN_PLUSARGS) \
 	  $(call kd_cov_run,scan-$(1)-$(2)) > $(SCAN_DIR)/$(1).$(2).log 2>&1; \
 	grep -E '^(PASS|FAIL)' $(SCAN_DIR)/$(1).$(2).log | tail -1 | grep . \
 	  || echo "FAIL $(1) seed=$(2) no-result"
