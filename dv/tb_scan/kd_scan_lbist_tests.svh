@@ -1041,6 +1041,7 @@
   task automatic t_lbist_tap(input bit trst);
     logic [31:0]     status;
     logic [31:0]     v;
+    logic [31:0]     id;
     longint unsigned ends [NUM_EPS];
     longint unsigned starts [NUM_EPS];
     longint unsigned t_reset;
@@ -1069,10 +1070,22 @@
     lb_mon_on = 1'b1;
     start_at(MAIN_PC);
 
-    // A REGACC read whose answer waits in the host view
+    // The boot's power-on reset holds the TAP in Test-Logic-Reset for two
+    // TCK edges, which the BFM has not clocked yet
+    u_jtag.assume_reset();
+
+    // A REGACC read whose answer waits in the host view. The read before it
+    // shows that without a reset the next capture finds the answer.
+    apb_rd(ra(BLOCK_GLOBAL, GLB_ID), id);
     lb_select_regacc();
     lb_regacc_scan(1'b0, ra(BLOCK_GLOBAL, GLB_ID), cap);
-    check(!cap.busy, "REGACC read of ID taken");
+    check(!cap.busy, "first REGACC read of ID taken");
+    u_jtag.idle(8);
+    lb_regacc_scan(1'b0, ra(BLOCK_GLOBAL, GLB_ID), cap);
+    check(!cap.busy && cap.done && !cap.error,
+          $sformatf("REGACC capture before %s: busy %0b done %0b error %0b", what, cap.busy,
+                    cap.done, cap.error));
+    check_eq(cap.rdata, id, "REGACC read of ID before the reset");
     u_jtag.idle(8);
     wait_mid_lbist(300, 600 + $urandom % 1200);
 
