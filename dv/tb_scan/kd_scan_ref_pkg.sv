@@ -342,6 +342,9 @@ package kd_scan_ref_pkg;
     // Shifts and capture sequences of each aborted segment, seen at the core
     longint unsigned lb_obs_shifts[$];
     int unsigned     lb_obs_caps[$];
+    // Program-time copy, which cannot size a stopped segment, so a capture
+    // on the chains that the stop left unknown is no error there
+    bit          planning;
     // Compressed mode and the unknown flags of the core mirror
     bit          comp;
     int unsigned ci;
@@ -702,7 +705,7 @@ package kd_scan_ref_pkg;
       slice_t  tmp [];
       defect_t d [$];
       xcell_t  x [$];
-      if (!known) ref_error("capture on an unknown state");
+      if (!known && !planning) ref_error("capture on an unknown state");
       for (int unsigned p = 0; p < core_len; p++) begin
         cap_states.push_back(st[p]);
         cap_xms.push_back(xm[p]);

@@ -59,6 +59,7 @@
     for (int e = 0; e < NUM_EPS; e++) begin
       if (refs[e] == null) refs[e] = new(e);
       if (good[e] == null) good[e] = new(e);
+      good[e].planning = 1'b1;
       refs[e].set_core(lens[e]);
       good[e].set_core(lens[e]);
     end
