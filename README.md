@@ -331,7 +331,7 @@ exercise have the same RTL in this revision.
 | March C- on 32 memories of 4,096×72, start write to done, collar reports included | at most 41,060 cycles | 41,003 cycles to the interrupt | `perf-march` |
 | Interconnect diagnosis, 2,000 seeded cases on 512 lanes | at least 99% exact, vectors never above p + K + G | 100% exact, no bound violation | `perf-ict` |
 | Analyser against the NumPy exhaustive solver, 20,000 seeded maps, some with retired spares | no disagreement | 0 disagreements on seeds 1, 2 and 3 (1,660 to 1,739 maps with retired spares each) | `ra-check` |
-| Longest chain, L = 65,535 | passes | passes, 201,857 cycles on this revision (200,851 on the release RTL, with the 8-word answer and the bench of then) | `scan-long` |
+| Longest chain, L = 65,535 | passes | passes, 201,857 cycles on this revision and 200,851 on the release RTL, with every packet, shift and capture in the same cycle in both (phase trace, `+phases`). The 1,006 cycles are the three words that logic BIST adds to each answer, in the two end-of-run READ checks of 16 answers: 2 × 432 cycles of APB reads (48 more RSP_DATA reads at 9 cycles), 2 × 48 cycles of ring transfer, and 2 × 23 cycles by which the bench's PROC_STATUS poll, every 71 cycles, sees the later halt | `scan-long` |
 | A2 on the eleven-net example of the boundary-scan controller thesis (section 4.4.2.6), shorts {1,5}, {2,6} and {7,10} | the example's 12 vectors and diagnosis | every drive and response of the 12 vectors as in the example, diagnosis exact | `ict-ci` (`ict-thesis`) |
 | OpenOCD over remote_bitbang to four chained quadrants | enumerates four TAPs with their IDCODEs | passes | `openocd` |
 | Compressed generator, chain inputs against the reference for every CI of 1 to 8 and W of 0, 1 and 63, every E and L pair of the endpoint bench, seeds 1 and 2 | equal bit for bit | 471,056 shifts of 7,056 SHIFTs equal, on the release RTL and on this revision | `comp-gen` |
