@@ -504,8 +504,10 @@ lbist_por         Power-on reset alone in a segment, with the sequence kept
                   Test-Logic-Reset at the first TCK edge that follows TMS.
                   Once the lifecycle read has unlocked the quadrant, the
                   program runs as in lbist_reset.
-lbist_trst        TRST alone in a segment of 32 patterns, after a REGACC
-                  read whose answer waits in the host view. After the reset
+lbist_trst        TRST alone in a segment of 32 patterns. Before it a REGACC
+                  read of ID is shown answered by the next capture, and a
+                  second read leaves its answer in the host view. After the
+                  reset
                   an IDCODE scan leaves Test-Logic-Reset at the first TCK
                   edge that follows TMS, an APB read starts in the first
                   i_clk cycle after the reset ends and finds the processor
@@ -543,6 +545,57 @@ endpoint case on seed 3. ``make -f dv/tb_scan/scan.mk scan-lbist`` runs
 the quadrant tests and ``lbist-field`` the field-use program on three
 seeds, and ``perf-lbist`` the time target on ``PERF_LBIST_SEEDS`` (seed 1
 unless set). ``test-scan`` runs short forms of each.
+
+3.4 Results of the quadrant reset cases
+---------------------------------------
+
+Every ``test-scan`` case was run on seed 1 on the full scan bench. All 32
+passed except lbist_trst and lbist_tlr, whose first REGACC scan after the
+boot missed the two TCK edges that the TAP holds in Test-Logic-Reset after
+power-on reset (control path specification, section 3.1), so the Capture-IR
+check failed. The bench now clocks those edges first. The new cases were
+then run on a build of the same bench whose dispatcher holds only the logic
+BIST reset cases and ``long``, because that build takes 2 minutes and 1.9 GB
+where the full build takes 28 minutes and 10.1 GB. The results are given in
+the following table. CPU time is user time on the shared machine.
+
+============  =======  ===========================  =================
+Case          Seeds    Result                       Seed 1
+============  =======  ===========================  =================
+lbist_por     1, 2, 3  pass                         19,530 cycles, 14 s
+lbist_trst    1, 2, 3  pass                         22,442 cycles, 19 s
+lbist_tlr     1, 2, 3  pass                         22,463 cycles, 20 s
+lbist_stop    1, 2, 3  pass                         26,977 cycles, 14 s
+lbist_reset   1        pass                         18,910 cycles, 13 s
+============  =======  ===========================  =================
+
+Each check was run once against a deliberate fault in the bench, which was
+then removed. The faults and the checks that caught them are given in the
+following table.
+
+==================================  ============  ===========================
+Fault                               Case          Failing check
+==================================  ============  ===========================
+Routers and endpoints kept out of   lbist_por     32 answers at the hub
+power-on reset                                    after the reset, none
+                                                  expected
+Functional reset held with TRST     lbist_trst    PROC_STATUS idle right
+                                                  after TRST, segments cut
+Five TMS highs left out             lbist_tlr     IDCODE after the reset,
+                                                  REGACC capture with done 1
+Stop wait bound cut to x + 1        lbist_stop    none (see below)
+``o_pready`` high in reset          lbist_reset   hub handshake output high
+                                                  in reset
+Router readies checked from the     lbist_reset   router input ready high in
+first edge of reset                               reset
+==================================  ============  ===========================
+
+The stop wait check of lbist_stop cannot fail as the case is built. The
+CAPTURE behind the stop is an inline packet, which the processor sends
+after the stop packet, and its flits reach the endpoints after the parser's
+wait has ended. The bound is then set by their arrival, not by C + 6, so
+even a bound of x + 1 passes on seed 1. The CAPTURE began at most 17 cycles
+after the stop pair was taken on seeds 1 to 3.
 
 4. Engine ports of the BIST scheduler
 ==============================
