@@ -806,17 +806,11 @@ The clean-clone run of the previous revision, on eight cores, ended with
   ready about 30 cycles after that run's done, and the bench reads collar 0
   first, before it is ready. The fix belongs in the collar, which is left
   unchanged here.
-- At quadrant level a segment has been cut in a run only by a stop, the
-  lock and a functional reset. The tests of power-on reset, TRST and
-  Test-Logic-Reset alone in a running segment (`lbist_por`, `lbist_trst`,
-  `lbist_tlr`), the stop wait bound added to `lbist_stop` and the hub and
-  router reset monitor are in `test-scan` and `scan-lbist`, but they have
-  not been run yet, because the scan bench could not be built (next item).
-- The scan bench's root evaluation function is one C++ file of about
-  76 MB, and gcc needs about 9.5 GB to compile it at `-O0`. With a layout
-  and other builds running on the 24 GB machine, the build was killed for
-  memory four times, with the flags of `scan.mk` and with output groups off
-  or smaller output splits, which do not split that function.
+- The stop wait check of `lbist_stop` cannot fail as the case is built. The
+  CAPTURE behind the stop is an inline packet, which reaches the endpoints
+  after the parser's wait has ended, so the bound comes from its arrival and
+  not from the C + 6 cycles of the endpoint specification. A bound cut to
+  one cycle still passed. The wait is bounded on the endpoint bench only.
 - The first start after a functional reset reaches cycle 0 of its segment
   one cycle later than a start into an idle endpoint, because the parser
   holds its first header for the settle count after reset. The endpoint
@@ -835,10 +829,13 @@ The clean-clone run of the previous revision, on eight cores, ended with
   scheduler cases in an existing quadrant bench, is the next step.
 - The quadrant scan bench's testbench process compiles to one C++
   coroutine of 68 MB, because Verilator inlines every test task into the
-  initial process. One compiler process builds it in about eight minutes
-  and needs 8.5 GB of memory even at `-O0`, so a CI machine must have about
-  10 GB free for that build. `-fno-inline-funcs` would split it but is
-  refused for tasks that read module variables.
+  initial process. One compiler process builds it, which took 28 minutes
+  and 10.1 GB at most on the shared machine at `-O0`, so a CI machine must
+  have about 10.5 GB free for that build. With only the logic BIST reset
+  cases and `long` in the test dispatcher the same bench built in 2 minutes
+  and 1.9 GB, so a build per group of cases is a way out.
+  `-fno-inline-funcs` would split it but is refused for tasks that read
+  module variables.
 - The fetch proof reaches a pattern buffer full of unread beats only at the
   reduced size of 32 entries. At 256 entries that state needs about 280
   cycles from reset, beyond the cover search.
