@@ -3,7 +3,7 @@
 # =============================================================================
 # From the repository root:
 #   make -f dv/tb_scan/scan.mk test-scan [SCAN_SEEDS="1 2"]
-#   make -f dv/tb_scan/scan.mk scan-long
+#   make -f dv/tb_scan/scan.mk scan-long [SCAN_PLUSARGS=+phases]
 #   make -f dv/tb_scan/scan.mk perf-net
 #   make -f dv/tb_scan/scan.mk perf-comp
 #   make -f dv/tb_scan/scan.mk scan-lbist | lbist-field [LBIST_FIELD_SEEDS="1 2 3"]
