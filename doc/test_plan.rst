@@ -250,7 +250,11 @@ Cut SHIFTs                 After an abort, framing error, lock or reset the
                            compares against the chains as they were left.
 Reset monitor              Scan, shift and capture enables and scan-in are
                            low at every edge in reset, and every endpoint
-                           ready is low from the second edge.
+                           ready is low from the second edge. The hub's
+                           ``o_pready``, ``o_arvalid``, ``o_rready``,
+                           ``o_net_valid`` and ``o_ring_ready`` are low at
+                           every edge in reset, and every router input
+                           ready from the second edge.
 =========================  ==================================================
 
 Routers and endpoints take ``i_rst_n`` combined with ``i_por_n``, as the
@@ -465,12 +469,22 @@ lbist_subset      A segment on a group of endpoints while SHIFT packets serve
                   the others. Packets to running endpoints are consumed with
                   the busy error, and a broadcast SHIFT takes effect at the
                   others only.
-lbist_stop        A stop in a segment, in a packet that also writes CHAINS,
-                  which takes effect after the segment end, with SHIFTs right
-                  behind it taking full effect. The segment keeps its
-                  sequence until the cycle after the stop enters, no shift
-                  comes more than 34 cycles after that, and no capture
-                  sequence begins after the stop is taken.
+lbist_stop        A stop in a segment, in a packet that also writes DEAD,
+                  which must take effect after the segment end, so the
+                  CAPTURE right behind it runs with the new D. A CHAINS write
+                  and SHIFTs follow and take full effect. The segment keeps
+                  its sequence until the cycle after the stop enters, no
+                  shift comes more than 34 cycles after that, and no capture
+                  sequence but the CAPTURE's begins after the stop is taken.
+                  The parser's wait is bounded as in the endpoint
+                  specification: it takes the flit after the stop pair
+                  within C + 6 cycles and then one flit a cycle as they
+                  arrive, so the CAPTURE's sequence must begin within
+                  C + 10 cycles of the cycle the stop pair is taken, or later
+                  only as far as its flits arrived later, else the test
+                  fails with "stop wait". The cycle the stop is taken is its
+                  port cycle plus the port-to-parser latency, measured on a
+                  CAPTURE sent to the idle endpoints before the segment.
 lbist_lock        The software lock in a segment gates the pins in the cycle
                   it rises, and the sequence is kept up to the lock. The held
                   READ is answered at the abort with ABORTED and the abort
@@ -479,9 +493,32 @@ lbist_lock        The software lock in a segment gates the pins in the cycle
                   continue is refused and a new segment passes.
 lbist_reset       A functional reset in a segment, with the sequence kept
                   until the reset and no answer at the hub before it, then a
-                  program whose continue is refused, whose READ shows
+                  program started by an APB write in the first cycle after
+                  the reset, whose continue is refused, whose READ shows
                   REFUSED alone with LB_PATTERNS and LB_MISR zero, and whose
                   new segment passes.
+lbist_por         Power-on reset alone in a segment, with the sequence kept
+                  until the reset and the held READ never answered. The APB
+                  START in the first cycle after the reset is refused
+                  because the quadrant relocks, and an IDCODE scan leaves
+                  Test-Logic-Reset at the first TCK edge that follows TMS.
+                  Once the lifecycle read has unlocked the quadrant, the
+                  program runs as in lbist_reset.
+lbist_trst        TRST alone in a segment of 32 patterns. Before it a REGACC
+                  read of ID is shown answered by the next capture, and a
+                  second read leaves its answer in the host view. After the
+                  reset
+                  an IDCODE scan leaves Test-Logic-Reset at the first TCK
+                  edge that follows TMS, an APB read starts in the first
+                  i_clk cycle after the reset ends and finds the processor
+                  running, the next REGACC capture shows the host view
+                  cleared, and a REGACC read finds the processor running.
+                  The reset and these accesses fall inside every endpoint's
+                  segment, which must keep its whole sequence, and the held
+                  READ must be answered after the segment end with the
+                  model's words, PASS at every core without defects.
+lbist_tlr         As lbist_trst, with five TMS highs from Run-Test/Idle in
+                  place of TRST.
 lbist_continue    A compressed SHIFT between two segments, and a continue
                   that gives the one-segment signature.
 lbist_field       The field-use program: three idle slots signalled on a sync
@@ -507,9 +544,58 @@ each. ``make lbist-ci``, run by ``make ci``, runs the model check and every
 endpoint case on seed 3. ``make -f dv/tb_scan/scan.mk scan-lbist`` runs
 the quadrant tests and ``lbist-field`` the field-use program on three
 seeds, and ``perf-lbist`` the time target on ``PERF_LBIST_SEEDS`` (seed 1
-unless set). ``test-scan`` runs short forms of each. Power-on reset and TAP
-reset in the middle of a running segment are not tested at quadrant level,
-and the parser's wait after a stop is bounded only on the endpoint bench.
+unless set). ``test-scan`` runs short forms of each.
+
+3.4 Results of the quadrant reset cases
+---------------------------------------
+
+Every ``test-scan`` case was run on seed 1 on the full scan bench. All 32
+passed except lbist_trst and lbist_tlr, whose first REGACC scan after the
+boot missed the two TCK edges that the TAP holds in Test-Logic-Reset after
+power-on reset (control path specification, section 3.1), so the Capture-IR
+check failed. The bench now clocks those edges first. The new cases were
+then run on a build of the same bench whose dispatcher holds only the logic
+BIST reset cases and ``long``, because that build takes 2 minutes and 1.9 GB
+where the full build takes 28 minutes and 10.1 GB. The results are given in
+the following table. CPU time is user time on the shared machine.
+
+============  =======  ===========================  =================
+Case          Seeds    Result                       Seed 1
+============  =======  ===========================  =================
+lbist_por     1, 2, 3  pass                         19,530 cycles, 14 s
+lbist_trst    1, 2, 3  pass                         22,442 cycles, 19 s
+lbist_tlr     1, 2, 3  pass                         22,463 cycles, 20 s
+lbist_stop    1, 2, 3  pass                         26,977 cycles, 14 s
+lbist_reset   1        pass                         18,910 cycles, 13 s
+============  =======  ===========================  =================
+
+Each check was run once against a deliberate fault in the bench, which was
+then removed. The faults and the checks that caught them are given in the
+following table.
+
+==================================  ============  ===========================
+Fault                               Case          Failing check
+==================================  ============  ===========================
+Routers and endpoints kept out of   lbist_por     32 answers at the hub
+power-on reset                                    after the reset, none
+                                                  expected
+Functional reset held with TRST     lbist_trst    PROC_STATUS idle right
+                                                  after TRST, segments cut
+Five TMS highs left out             lbist_tlr     IDCODE after the reset,
+                                                  REGACC capture with done 1
+Stop wait bound cut to x + 1        lbist_stop    none (see below)
+``o_pready`` high in reset          lbist_reset   hub handshake output high
+                                                  in reset
+Router readies checked from the     lbist_reset   router input ready high in
+first edge of reset                               reset
+==================================  ============  ===========================
+
+The stop wait check of lbist_stop cannot fail as the case is built. The
+CAPTURE behind the stop is an inline packet, which the processor sends
+after the stop packet, and its flits reach the endpoints after the parser's
+wait has ended. The bound is then set by their arrival, not by C + 6, so
+even a bound of x + 1 passes on seed 1. The CAPTURE began at most 17 cycles
+after the stop pair was taken on seeds 1 to 3.
 
 4. Engine ports of the BIST scheduler
 =====================================

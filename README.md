@@ -346,7 +346,7 @@ exercise have the same RTL in this revision.
 | March C- on 32 memories of 4,096×72, start write to done, collar reports included | at most 41,060 cycles | 41,003 cycles to the interrupt | `perf-march` |
 | Interconnect diagnosis, 2,000 seeded cases on 512 lanes | at least 99% exact, vectors never above p + K + G | 100% exact, no bound violation | `perf-ict` |
 | Analyser against the NumPy exhaustive solver, 20,000 seeded maps, some with retired spares | no disagreement | 0 disagreements on seeds 1, 2 and 3 (1,660 to 1,739 maps with retired spares each) | `ra-check` |
-| Longest chain, L = 65,535 | passes | passes, 201,857 cycles on this revision (200,851 on the release RTL, with the 8-word answer and the bench of then) | `scan-long` |
+| Longest chain, L = 65,535 | passes | passes, 201,857 cycles on this revision and 200,851 on the release RTL, with every packet, shift and capture in the same cycle in both (phase trace, `+phases`). The 1,006 cycles are the three words that logic BIST adds to each answer, in the two end-of-run READ checks of 16 answers: 2 × 432 cycles of APB reads (48 more RSP_DATA reads at 9 cycles), 2 × 48 cycles of ring transfer, and 2 × 23 cycles by which the bench's PROC_STATUS poll, every 71 cycles, sees the later halt | `scan-long` |
 | A2 on the eleven-net example of the boundary-scan controller thesis (section 4.4.2.6), shorts {1,5}, {2,6} and {7,10} | the example's 12 vectors and diagnosis | every drive and response of the 12 vectors as in the example, diagnosis exact | `ict-ci` (`ict-thesis`) |
 | OpenOCD over remote_bitbang to four chained quadrants | enumerates four TAPs with their IDCODEs | passes | `openocd` |
 | Compressed generator, chain inputs against the reference for every CI of 1 to 8 and W of 0, 1 and 63, every E and L pair of the endpoint bench, seeds 1 and 2 | equal bit for bit | 471,056 shifts of 7,056 SHIFTs equal, on the release RTL and on this revision | `comp-gen` |
@@ -878,10 +878,11 @@ line for line before and after.
   ready about 30 cycles after that run's done, and the bench reads collar 0
   first, before it is ready. The fix belongs in the collar, which is left
   unchanged here.
-- At quadrant level a segment is cut only by a stop, the lock and a
-  functional reset. Power-on reset and TAP reset in a running segment are
-  not tested there, and the parser's wait after a stop is bounded only on
-  the endpoint bench.
+- The stop wait check of `lbist_stop` cannot fail as the case is built. The
+  CAPTURE behind the stop is an inline packet, which reaches the endpoints
+  after the parser's wait has ended, so the bound comes from its arrival and
+  not from the C + 6 cycles of the endpoint specification. A bound cut to
+  one cycle still passed. The wait is bounded on the endpoint bench only.
 - The first start after a functional reset reaches cycle 0 of its segment
   one cycle later than a start into an idle endpoint, because the parser
   holds its first header for the settle count after reset. The endpoint
@@ -900,10 +901,13 @@ line for line before and after.
   scheduler cases in an existing quadrant bench, is the next step.
 - The quadrant scan bench's testbench process compiles to one C++
   coroutine of 68 MB, because Verilator inlines every test task into the
-  initial process. One compiler process builds it in about eight minutes
-  and needs 8.5 GB of memory even at `-O0`, so a CI machine must have about
-  10 GB free for that build. `-fno-inline-funcs` would split it but is
-  refused for tasks that read module variables.
+  initial process. One compiler process builds it, which took 28 minutes
+  and 10.1 GB at most on the shared machine at `-O0`, so a CI machine must
+  have about 10.5 GB free for that build. With only the logic BIST reset
+  cases and `long` in the test dispatcher the same bench built in 2 minutes
+  and 1.9 GB, so a build per group of cases is a way out.
+  `-fno-inline-funcs` would split it but is refused for tasks that read
+  module variables.
 - The fetch proof reaches a pattern buffer full of unread beats only at the
   reduced size of 32 entries. At 256 entries that state needs about 280
   cycles from reset, beyond the cover search.
