@@ -106,6 +106,7 @@ module kd_collar_repair #(
   logic [SPARE_COL_CNT_W-1:0] cols_ret_cnt_nxt;
 
   function automatic spare_t soft_used(input logic [MEM_ADDR_W-1:0] target);
+    /* verilator no_inline_task */
     spare_t s;
     s.state  = SPARE_USED;
     s.origin = ORIGIN_SOFT;
@@ -115,6 +116,7 @@ module kd_collar_repair #(
   endfunction
 
   function automatic spare_t retired(input spare_t old);
+    /* verilator no_inline_task */
     spare_t s;
     s        = old;
     s.state  = SPARE_RETIRED;
@@ -125,6 +127,7 @@ module kd_collar_repair #(
 
   function automatic logic is_soft_used(input spare_state_e  state,
                                         input spare_origin_e origin);
+    /* verilator no_inline_task */
     return (state == SPARE_USED) && (origin == ORIGIN_SOFT);
   endfunction
 

@@ -61,9 +61,14 @@ module kd_mem_collar #(
     logic          invert;
   } ctag_t;
 
+  // The functions of the collar stay out of line in Verilator (no_inline_task).
+  // Inlined, their temporaries are named per call site in each of the 128
+  // collars of a quadrant bench, which doubles the C++ of the collar code.
+
   // Pattern of one word, see the data generation table
   function automatic logic [WIDTH-1:0] pattern(input background_e bg, input logic addr0,
                                                input logic invert);
+    /* verilator no_inline_task */
     logic [WIDTH-1:0] alt;
     logic [WIDTH-1:0] word;
     for (int b = 0; b < WIDTH; b++) begin
@@ -517,6 +522,7 @@ module kd_mem_collar #(
   end
 
   function automatic logic [DATA_W-1:0] spare_word(input spare_t s);
+    /* verilator no_inline_task */
     rb_spare_t w;
     w            = '0;
     w.dirty      = s.dirty;

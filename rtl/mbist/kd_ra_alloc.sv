@@ -39,6 +39,7 @@ module kd_ra_alloc
   function automatic ra_slot_vec_t rows_needed(input ra_slot_vec_t uncovered,
                                                input ra_slot_vec_t lead,
                                                input ra_slot_vec_t [DEPTH-1:0] same_row);
+    /* verilator no_inline_task */
     ra_slot_vec_t need;
     for (int unsigned i = 0; i < DEPTH; i++) begin
       need[i] = lead[i] && ((same_row[i] & uncovered) != '0);

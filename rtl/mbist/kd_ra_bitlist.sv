@@ -36,6 +36,7 @@ module kd_ra_bitlist
   // Tree helpers
   // ===========================================================================
   function automatic node_t merge_nodes(input node_t low, input node_t high);
+    /* verilator no_inline_task */
     node_t                 result;
     logic [RA_CNT_W:0]     sum;
     int unsigned           take_low;
@@ -56,6 +57,7 @@ module kd_ra_bitlist
 
   function automatic node_t make_leaf(input logic [RA_LEAF_W-1:0] nibble,
                                       input int unsigned base);
+    /* verilator no_inline_task */
     node_t       result;
     int unsigned filled;
     result = '0;

@@ -42,6 +42,7 @@ package kd_ra_pkg;
 
   // Population count of a slot vector as a balanced adder tree
   function automatic logic [RA_SLOT_CNT_W-1:0] ra_count_slots(input ra_slot_vec_t vec);
+    /* verilator no_inline_task */
     logic [RA_TABLE_DEPTH-1:0][RA_SLOT_CNT_W-1:0] level;
     int unsigned                                  width;
     for (int unsigned s = 0; s < RA_TABLE_DEPTH; s++) begin
@@ -62,6 +63,7 @@ package kd_ra_pkg;
 
   // Lowest set slot, zero when none
   function automatic logic [RA_SLOT_W-1:0] ra_lowest_slot(input ra_slot_vec_t vec);
+    /* verilator no_inline_task */
     logic [RA_SLOT_W-1:0] result;
     result = '0;
     for (int s = RA_TABLE_DEPTH - 1; s >= 0; s--) begin
