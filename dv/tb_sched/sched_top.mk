@@ -25,10 +25,13 @@ SCHED_TOP_DV   := dv/ref/kd_ref_pkg.sv dv/ref/kd_comp_ref_pkg.sv dv/ref/kd_lbist
                   dv/tb_scan/kd_link_throttle.sv dv/tb_ict/kd_d2d_pkg_model.sv \
                   dv/tb_sched/kd_sched_top_tb.sv \
                   $(call kd_cov_src,$(COV_TOP_BINDS) kd_cov_sched.sv)
+# The collars count no coverage here, as the March unit bench measures them
+SCHED_TOP_COV_VLT := dv/cov/kd_cov_sched_top.vlt
 SCHED_TOP_FLAGS := --binary --timing --assert -j 3 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
                    -Wno-style -Wno-MULTIDRIVEN --x-assign unique --x-initial unique \
                    --output-groups 12 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
                    -Irtl/top -Idv/tb_sched --top-module kd_sched_top_tb $(KD_VFLAGS) \
+                   $(if $(filter 1,$(COVERAGE)),$(SCHED_TOP_COV_VLT)) \
                    $(addprefix -y ,$(sort $(dir $(wildcard rtl/*/*.sv))))
 
 # Name and seed pairs of the CI subset, each a few tens of thousands of cycles
@@ -41,7 +44,8 @@ SCHED_TOP_BATCHES ?= 4
 SCHED_TOP_LONG_SEEDS   ?= 101 102 103 104 105
 SCHED_TOP_LONG_BATCHES ?= 30
 
-$(SCHED_TOP_BIN): $(SCHED_TOP_RTL) $(SCHED_TOP_DV) dv/tb_sched/kd_sched_top_tests.svh
+$(SCHED_TOP_BIN): $(SCHED_TOP_RTL) $(SCHED_TOP_DV) dv/tb_sched/kd_sched_top_tests.svh \
+                  $(if $(filter 1,$(COVERAGE)),$(SCHED_TOP_COV_VLT))
 	@mkdir -p $(SCHED_TOP_DIR)
 	$(BIG_BUILD_PREFIX) $(VERILATOR) $(SCHED_TOP_FLAGS) -Mdir $(SCHED_TOP_DIR)/obj $(SCHED_TOP_RTL) $(SCHED_TOP_DV) \
 	  > $(SCHED_TOP_DIR)/build.log 2>&1 || (tail -40 $(SCHED_TOP_DIR)/build.log; exit 1)
