@@ -211,7 +211,9 @@ for the cover points. It runs them, merges the data files with
 `verilator_coverage` into `build/cov/coverage.dat` and checks the result with
 `dv/cov/cov_report.py`. The suites print their usual PASS and FAIL lines, so
 `make ci` uses this run as the test run and the tests are built only once.
-Coverage is switched off in testbench code by `dv/cov/kd_cov.vlt`.
+Coverage is switched off in testbench code by `dv/cov/kd_cov.vlt`, and in
+the collar RTL of the quadrant scheduler bench by `dv/cov/kd_cov_sched_top.vlt`,
+because the March unit bench measures that RTL.
 `make cov-report` reads the data files already made, and
 `python3 dv/cov/cov_report.py --build build/cov --unhit <suites>` also lists
 every point never hit.
@@ -847,13 +849,26 @@ The clean-clone run of the previous revision, on eight cores, ended with
   functions are never merged. On eight collars of one geometry,
   `--no-assert` leaves the C++ at 29 MB against 30 MB, and
   `-fno-inline-funcs` brings it to 13 MB but cannot build the testbench,
-  whose tasks read module variables. Verilator 5.052 refuses `no_inline`
-  for single functions in a configuration file, and a hierarchical build
-  with the collar as a `hier_block` still inlined the collar into its
-  parent. The quadrant full-depth case `mem_full_depth` (164,945 cycles,
-  315 s) runs only in `make test-mem-full`, which `make regress` runs. The
-  same 16,384×144 geometry runs at full depth in `make test` on the March
-  unit bench (`full_depth`).
+  whose tasks read module variables. Verilator 5.052 refuses `no_inline` for
+  single functions in a configuration file, and a hierarchical build with
+  the collar as a `hier_block` still inlined the collar into its parent. A
+  `no_inline_task` metacomment in each function of the collar RTL now keeps
+  those functions out of line. The logic is unchanged, and the synthesized
+  4,096×72 collar netlist is identical apart from its source-line
+  attributes. On eight collars of one geometry the C++ fell from 31.1 MB to
+  14.2 MB, the compile of the collar code from 48 to 28 CPU-seconds, and a
+  run of 400,000 cycles from 19.8 to 14.6 CPU-seconds. On the whole bench
+  the C++ fell from 408 MB to 199 MB (169 MB of collar code), but its build
+  still took 955 CPU-seconds and 1.9 GB at most, on a machine busy with
+  other builds, against 976 CPU-seconds before. Its largest file is now the
+  testbench process (10.6 MB at `-O1`). The 13 cases took 227 CPU-seconds
+  and `perf-march` 57 (41,223 cycles), against 229 and 60 before, so the
+  whole bench runs no faster. Each collar still has clocked code of its own,
+  because its assertion messages hold the instance path and its DFG
+  temporaries are named per instance. The quadrant full-depth case
+  `mem_full_depth` (164,945 cycles, 315 s) runs only in
+  `make test-mem-full`, which `make regress` runs. The same 16,384×144 geometry
+  runs at full depth in `make test` on the March unit bench (`full_depth`).
 - kd_top netlist gate-level runs use Icarus and a short top-level test
   (`kd_gls_top`), because Verilator's front end does not finish on the flat
   netlist.
