@@ -518,6 +518,9 @@ module kd_sched_top_tb;
   take_check_t take_checks [$];
   bit          take_port_on = 1'b1;
   int unsigned takes_seen   = 0;
+  longint      last_take    = -1;
+  int unsigned spacing_seen = 0;
+  logic        test_en_q    = 1'b0;
 
   always @(negedge clk) begin
     bit          charged [SCHED_JOBS];
@@ -588,6 +591,20 @@ module kd_sched_top_tb;
       i--;
     end
 
+    // Every rise of the lane test drive belongs to an interconnect take
+    // three cycles before it
+    if (mon_on && por_n && rst_n && d2d_test_en && !test_en_q && !mon_direct_ok) begin
+      bit found;
+      found = 1'b0;
+      foreach (model.takes[i]) begin
+        if (model.takes[i].kind == KIND_ICT && longint'(model.takes[i].cycle) + 3 == longint'(cycle)) begin
+          found = 1'b1;
+        end
+      end
+      if (!found) mon_error("o_d2d_test_en rises with no interconnect take three cycles before");
+    end
+    test_en_q = d2d_test_en;
+
     // Model step, then the takes it saw
     now_in       = sin;
     now_in.cycle = longint'(cycle);
@@ -598,6 +615,18 @@ module kd_sched_top_tb;
       ev = model.takes[takes_seen];
       takes_seen++;
       take_cycles.push_back(longint'(ev.cycle));
+
+      // Start spacing within the batch
+      if (last_take > model.run_cycle) begin
+        longint gap;
+        gap = (model.stagger > 3) ? longint'(model.stagger) : 3;
+        spacing_seen++;
+        if (longint'(ev.cycle) - last_take < gap) begin
+          mon_error($sformatf("job %0d taken %0d cycles after the last start, STAGGER %0d",
+                              ev.job, longint'(ev.cycle) - last_take, model.stagger));
+        end
+      end
+      last_take = longint'(ev.cycle);
       tc.kind    = ev.kind;
       tc.target  = ev.target;
       tc.job     = ev.job;
