@@ -1055,6 +1055,147 @@
     expect_state(0, JS_LOST, "release");
     rd(sr(SR_LOAD), v);
     check_eq(v, 0, "LOAD after the late answer of a released job");
+
+  endtask
+
+  // ===========================================================================
+  // Failed, skipped and aborted engine jobs
+  // ===========================================================================
+  // Stuck-at cells in a random half of the memories of controller c that
+  // the next run selects; returns the faulty ones
+  function automatic logic [31:0] march_faults(input int unsigned c, input logic [31:0] sel);
+    logic [31:0] faulty;
+    faulty = '0;
+    for (int k = 0; k < COLLARS_PER_MBIST; k++) begin
+      kd_mem_ref_pkg::imgs[c * COLLARS_PER_MBIST + k].clear_faults();
+      if (sel[k] && ($urandom % 2 == 0)) faulty[k] = 1'b1;
+    end
+    if (faulty == 0) for (int k = 0; k < COLLARS_PER_MBIST; k++) if (sel[k] && faulty == 0) faulty[k] = 1'b1;
+    for (int k = 0; k < COLLARS_PER_MBIST; k++) begin
+      kd_mem_ref_pkg::fault_t f;
+      if (!faulty[k]) continue;
+      f               = '0;
+      f.kind          = ($urandom % 2 == 0) ? kd_mem_ref_pkg::F_SA0 : kd_mem_ref_pkg::F_SA1;
+      f.victim.region = kd_mem_ref_pkg::REG_MAIN;
+      f.victim.row    = $urandom % 64;
+      f.victim.bitpos = $urandom % 8;
+      kd_mem_ref_pkg::imgs[c * COLLARS_PER_MBIST + k].add_fault(f);
+    end
+    return faulty;
+  endfunction
+
+  task automatic march_clear_faults(input int unsigned c);
+    for (int k = 0; k < COLLARS_PER_MBIST; k++) kd_mem_ref_pkg::imgs[c * COLLARS_PER_MBIST + k].clear_faults();
+  endtask
+
+  // A short of lanes 1 and n-1, or one open lane
+  task automatic ict_fault_setup(input int unsigned n);
+    logic [31:0] w;
+    kd_a2_ref_pkg::a2_clear_faults(pkg_faults);
+    if ($urandom % 2 == 0) begin
+      pkg_faults.short_id[1]     = 0;
+      pkg_faults.short_id[n - 1] = 0;
+    end else begin
+      pkg_faults.open[$urandom % n] = 1'b1;
+      pkg_faults.open_value         = 1'($urandom);
+    end
+    u_pkg.set_faults(pkg_faults);
+    w      = '0;
+    w[9:0] = 10'(n);
+    wr(ra(BLOCK_ICT, ICT_CONFIG), w);
+    wr(ra(BLOCK_ICT, ICT_SETTLE), 32'd4);
+  endtask
+
+  task automatic t_failures();
+    logic [31:0]     v;
+    logic [31:0]     sel;
+    logic [31:0]     faulty;
+    logic [31:0]     ict_before;
+    int unsigned     spacing_before;
+    longint unsigned t0;
+
+    // Batch 1: STAGGER at its largest. A failing interconnect run, a
+    // failing March run and a passing one, each start 1,023 cycles apart.
+    march_setup(0, 64);
+    march_setup(1, 64);
+    ict_fault_setup(16 + $urandom % 48);
+    do sel = $urandom; while (sel == 0);
+    faulty = march_faults(0, sel);
+    march_clear_faults(1);
+    clear_table();
+    write_job(0, job(KIND_ICT, 0, 0, 10 + $urandom % 20));
+    write_job(1, job(KIND_MARCH, 0, sel, 10 + $urandom % 20));
+    write_job(2, job(KIND_MARCH, 1, '1, 10 + $urandom % 20));
+    set_limits(100, kd_sched_pkg::SCH_STAGGER_MAX);
+    spacing_before = spacing_seen;
+    run_batch();
+    wait_batch(20_000);
+    compare_model("stagger");
+    expect_state(0, JS_FAILED, "stagger");
+    expect_state(1, JS_FAILED, "stagger");
+    expect_state(2, JS_PASSED, "stagger");
+    check(spacing_seen - spacing_before == 2, $sformatf("monitor checked %0d start gaps at STAGGER 1023, expected 2",
+                                                        spacing_seen - spacing_before));
+    rd(mb(0, MB_FAIL_MASK), v);
+    check_eq(v, faulty, "controller 0 FAIL_MASK of the failed job");
+    rd(mb(1, MB_FAIL_MASK), v);
+    check_eq(v, 0, "controller 1 FAIL_MASK of the passed job");
+    rd(ra(BLOCK_ICT, ICT_STATUS), v);
+    check(v[ICT_ST_DONE_BIT] && v[ICT_ST_FAIL_BIT] && !v[ICT_ST_ABORTED_BIT],
+          $sformatf("interconnect STATUS 0x%0h after the failed job", v));
+
+    // Batch 2: the failing March job stops the batch on fail, and the
+    // interconnect job that did not fit beside it is skipped
+    faulty = march_faults(0, '1);
+    ict_setup(64);
+    rd(ra(BLOCK_ICT, ICT_STATUS), ict_before);
+    write_job(0, job(KIND_MARCH, 0, '1, 60, 0, 1'b1, 1'b0, 1'b1));
+    write_job(1, job(KIND_ICT, 0, 0, 50));
+    write_job(2, job(KIND_NONE, 0, 0, 0));
+    set_limits(100, $urandom % 8);
+    run_batch();
+    wait_batch(20_000);
+    compare_model("stop-on-fail");
+    expect_state(0, JS_FAILED, "stop-on-fail");
+    expect_state(1, JS_SKIPPED, "stop-on-fail");
+    rd(sr(SR_STATUS), v);
+    check(v[1:0] == BS_DONE && v[2], $sformatf("STATUS 0x%0h after a stop on fail", v));
+    rd(mb(0, MB_FAIL_MASK), v);
+    check_eq(v, faulty, "controller 0 FAIL_MASK of the stopping job");
+    rd(ra(BLOCK_ICT, ICT_STATUS), v);
+    check_eq(v, ict_before, "interconnect STATUS of the skipped job");
+    march_clear_faults(0);
+
+    // Batch 3: ABORT while the interconnect job runs. The second
+    // interconnect job waits for the engine and is skipped.
+    ict_setup(512);
+    write_job(0, job(KIND_ICT, 0, 0, 20));
+    write_job(1, job(KIND_ICT, 0, 0, 20));
+    set_limits(100, 0);
+    run_batch();
+    t0 = cycle;
+    while (model.code_of(0) != JS_RUNNING) begin
+      wait_cycles(1);
+      if (cycle - t0 > 2000) begin
+        check(1'b0, "interconnect job never starts");
+        finish_test();
+      end
+    end
+    wait_cycles(50 + $urandom % 300);
+    check(model.code_of(0) == JS_RUNNING, "interconnect job still runs at the ABORT");
+    wr(sr(SR_CTRL), 32'h2);
+    wait_batch(20_000);
+    compare_model("abort-ict");
+    expect_state(0, JS_ABORTED, "abort-ict");
+    expect_state(1, JS_SKIPPED, "abort-ict");
+    rd(sr(SR_STATUS), v);
+    check_eq(v[1:0], BS_ABORTED, "batch state after ABORT");
+    rd(ra(BLOCK_ICT, ICT_STATUS), v);
+    check(v[ICT_ST_ABORTED_BIT] && !v[ICT_ST_BUSY_BIT] && !v[ICT_ST_FAIL_BIT],
+          $sformatf("interconnect STATUS 0x%0h after ABORT", v));
+    mon_active_cycles = 0;
+    wait_cycles(500);
+    check(mon_active_cycles == 0, "engines stopped after ABORT");
   endtask
 
   // ===========================================================================
@@ -1238,6 +1379,7 @@
       "reset_tap":    t_reset(2);
       "mem_sel":      t_mem_sel();
       "lost":         t_lost();
+      "failures":     t_failures();
       "schedule":     t_schedule(batches);
       "perf":         t_perf();
       default: begin
