@@ -522,6 +522,12 @@ module kd_sched_top_tb;
   int unsigned spacing_seen = 0;
   logic        test_en_q    = 1'b0;
 
+  // Cycles of RUN writes and March end reports at the scheduler's ports,
+  // which place a RUN in the cycle of a late report
+  longint      run_writes [$];
+  bit          run_write_errors [$];
+  longint      mb_ends [NUM_MBIST][$];
+
   always @(negedge clk) begin
     bit          charged [SCHED_JOBS];
     int          h;
@@ -609,6 +615,12 @@ module kd_sched_top_tb;
     now_in       = sin;
     now_in.cycle = longint'(cycle);
     model.step(now_in);
+    if (now_in.reg_valid && now_in.reg_req.write && (now_in.reg_req.addr[7:0] == SR_CTRL)
+        && now_in.reg_req.wdata[CMD_RUN]) begin
+      run_writes.push_back(longint'(cycle));
+      run_write_errors.push_back(model.rsp_r.error);
+    end
+    for (int k = 0; k < NUM_MBIST; k++) if (now_in.mb_end[k]) mb_ends[k].push_back(longint'(cycle));
     while (takes_seen < model.takes.size()) begin
       take_ev_t    ev;
       take_check_t tc;

@@ -988,6 +988,7 @@
 
   task automatic t_lost();
     logic [31:0] v;
+    logic [31:0] starts [5];
     logic [31:0] m_lost;
     logic [31:0] m_next;
     kd_scan_ref_pkg::word_q_t p;
@@ -1056,6 +1057,102 @@
     rd(sr(SR_LOAD), v);
     check_eq(v, 0, "LOAD after the late answer of a released job");
 
+    // Batch 4: March and interconnect jobs with a timeout of one or two
+    // cycles. The abort pulse reaches the engine in cycle s + T + 1, so the
+    // job is lost in cycle s + 2T + 1, before the engine reports its abort
+    // (March three cycles after the pulse, interconnect two). The late report
+    // releases the charge, and the second job on each engine starts after it.
+    march_setup(2, 64);
+    march_setup(3, 64);
+    ict_setup(32);
+    clear_table();
+    write_job(0, job(KIND_MARCH, 2, '1, 20, 1));
+    write_job(1, job(KIND_ICT, 0, 0, 20, 1));
+    write_job(2, job(KIND_MARCH, 3, '1, 20, 2));
+    write_job(3, job(KIND_MARCH, 2, '1, 20));
+    write_job(4, job(KIND_ICT, 0, 0, 20));
+    set_limits(100, 0);
+    run_batch();
+    wait_batch(20_000);
+    compare_model("lost-engine");
+    for (int j = 0; j < 5; j++) begin
+      logic [31:0] end_bc;
+      expect_state(j, (j < 3) ? JS_LOST : JS_PASSED, "lost-engine");
+      rd(sr(SR_JOB_START), starts[j]);
+      rd(sr(SR_JOB_END), end_bc);
+      if (j < 3) begin
+        check_eq(end_bc - starts[j], 2 * tbl[j].timeout + 1, $sformatf("job %0d cycles from start to loss", j));
+      end
+      rd(sr(SR_JOB_STATE), v);
+      check(!v[4], $sformatf("job %0d charge still held after the batch: JOB_STATE 0x%0h", j, v));
+    end
+    check(starts[3] > starts[0] + 5, $sformatf("job 3 taken at %0d, before the late report of job 0 taken at %0d",
+                                               starts[3], starts[0]));
+    check(starts[4] > starts[1] + 4, $sformatf("job 4 taken at %0d, before the late report of job 1 taken at %0d",
+                                               starts[4], starts[1]));
+    rd(sr(SR_STATUS), v);
+    check(!v[4] && v[3], $sformatf("STATUS 0x%0h after lost engine jobs", v));
+    rd(sr(SR_LOAD), v);
+    check_eq(v, 0, "LOAD after the late reports");
+    rd(mb(2, MB_STATUS), v);
+    check(v[ST_DONE_BIT] && !v[ST_FAIL_BIT], $sformatf("controller 2 STATUS 0x%0h after its second job", v));
+
+    // Batch 5: the next RUN meets the late report of a job lost with a
+    // timeout of one cycle. The late report comes one cycle after the batch
+    // end, too soon for a register access to follow it, so the RUN write is
+    // placed by measuring: each try moves it by the distance from its RUN
+    // to the late report of the try before. The charge is held in the RUN
+    // cycle, so the job stays out of the new batch and keeps LOST.
+    march_setup(3, 64);
+    march_setup(2, 64);
+    clear_table();
+    write_job(0, job(KIND_MARCH, 3, '1, 20));
+    write_job(1, job(KIND_MARCH, 2, '1, 20, 1, 1'b1, 1'b1));
+    set_limits(100, 0);
+    begin
+      longint delay;
+      bit     met;
+      delay = 600;
+      met   = 1'b0;
+      for (int attempt = 0; attempt < 5 && !met; attempt++) begin
+        logic   err;
+        int     runs_before;
+        int     ends_before;
+        longint late;
+        longint run_at;
+        runs_before = run_writes.size();
+        ends_before = mb_ends[2].size();
+        run_batch();
+        wait_cycles(int'(delay));
+        u_apb.write(sr(SR_CTRL), 32'h1, err);
+        wait_batch(20_000);
+        check(run_writes.size() == runs_before + 2, "two RUN writes seen at the scheduler");
+        if (run_writes.size() != runs_before + 2 || mb_ends[2].size() == ends_before) break;
+        run_at = run_writes[runs_before + 1];
+        late   = mb_ends[2][ends_before];
+        check(err === run_write_errors[runs_before + 1],
+              $sformatf("RUN %0d cycles before the late report answered error %b, model %b",
+                        late - run_at, err, run_write_errors[runs_before + 1]));
+        compare_model($sformatf("run-at-report try %0d", attempt));
+        $display("INFO sched-top-%s.%0d: RUN %0d cycles before the late report, error %b", test_name,
+                 seed, late - run_at, err);
+        if (late == run_at) begin
+          met = 1'b1;
+          check(!err, "RUN in the cycle of the late report accepted");
+          expect_state(1, JS_LOST, "run-at-report");
+          rd(sr(SR_JOB_STATE), v);
+          check(!v[4], $sformatf("job 1 charge released at the RUN edge: JOB_STATE 0x%0h", v));
+          rd(sr(SR_JOB_START), v);
+          check(v != 0, "job 1 keeps the start cycle of its own batch");
+          expect_state(0, JS_PASSED, "run-at-report");
+          rd(sr(SR_COUNT_B), v);
+          check_eq(v[12:8], 1, "COUNT_B lost count");
+        end
+        delay += late - run_at;
+        if (delay < 0) delay = 0;
+      end
+      check(met, "no RUN met the late report of the lost job");
+    end
   endtask
 
   // ===========================================================================
