@@ -813,7 +813,10 @@ model, and the sum must not exceed BUDGET. Activity on an engine that no
 job holds is an error, except while a test runs an engine directly. Every
 March take must put RUN_START (all collars selected) or ABORT (a partial
 selection) on its op bus two cycles later, and every interconnect take must
-raise ``o_d2d_test_en`` three cycles later.
+raise ``o_d2d_test_en`` three cycles later. Every rise of
+``o_d2d_test_en`` must in turn follow an interconnect take by three cycles.
+The monitor also checks that consecutive takes of a batch are at least
+``max(3, STAGGER)`` cycles apart.
 
 After each batch the testbench reads every entry's JOB_STATE, JOB_START
 and JOB_END and the registers STATUS to CYCLE, and compares them with the
@@ -879,18 +882,38 @@ lost           A logic BIST job whose stop answers are held on the ring is
                lost, and its charge is held into the next batch, where a
                second logic BIST job waits until the late answer releases
                it. A second lost job is released by RELEASE, and its late
-               answer changes nothing.
+               answer changes nothing. Two March jobs with timeouts of one
+               and two cycles and an interconnect job with a timeout of one
+               cycle are lost and released by their engines' late reports,
+               and a second job on each engine starts only after the
+               report. Last, a RUN write is placed in the cycle of the late
+               report of a lost March job, so the job holds its charge in
+               the RUN cycle and stays LOST, out of the new batch.
 schedule       Seeded random batches of two to nine jobs of every kind, with
                random weights, timeouts, barriers, stop-on-fail flags,
                STAGGER values including 0 and 1,023, failing interconnect
                runs and random ABORTs, each compared with the model.
-perf           The concurrency target (4.3).
+failures       Three batches. The first runs at STAGGER 1,023 with an
+               interconnect job over a short or an open in the package
+               model, a March job over stuck-at cells in some of its
+               selected memories, and a clean March job. The first two end
+               FAILED, FAIL_MASK equals the faulty memories, and the monitor
+               checks both start gaps. In the second, a failing March job
+               with stop on fail skips an interconnect job that did not fit
+               beside it, and the engine's STATUS is unchanged. In the
+               third, ABORT meets a running interconnect job, which ends
+               ABORTED, while a second interconnect job waiting for the
+               engine is skipped.
+perf           The concurrency target (6.3).
 =============  ===============================================================
 
-A lost job with a late report cannot be made from a long March or
-interconnect run, because their abort ends the run within three cycles of
-the abort pulse. Only a timeout of one or two cycles loses such a job. The
-``lost`` test therefore delays the endpoints' answers on the ring.
+The abort of a March or interconnect run ends it within three cycles of the
+abort pulse, so such a job is lost only with a timeout of one cycle
+(interconnect) or one or two cycles (March), which the specification allows.
+Its late report then follows at once, one cycle after the batch end at the
+latest, and its charge reaches a later batch only when the RUN write lands
+in the report cycle itself. Longer holds are tested with logic BIST jobs,
+whose answers the ``lost`` test delays on the ring.
 
 6.3 Concurrency target
 ----------------------
@@ -917,25 +940,34 @@ taken from a copy of the reference model stepped at the scheduler's ports.
 6.5 Results
 -----------
 
-The runs made on this revision are given in the following table. The
-``-job-batch`` lines that fail show the JOB_STATE batch number difference
-listed in ``dv/known_issues.txt``.
+The latest run of each target is given in the following table. The
+``test-sched-top`` and cover rows come from one coverage build
+(``COVERAGE=1``) of this revision, with the cases run one after another on
+a shared machine. The ``perf-sched`` and ``schedule`` rows were not run
+again on this revision.
 
 =====================  =====================================================
 Run                    Result
 =====================  =====================================================
-``test-sched-top``     13 of 13 cases pass, 201 s of simulation on one core.
-                       11 ``-job-batch`` lines pass, those of ``lost`` and
-                       ``schedule`` fail
+``test-sched-top``     14 of 14 cases pass, and their 13 ``-job-batch``
+                       lines pass (``lock`` prints none). The cases took
+                       410 s of simulation CPU time, ``schedule`` 82 s,
+                       ``mem_sel`` 77 s, ``lost`` 62 s and ``failures``
+                       28 s. The build took 1,795 CPU-seconds. In
+                       ``lost`` the RUN write met the late report on its
+                       second try
+Scheduler cover        30 of 30 points of ``kd_cov_sched`` hit by this
+points                 suite alone, ``c_march_failed``, ``c_ict_failed``,
+                       ``c_ict_aborted`` and ``c_stagger_max`` once each
+                       and ``c_ict_skipped`` twice (``cov_report.py
+                       --points kd_cov_sched.sv test-sched-top``)
 ``perf-sched``         Budget 475 of 950: 104,894 cycles, bound 105,274.
                        Budget 950: 101,625 cycles, bound 101,990. Durations
                        1,295 (each March job), 1,983 (interconnect) and
-                       101,606 (logic BIST). 759 s, run on the revision
-                       before the last bench fixes, which do not change it
+                       101,606 (logic BIST). 759 s, run on an earlier
+                       revision of the bench
 ``schedule`` 101-103   10 batches each. Seeds 102 and 103 pass. Seed 101
                        failed only on an eFuse pulse counted before the
                        first reset edge, which the bench now ignores, and
                        was not run again
-Coverage build         Not run. ``kd_cov_sched`` was checked by Verilator
-                       lint with ``--coverage-user`` only
 =====================  =====================================================

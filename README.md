@@ -120,7 +120,7 @@ figures are given in the following table.
 | Budget proof: a job starts only when it fits, LOAD equals the sum of charged weights | proved by induction at 4 jobs, the sum bound at 16 jobs | `formal` (sched-budget, sched-pkt, sched-sum) |
 | Synthesis of kd_bist_sched alone at 2,604 ps, slow corner | 33,085 cells, +612.2 ps | `synth` (`SYNTH_RUNS=kd_bist_sched:kd_bist_sched:`) |
 | March memory select, direct and scheduled, random masks, unit bench with RTL collars | only the selected memories tested; content, read-back words and repair of the others unchanged | `test-mbist` (memsel, memsel_sched, memsel_repair) |
-| Quadrant scheduler cases: a batch run by a processor program, configuration fetched just before RUN, timeouts, refused and busy starts, refusals during a batch, ABORT, lock, each reset alone, memory select, a lost charge, random batches | 13 of 13 pass with the budget monitor at the quadrant's ports in every case, this revision | `test-sched-top` |
+| Quadrant scheduler cases: a batch run by a processor program, configuration fetched just before RUN, timeouts, refused and busy starts, refusals during a batch, ABORT, lock, each reset alone, memory select, lost charges (logic BIST, and March and interconnect jobs with timeouts of one and two cycles), failed, skipped and aborted engine jobs at STAGGER 1,023, random batches | 14 of 14 pass with the budget monitor at the quadrant's ports in every case, and the suite alone hits 30 of 30 scheduler cover points, this revision (coverage build) | `test-sched-top` |
 | Concurrency: four March C- jobs, the interconnect test on 512 lanes and logic BIST on 32 endpoints (64 chains of 1,000, P = 100) | with a budget of 475 of 950, 104,894 cycles (bound 105,274); with 950, 101,625 cycles (bound 101,990) | `perf-sched`, on the quadrant bench before the scheduler's last RTL fixes |
 
 ## Build and test
@@ -884,15 +884,14 @@ The clean-clone run of the previous revision, on eight cores, ended with
   once.
 - The interconnect engine's unit reference model was written by its
   designer; the whole-quadrant interconnect tests use an independent model.
-- Five scheduler cover points (a failed March job, a failed, aborted and
-  skipped interconnect job, and STAGGER at 1,023) are not reached by the
-  CI subset of `test-sched-top`, and are listed in `dv/known_issues.txt`.
-  The unit bench runs STAGGER at 1,023, but carries no cover module.
 - At quadrant level a March or interconnect job can be lost only with a
   timeout of one or two cycles, because an abort ends either run within
-  three cycles. The quadrant `lost` case holds the response ring instead,
-  so its late answer and its RELEASE are real, and lost March and
-  interconnect jobs are tested at unit level only.
+  three cycles, and its late report comes at most one cycle after the batch
+  end. Its charge therefore reaches the next batch only for the RUN cycle,
+  which the quadrant `lost` case reaches by placing the RUN write in the
+  report cycle. At quadrant level a RELEASE write and a longer hold are
+  tested with logic BIST jobs only, and for March and interconnect jobs
+  at unit level.
 - The scheduler and the changed parts of the March controller and root
   have no mutant rows yet. The hub bench ties the scheduler inputs low, so
   the root's third source and the sink's tap are tested through the
