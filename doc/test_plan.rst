@@ -943,8 +943,8 @@ taken from a copy of the reference model stepped at the scheduler's ports.
 The latest run of each target is given in the following table. The
 ``test-sched-top`` and cover rows come from one coverage build
 (``COVERAGE=1``) of this revision, with the cases run one after another on
-a shared machine. The ``perf-sched`` and ``schedule`` rows were not run
-again on this revision.
+a shared machine. The ``perf-sched`` row was not run again on this
+revision.
 
 =====================  =====================================================
 Run                    Result
@@ -966,8 +966,8 @@ points                 suite alone, ``c_march_failed``, ``c_ict_failed``,
                        1,295 (each March job), 1,983 (interconnect) and
                        101,606 (logic BIST). 759 s, run on an earlier
                        revision of the bench
-``schedule`` 101-103   10 batches each. Seeds 102 and 103 pass. Seed 101
-                       failed only on an eFuse pulse counted before the
-                       first reset edge, which the bench now ignores, and
-                       was not run again
+``schedule`` 101-103   30 batches each, run directly on the coverage build
+                       of this revision. All three pass, with 126, 148 and
+                       133 takes in 165,069, 185,396 and 182,021 cycles.
+                       Seeds 104 and 105 were not run
 =====================  =====================================================
