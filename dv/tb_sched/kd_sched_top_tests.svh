@@ -988,6 +988,7 @@
 
   task automatic t_lost();
     logic [31:0] v;
+    logic [31:0] starts [5];
     logic [31:0] m_lost;
     logic [31:0] m_next;
     kd_scan_ref_pkg::word_q_t p;
@@ -1055,6 +1056,243 @@
     expect_state(0, JS_LOST, "release");
     rd(sr(SR_LOAD), v);
     check_eq(v, 0, "LOAD after the late answer of a released job");
+
+    // Batch 4: March and interconnect jobs with a timeout of one or two
+    // cycles. The abort pulse reaches the engine in cycle s + T + 1, so the
+    // job is lost in cycle s + 2T + 1, before the engine reports its abort
+    // (March three cycles after the pulse, interconnect two). The late report
+    // releases the charge, and the second job on each engine starts after it.
+    march_setup(2, 64);
+    march_setup(3, 64);
+    ict_setup(32);
+    clear_table();
+    write_job(0, job(KIND_MARCH, 2, '1, 20, 1));
+    write_job(1, job(KIND_ICT, 0, 0, 20, 1));
+    write_job(2, job(KIND_MARCH, 3, '1, 20, 2));
+    write_job(3, job(KIND_MARCH, 2, '1, 20));
+    write_job(4, job(KIND_ICT, 0, 0, 20));
+    set_limits(100, 0);
+    run_batch();
+    wait_batch(20_000);
+    compare_model("lost-engine");
+    for (int j = 0; j < 5; j++) begin
+      logic [31:0] end_bc;
+      expect_state(j, (j < 3) ? JS_LOST : JS_PASSED, "lost-engine");
+      rd(sr(SR_JOB_START), starts[j]);
+      rd(sr(SR_JOB_END), end_bc);
+      if (j < 3) begin
+        check_eq(end_bc - starts[j], 2 * tbl[j].timeout + 1, $sformatf("job %0d cycles from start to loss", j));
+      end
+      rd(sr(SR_JOB_STATE), v);
+      check(!v[4], $sformatf("job %0d charge still held after the batch: JOB_STATE 0x%0h", j, v));
+    end
+    check(starts[3] > starts[0] + 5, $sformatf("job 3 taken at %0d, before the late report of job 0 taken at %0d",
+                                               starts[3], starts[0]));
+    check(starts[4] > starts[1] + 4, $sformatf("job 4 taken at %0d, before the late report of job 1 taken at %0d",
+                                               starts[4], starts[1]));
+    rd(sr(SR_STATUS), v);
+    check(!v[4] && v[3], $sformatf("STATUS 0x%0h after lost engine jobs", v));
+    rd(sr(SR_LOAD), v);
+    check_eq(v, 0, "LOAD after the late reports");
+    rd(mb(2, MB_STATUS), v);
+    check(v[ST_DONE_BIT] && !v[ST_FAIL_BIT], $sformatf("controller 2 STATUS 0x%0h after its second job", v));
+
+    // Batch 5: the next RUN meets the late report of a job lost with a
+    // timeout of one cycle. The late report comes one cycle after the batch
+    // end, too soon for a register access to follow it, so the RUN write is
+    // placed by measuring: each try moves it by the distance from its RUN
+    // to the late report of the try before. The charge is held in the RUN
+    // cycle, so the job stays out of the new batch and keeps LOST.
+    march_setup(3, 64);
+    march_setup(2, 64);
+    clear_table();
+    write_job(0, job(KIND_MARCH, 3, '1, 20));
+    write_job(1, job(KIND_MARCH, 2, '1, 20, 1, 1'b1, 1'b1));
+    set_limits(100, 0);
+    begin
+      longint delay;
+      bit     met;
+      delay = 600;
+      met   = 1'b0;
+      for (int attempt = 0; attempt < 5 && !met; attempt++) begin
+        logic   err;
+        int     runs_before;
+        int     ends_before;
+        longint late;
+        longint run_at;
+        runs_before = run_writes.size();
+        ends_before = mb_ends[2].size();
+        run_batch();
+        wait_cycles(int'(delay));
+        u_apb.write(sr(SR_CTRL), 32'h1, err);
+        wait_batch(20_000);
+        check(run_writes.size() == runs_before + 2, "two RUN writes seen at the scheduler");
+        if (run_writes.size() != runs_before + 2 || mb_ends[2].size() == ends_before) break;
+        run_at = run_writes[runs_before + 1];
+        late   = mb_ends[2][ends_before];
+        check(err === run_write_errors[runs_before + 1],
+              $sformatf("RUN %0d cycles before the late report answered error %b, model %b",
+                        late - run_at, err, run_write_errors[runs_before + 1]));
+        compare_model($sformatf("run-at-report try %0d", attempt));
+        $display("INFO sched-top-%s.%0d: RUN %0d cycles before the late report, error %b", test_name,
+                 seed, late - run_at, err);
+        if (late == run_at) begin
+          met = 1'b1;
+          check(!err, "RUN in the cycle of the late report accepted");
+          expect_state(1, JS_LOST, "run-at-report");
+          rd(sr(SR_JOB_STATE), v);
+          check(!v[4], $sformatf("job 1 charge released at the RUN edge: JOB_STATE 0x%0h", v));
+          rd(sr(SR_JOB_START), v);
+          check(v != 0, "job 1 keeps the start cycle of its own batch");
+          expect_state(0, JS_PASSED, "run-at-report");
+          rd(sr(SR_COUNT_B), v);
+          check_eq(v[12:8], 1, "COUNT_B lost count");
+        end
+        delay += late - run_at;
+        if (delay < 0) delay = 0;
+      end
+      check(met, "no RUN met the late report of the lost job");
+    end
+  endtask
+
+  // ===========================================================================
+  // Failed, skipped and aborted engine jobs
+  // ===========================================================================
+  // Stuck-at cells in a random half of the memories of controller c that
+  // the next run selects; returns the faulty ones
+  function automatic logic [31:0] march_faults(input int unsigned c, input logic [31:0] sel);
+    logic [31:0] faulty;
+    faulty = '0;
+    for (int k = 0; k < COLLARS_PER_MBIST; k++) begin
+      kd_mem_ref_pkg::imgs[c * COLLARS_PER_MBIST + k].clear_faults();
+      if (sel[k] && ($urandom % 2 == 0)) faulty[k] = 1'b1;
+    end
+    if (faulty == 0) for (int k = 0; k < COLLARS_PER_MBIST; k++) if (sel[k] && faulty == 0) faulty[k] = 1'b1;
+    for (int k = 0; k < COLLARS_PER_MBIST; k++) begin
+      kd_mem_ref_pkg::fault_t f;
+      if (!faulty[k]) continue;
+      f               = '0;
+      f.kind          = ($urandom % 2 == 0) ? kd_mem_ref_pkg::F_SA0 : kd_mem_ref_pkg::F_SA1;
+      f.victim.region = kd_mem_ref_pkg::REG_MAIN;
+      f.victim.row    = $urandom % 64;
+      f.victim.bitpos = $urandom % 8;
+      kd_mem_ref_pkg::imgs[c * COLLARS_PER_MBIST + k].add_fault(f);
+    end
+    return faulty;
+  endfunction
+
+  task automatic march_clear_faults(input int unsigned c);
+    for (int k = 0; k < COLLARS_PER_MBIST; k++) kd_mem_ref_pkg::imgs[c * COLLARS_PER_MBIST + k].clear_faults();
+  endtask
+
+  // A short of lanes 1 and n-1, or one open lane
+  task automatic ict_fault_setup(input int unsigned n);
+    logic [31:0] w;
+    kd_a2_ref_pkg::a2_clear_faults(pkg_faults);
+    if ($urandom % 2 == 0) begin
+      pkg_faults.short_id[1]     = 0;
+      pkg_faults.short_id[n - 1] = 0;
+    end else begin
+      pkg_faults.open[$urandom % n] = 1'b1;
+      pkg_faults.open_value         = 1'($urandom);
+    end
+    u_pkg.set_faults(pkg_faults);
+    w      = '0;
+    w[9:0] = 10'(n);
+    wr(ra(BLOCK_ICT, ICT_CONFIG), w);
+    wr(ra(BLOCK_ICT, ICT_SETTLE), 32'd4);
+  endtask
+
+  task automatic t_failures();
+    logic [31:0]     v;
+    logic [31:0]     sel;
+    logic [31:0]     faulty;
+    logic [31:0]     ict_before;
+    int unsigned     spacing_before;
+    longint unsigned t0;
+
+    // Batch 1: STAGGER at its largest. A failing interconnect run, a
+    // failing March run and a passing one, each start 1,023 cycles apart.
+    march_setup(0, 64);
+    march_setup(1, 64);
+    ict_fault_setup(16 + $urandom % 48);
+    do sel = $urandom; while (sel == 0);
+    faulty = march_faults(0, sel);
+    march_clear_faults(1);
+    clear_table();
+    write_job(0, job(KIND_ICT, 0, 0, 10 + $urandom % 20));
+    write_job(1, job(KIND_MARCH, 0, sel, 10 + $urandom % 20));
+    write_job(2, job(KIND_MARCH, 1, '1, 10 + $urandom % 20));
+    set_limits(100, kd_sched_pkg::SCH_STAGGER_MAX);
+    spacing_before = spacing_seen;
+    run_batch();
+    wait_batch(20_000);
+    compare_model("stagger");
+    expect_state(0, JS_FAILED, "stagger");
+    expect_state(1, JS_FAILED, "stagger");
+    expect_state(2, JS_PASSED, "stagger");
+    check(spacing_seen - spacing_before == 2, $sformatf("monitor checked %0d start gaps at STAGGER 1023, expected 2",
+                                                        spacing_seen - spacing_before));
+    rd(mb(0, MB_FAIL_MASK), v);
+    check_eq(v, faulty, "controller 0 FAIL_MASK of the failed job");
+    rd(mb(1, MB_FAIL_MASK), v);
+    check_eq(v, 0, "controller 1 FAIL_MASK of the passed job");
+    rd(ra(BLOCK_ICT, ICT_STATUS), v);
+    check(v[ICT_ST_DONE_BIT] && v[ICT_ST_FAIL_BIT] && !v[ICT_ST_ABORTED_BIT],
+          $sformatf("interconnect STATUS 0x%0h after the failed job", v));
+
+    // Batch 2: the failing March job stops the batch on fail, and the
+    // interconnect job that did not fit beside it is skipped
+    faulty = march_faults(0, '1);
+    ict_setup(64);
+    rd(ra(BLOCK_ICT, ICT_STATUS), ict_before);
+    write_job(0, job(KIND_MARCH, 0, '1, 60, 0, 1'b1, 1'b0, 1'b1));
+    write_job(1, job(KIND_ICT, 0, 0, 50));
+    write_job(2, job(KIND_NONE, 0, 0, 0));
+    set_limits(100, $urandom % 8);
+    run_batch();
+    wait_batch(20_000);
+    compare_model("stop-on-fail");
+    expect_state(0, JS_FAILED, "stop-on-fail");
+    expect_state(1, JS_SKIPPED, "stop-on-fail");
+    rd(sr(SR_STATUS), v);
+    check(v[1:0] == BS_DONE && v[2], $sformatf("STATUS 0x%0h after a stop on fail", v));
+    rd(mb(0, MB_FAIL_MASK), v);
+    check_eq(v, faulty, "controller 0 FAIL_MASK of the stopping job");
+    rd(ra(BLOCK_ICT, ICT_STATUS), v);
+    check_eq(v, ict_before, "interconnect STATUS of the skipped job");
+    march_clear_faults(0);
+
+    // Batch 3: ABORT while the interconnect job runs. The second
+    // interconnect job waits for the engine and is skipped.
+    ict_setup(512);
+    write_job(0, job(KIND_ICT, 0, 0, 20));
+    write_job(1, job(KIND_ICT, 0, 0, 20));
+    set_limits(100, 0);
+    run_batch();
+    t0 = cycle;
+    while (model.code_of(0) != JS_RUNNING) begin
+      wait_cycles(1);
+      if (cycle - t0 > 2000) begin
+        check(1'b0, "interconnect job never starts");
+        finish_test();
+      end
+    end
+    wait_cycles(50 + $urandom % 300);
+    check(model.code_of(0) == JS_RUNNING, "interconnect job still runs at the ABORT");
+    wr(sr(SR_CTRL), 32'h2);
+    wait_batch(20_000);
+    compare_model("abort-ict");
+    expect_state(0, JS_ABORTED, "abort-ict");
+    expect_state(1, JS_SKIPPED, "abort-ict");
+    rd(sr(SR_STATUS), v);
+    check_eq(v[1:0], BS_ABORTED, "batch state after ABORT");
+    rd(ra(BLOCK_ICT, ICT_STATUS), v);
+    check(v[ICT_ST_ABORTED_BIT] && !v[ICT_ST_BUSY_BIT] && !v[ICT_ST_FAIL_BIT],
+          $sformatf("interconnect STATUS 0x%0h after ABORT", v));
+    mon_active_cycles = 0;
+    wait_cycles(500);
+    check(mon_active_cycles == 0, "engines stopped after ABORT");
   endtask
 
   // ===========================================================================
@@ -1238,6 +1476,7 @@
       "reset_tap":    t_reset(2);
       "mem_sel":      t_mem_sel();
       "lost":         t_lost();
+      "failures":     t_failures();
       "schedule":     t_schedule(batches);
       "perf":         t_perf();
       default: begin
