@@ -119,6 +119,7 @@ figures are given in the following table.
 | Budget and start spacing, every unit case and batch | the load computed from the engines' ports never above BUDGET, taken starts at least max(3, STAGGER) cycles apart | `test-sched`, `sched-schedule` |
 | Budget proof: a job starts only when it fits, LOAD equals the sum of charged weights | proved by induction at 4 jobs, the sum bound at 16 jobs | `formal` (sched-budget, sched-pkt, sched-sum) |
 | Synthesis of kd_bist_sched alone at 2,604 ps, slow corner | 33,085 cells, +612.2 ps | `synth` (`SYNTH_RUNS=kd_bist_sched:kd_bist_sched:`) |
+| Synthesis of kd_top with the scheduler at 2,604 ps, slow corner | 190,673 cells, +887.6 ps (156,766 cells and +1,379.2 ps before), worst path from the packet builder's answer job register to the load register | `synth` |
 | March memory select, direct and scheduled, random masks, unit bench with RTL collars | only the selected memories tested; content, read-back words and repair of the others unchanged | `test-mbist` (memsel, memsel_sched, memsel_repair) |
 | Mutants of the scheduler (M087 to M092), the March controller's scheduler port and MEM_SEL (M093 to M095), the root (M096, M098) and the sink's tap (M097) | 10 killed by unit benches, M096 proved equivalent; M098 needs the quadrant scheduler bench and was not run (Known issues) | `mutants-ci`, `mutants` |
 | Quadrant scheduler cases: a batch run by a processor program, configuration fetched just before RUN, timeouts, refused and busy starts, refusals during a batch, ABORT, lock, each reset alone, memory select, lost charges (logic BIST, and March and interconnect jobs with timeouts of one and two cycles), failed, skipped and aborted engine jobs at STAGGER 1,023, random batches | 14 of 14 pass with the budget monitor at the quadrant's ports in every case, and the suite alone hits 30 of 30 scheduler cover points, this revision (coverage build) | `test-sched-top` |
@@ -365,7 +366,7 @@ exercise have the same RTL in this revision.
 | Line and branch coverage, every suite with the memory bench, before the compressed mode | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `coverage` |
 | SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
 | Mutants of the CI subset | killed or proved equivalent, at most two waived | 36 of 36 (34 killed, M050 and M096 proved) on cores 2 to 7 of the shared machine, this revision; 30 of 30 in the two-core run of the previous subset, and the 10 rows moved to `make regress` 10 of 10 (9 killed, M057 proved); M023 and M054 waived outside the subset | `mutants-ci`, `mutants-regress` |
-| Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +1,379.2 ps, on the release RTL and on this revision | `synth` |
+| Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +887.6 ps with the BIST scheduler, this revision, its worst path inside the scheduler; +1,379.2 ps on the release RTL and before the scheduler | `synth` |
 | Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 14 of 14 runs pass on the release RTL, and kd_scan_ep with logic BIST on this revision | `pnr` |
 
 Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock (`make
@@ -374,7 +375,12 @@ clocks and no wire parasitics. kd_top, kd_ict and kd_scan_ep in the
 compressed mode were synthesized on the release RTL, and kd_scan_ep again
 with logic BIST. kd_top was synthesized again on this revision, after the
 asynchronous inputs below were declared, and gave the same cells, area and
-worst slack in 693 s. kd_scan_ep was synthesized again after the parser's
+worst slack in 693 s. With the BIST scheduler it was synthesized once more,
+in 1,051 s on the shared machine. Its worst path runs from the packet
+builder's answer job register (`u_sched.u_pkt.o_ans_done_job`) to the load
+register of the admission block (`u_sched.u_admit.o_load`), the path on
+which the scheduler's next charges were already moved off the register
+decode. The row before it gives the revision without the scheduler. kd_scan_ep was synthesized again after the parser's
 kind functions were rewritten to return once (Formal proofs). Its logic is
 proved unchanged, but synthesis maps it to another netlist, whose worst
 path runs from the `i_ep_id` input to a bit buffer word. The commit before
@@ -389,7 +395,8 @@ rewritten kind functions the row above.
 
 | Top | Cells | Area (µm²) | Worst slack (ps) | Cells before | Worst slack before (ps) |
 |---|---|---|---|---|---|
-| kd_top | 156,766 | 38,608.0 (17,250 in 18 RAM macros) | +1,379.2 | 186,647 | +1,352.9 |
+| kd_top with the BIST scheduler | 190,673 | 42,938.0 (17,250 in 18 RAM macros) | +887.6 | 156,766 | +1,379.2 |
+| kd_top before the scheduler | 156,766 | 38,608.0 (17,250 in 18 RAM macros) | +1,379.2 | 186,647 | +1,352.9 |
 | kd_ict | 43,481 | 7,042.3 (1,100 in 4 RAM macros) | +1,392.3 | | |
 | kd_scan_ep (compressed mode) | 24,274 | 3,282.4 | +1,237.8 | 23,528 | +1,308.2 |
 | kd_scan_ep with logic BIST | 26,415 | 3,610.2 | +1,296.5 | 23,968 | +1,209.6 |
