@@ -344,6 +344,47 @@ module kd_ctl_tb;
   // ===========================================================================
   // Dispatcher
   // ===========================================================================
+  // Each test has an initial process of its own. Verilator inlines the test
+  // tasks into the process that calls them, and one process holding every
+  // test compiled to a single C++ coroutine of 13 MB.
+  bit test_go      = 1'b0;
+  bit test_running = 1'b0;
+
+`define KD_CTL_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_running = 1'b1; \
+      CALL; \
+      finish_test(); \
+    end \
+  end
+
+  `KD_CTL_TEST("tap_walk",             t_tap_walk())
+  `KD_CTL_TEST("tap_idcode",           t_tap_idcode())
+  `KD_CTL_TEST("tap_bypass",           t_tap_bypass())
+  `KD_CTL_TEST("tap_boundary",         t_tap_boundary())
+  `KD_CTL_TEST("tap_update_ir_edge",   t_tap_update_ir_edge())
+  `KD_CTL_TEST("regacc_rw",            t_regacc_rw())
+  `KD_CTL_TEST("regacc_overrun",       t_regacc_overrun())
+  `KD_CTL_TEST("regacc_tlr",           t_regacc_tlr())
+  `KD_CTL_TEST("regacc_inflight_tlr",  t_regacc_inflight_tlr())
+  `KD_CTL_TEST("tlr_resync",           t_tlr_resync())
+  `KD_CTL_TEST("prog_load",            t_prog_load())
+  `KD_CTL_TEST("proc_flow",            t_proc_flow())
+  `KD_CTL_TEST("proc_errors",          t_proc_errors())
+  `KD_CTL_TEST("proc_sync",            t_proc_sync())
+  `KD_CTL_TEST("xtap_div8",            t_xtap(8, 14.0ns))
+  `KD_CTL_TEST("xtap_div256",          t_xtap(256, 600.0ns))
+  `KD_CTL_TEST("xtap_late_sample",     t_xtap_late_sample())
+  `KD_CTL_TEST("chain_shift",          t_chain_shift())
+  `KD_CTL_TEST("apb_errors",           t_apb_errors())
+  `KD_CTL_TEST("irq",                  t_irq())
+  `KD_CTL_TEST("lock",                 t_lock())
+  `KD_CTL_TEST("reset_func",           t_reset_func())
+  `KD_CTL_TEST("reset_tap",            t_reset_tap())
+  `KD_CTL_TEST("reset_por",            t_reset_por())
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "tap_idcode";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -353,37 +394,14 @@ module kd_ctl_tb;
     $display("INFO %s: seed %0d", test_name, seed);
     ir_cur   = '0;
     jtag_setup();
-    case (test_name)
-      "tap_walk":         t_tap_walk();
-      "tap_idcode":       t_tap_idcode();
-      "tap_bypass":       t_tap_bypass();
-      "tap_boundary":     t_tap_boundary();
-      "tap_update_ir_edge": t_tap_update_ir_edge();
-      "regacc_rw":        t_regacc_rw();
-      "regacc_overrun":   t_regacc_overrun();
-      "regacc_tlr":       t_regacc_tlr();
-      "regacc_inflight_tlr": t_regacc_inflight_tlr();
-      "tlr_resync":       t_tlr_resync();
-      "prog_load":        t_prog_load();
-      "proc_flow":        t_proc_flow();
-      "proc_errors":      t_proc_errors();
-      "proc_sync":        t_proc_sync();
-      "xtap_div8":        t_xtap(8, 14.0ns);
-      "xtap_div256":      t_xtap(256, 600.0ns);
-      "xtap_late_sample": t_xtap_late_sample();
-      "chain_shift":      t_chain_shift();
-      "apb_errors":       t_apb_errors();
-      "irq":              t_irq();
-      "lock":             t_lock();
-      "reset_func":       t_reset_func();
-      "reset_tap":        t_reset_tap();
-      "reset_por":        t_reset_por();
-      default: begin
-        $display("FAIL %s: unknown test", test_name);
-        $fatal(1, "unknown test");
-      end
-    endcase
-    finish_test();
+    test_go = 1'b1;
+    wait_cycles(2);
+    if (!test_running) begin
+      $display("FAIL %s: unknown test", test_name);
+      $fatal(1, "unknown test");
+    end
   end
+
+`undef KD_CTL_TEST
 
 endmodule
