@@ -503,6 +503,32 @@ module kd_tb_ict_top;
   // ===========================================================================
   // Main
   // ===========================================================================
+  // Each test has an initial process of its own. Verilator inlines the test
+  // tasks into the process that calls them, and one process holding every
+  // test compiled to a single C++ coroutine of 14 MB.
+  bit test_go      = 1'b0;
+  bit test_running = 1'b0;
+
+`define KD_ICT_TOP_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_running = 1'b1; \
+      CALL; \
+      finish_test(); \
+    end \
+  end
+
+  `KD_ICT_TOP_TEST("example11",  t_example11())
+  `KD_ICT_TOP_TEST("random",     t_random())
+  `KD_ICT_TOP_TEST("remap",      t_remap())
+  `KD_ICT_TOP_TEST("irq_bist",   t_irq_bist())
+  `KD_ICT_TOP_TEST("lock_abort", t_lock_abort())
+  `KD_ICT_TOP_TEST("ctrl_abort", t_ctrl_abort())
+  `KD_ICT_TOP_TEST("too_many",   t_too_many())
+  `KD_ICT_TOP_TEST("dr1",        t_dr1())
+  `KD_ICT_TOP_TEST("func_reset", t_func_reset())
+
   initial begin
     longint unsigned wd;
     if (!$value$plusargs("test=%s", test_name)) test_name = "example11";
@@ -510,21 +536,14 @@ module kd_tb_ict_top;
     if ($value$plusargs("watchdog=%d", wd)) watchdog = wd;
     void'($urandom(seed));
     boot();
-    case (test_name)
-      "example11":  t_example11();
-      "random":     t_random();
-      "remap":      t_remap();
-      "irq_bist":   t_irq_bist();
-      "lock_abort": t_lock_abort();
-      "ctrl_abort": t_ctrl_abort();
-      "too_many":   t_too_many();
-      "dr1":        t_dr1();
-      "func_reset": t_func_reset();
-      default: begin
-        chk(1'b0, {"unknown test ", test_name});
-      end
-    endcase
-    finish_test();
+    test_go = 1'b1;
+    repeat (2) @(posedge clk);
+    if (!test_running) begin
+      chk(1'b0, {"unknown test ", test_name});
+      finish_test();
+    end
   end
+
+`undef KD_ICT_TOP_TEST
 
 endmodule
