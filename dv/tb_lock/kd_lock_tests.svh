@@ -851,23 +851,46 @@
   // ===========================================================================
   // Dispatch
   // ===========================================================================
-  task automatic run_test(input string name);
+  // Each test has an initial process of its own, with its watchdog limit,
+  // because the test tasks are inlined into the process that calls them and
+  // one process holding every test compiled to a single large C++ coroutine.
+  bit test_go      = 1'b0;
+  bit test_running = 1'b0;
+
+`define KD_LOCK_TEST(NAME, LIMIT, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_running   = 1'b1; \
+      watchdog_limit = LIMIT; \
+      CALL; \
+      finish_test(); \
+    end \
+  end
+
+  `KD_LOCK_TEST("locked_reset",     400_000,   t_locked_reset())
+  `KD_LOCK_TEST("unlocked",         1_500_000, t_unlocked())
+  `KD_LOCK_TEST("lock_inflight",    1_500_000, t_lock_inflight())
+  `KD_LOCK_TEST("r1_crc",           1_500_000, t_r1_crc())
+  `KD_LOCK_TEST("r2_boot_lock",     400_000,   t_r2_boot_lock())
+  `KD_LOCK_TEST("r3_tck_stopped",   600_000,   t_r3_tck_stopped())
+  `KD_LOCK_TEST("r5_func_reset",    600_000,   t_r5_func_reset())
+  `KD_LOCK_TEST("r6_window",        3_000_000, t_r6_window())
+  `KD_LOCK_TEST("dr4_tlr",          2_000_000, t_dr4_tlr())
+  `KD_LOCK_TEST("reset_trst",       3_000_000, t_reset_trst())
+  `KD_LOCK_TEST("reset_func",       3_000_000, t_reset_func())
+  `KD_LOCK_TEST("lc_inconsistent",  400_000,   t_lc_inconsistent())
+  `KD_LOCK_TEST("swlock_resets",    400_000,   t_swlock_resets())
+  `KD_LOCK_TEST("checker_selftest", 200_000,   t_checker_selftest())
+
+`undef KD_LOCK_TEST
+
+  task automatic run_test();
     region.delete();
-    case (name)
-      "locked_reset":   begin watchdog_limit = 400_000;   t_locked_reset();   end
-      "unlocked":       begin watchdog_limit = 1_500_000; t_unlocked();       end
-      "lock_inflight":  begin watchdog_limit = 1_500_000; t_lock_inflight();  end
-      "r1_crc":         begin watchdog_limit = 1_500_000; t_r1_crc();         end
-      "r2_boot_lock":   begin watchdog_limit = 400_000;   t_r2_boot_lock();   end
-      "r3_tck_stopped": begin watchdog_limit = 600_000;   t_r3_tck_stopped(); end
-      "r5_func_reset":  begin watchdog_limit = 600_000;   t_r5_func_reset();  end
-      "r6_window":      begin watchdog_limit = 3_000_000; t_r6_window();      end
-      "dr4_tlr":        begin watchdog_limit = 2_000_000; t_dr4_tlr();        end
-      "reset_trst":     begin watchdog_limit = 3_000_000; t_reset_trst();     end
-      "reset_func":     begin watchdog_limit = 3_000_000; t_reset_func();     end
-      "lc_inconsistent": begin watchdog_limit = 400_000; t_lc_inconsistent(); end
-      "swlock_resets":  begin watchdog_limit = 400_000; t_swlock_resets(); end
-      "checker_selftest": begin watchdog_limit = 200_000; t_checker_selftest(); end
-      default: fail({"unknown test ", name});
-    endcase
+    test_go = 1'b1;
+    repeat (2) @(posedge clk);
+    if (!test_running) begin
+      fail({"unknown test ", test_name});
+      finish_test();
+    end
   endtask

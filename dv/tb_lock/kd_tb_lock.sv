@@ -781,8 +781,7 @@ module kd_tb_lock;
     if (rng_state == 0) rng_state = 1;
     void'($urandom(seed));
     $display("TEST %s seed=%0d", test_name, seed);
-    run_test(test_name);
-    finish_test();
+    run_test();
   end
 
 endmodule
