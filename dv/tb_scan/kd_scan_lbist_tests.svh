@@ -553,6 +553,12 @@
   // behind it runs with the new D; a CHAINS write and a SHIFT follow and
   // must take full effect. A READ held before the stop and the tagged READ
   // after that SHIFT give the same words.
+  //
+  // The stop packet and the CAPTURE are fetched as two descriptors, which
+  // reach the root without a gap. The CAPTURE's flits then wait in the
+  // input FIFO while the parser waits after the stop, so its start is set
+  // by the C + 6 wait and not by its arrival. An inline CAPTURE arrives
+  // after the wait has ended, which leaves the bound untested.
   task automatic t_lbist_stop();
     logic [31:0]     status;
     longint unsigned t_mark;
@@ -595,9 +601,9 @@
     pairs.push_back(32'h1 << LB_CTRL_STOP_BIT);
     pairs.push_back(32'(EP_REG_DEAD));
     pairs.push_back(32'(dead_new));
-    p_config(DEST_BROADCAST, 0, pairs);
+    p_config(DEST_BROADCAST, 0, pairs, 1);
     n_cap = ops.size();
-    p_capture(DEST_BROADCAST, 0);
+    p_capture(DEST_BROADCAST, 0, 1);
     p_config(DEST_BROADCAST, 0, pair(32'(EP_REG_CHAINS), 32'd64));
     p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100, 0, 1, -1, LB_MARK);
 

@@ -280,13 +280,16 @@
     apply_good(op);
   endfunction
 
-  function automatic void p_capture(input dest_mode_e dm, input int unsigned id);
+  function automatic void p_capture(input dest_mode_e dm, input int unsigned id,
+                                    input bit fetched = 0);
     scan_op    op = new();
     pkt_spec_t sp = mkspec(dm, id, PSEL_CAPTURE);
-    op.kind   = SOP_CAPTURE;
-    op.mask   = dest_mask(dm, id);
-    op.length = 0;
-    emit_send(op, sp);
+    op.kind    = SOP_CAPTURE;
+    op.mask    = dest_mask(dm, id);
+    op.length  = 0;
+    op.fetched = fetched;
+    if (fetched) emit_fetch(op, sp);
+    else emit_send(op, sp);
     ops.push_back(op);
     apply_good(op);
   endfunction
