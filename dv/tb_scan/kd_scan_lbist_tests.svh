@@ -566,6 +566,7 @@
     longint unsigned worst;
     longint unsigned t_stop;
     longint unsigned wait_worst;
+    longint unsigned held_least;
     int unsigned     count;
     int unsigned     packets;
     int unsigned     lat;
@@ -624,6 +625,7 @@
     // Shifts of each segment up to the CAPTURE behind the stop
     worst      = 0;
     wait_worst = 0;
+    held_least = LB_NONE;
     for (int e = 0; e < NUM_EPS; e++) begin
       longint unsigned x;
       longint unsigned bound;
@@ -673,6 +675,9 @@
       if (lb_pkts[e][k_cap].last + lat > bound) bound = lb_pkts[e][k_cap].last + lat;
       bound++;
       if (n0 - x > wait_worst) wait_worst = n0 - x;
+      if (n0 - lb_pkts[e][k_cap].last - lat < held_least) begin
+        held_least = n0 - lb_pkts[e][k_cap].last - lat;
+      end
       check(n0 <= bound,
             $sformatf({"stop wait: endpoint %0d took the stop pair in cycle %0d and began the ",
                        "CAPTURE behind it in cycle %0d, after cycle %0d (C + 6 = %0d, latency %0d)"},
@@ -707,6 +712,8 @@
              test_name, worst);
     $display("INFO %s: CAPTURE behind the stop began at most %0d cycles after the stop pair was taken",
              test_name, wait_worst);
+    $display("INFO %s: CAPTURE behind the stop began at least %0d cycles after its mask flit reached the parser",
+             test_name, held_least);
     check_links(ops.size(), -1);
     apply_ops(ops.size(), -1);
     for (int e = 0; e < NUM_EPS; e++) begin
