@@ -485,6 +485,10 @@ lbist_stop        A stop in a segment, in a packet that also writes DEAD,
                   fails with "stop wait". The cycle the stop is taken is its
                   port cycle plus the port-to-parser latency, measured on a
                   CAPTURE sent to the idle endpoints before the segment.
+                  The stop packet and the CAPTURE are fetched as two
+                  descriptors, which reach the root without a gap, so the
+                  CAPTURE's flits wait in the input FIFO while the parser
+                  waits.
 lbist_lock        The software lock in a segment gates the pins in the cycle
                   it rises, and the sequence is kept up to the lock. The held
                   READ is answered at the abort with ABORTED and the abort
@@ -546,32 +550,63 @@ the quadrant tests and ``lbist-field`` the field-use program on three
 seeds, and ``perf-lbist`` the time target on ``PERF_LBIST_SEEDS`` (seed 1
 unless set). ``test-scan`` runs short forms of each.
 
-3.4 Results of the quadrant reset cases
----------------------------------------
+3.4 Results of the quadrant scan bench
+--------------------------------------
 
-Every ``test-scan`` case was run on seed 1 on the full scan bench. All 32
-passed except lbist_trst and lbist_tlr, whose first REGACC scan after the
-boot missed the two TCK edges that the TAP holds in Test-Logic-Reset after
-power-on reset (control path specification, section 3.1), so the Capture-IR
-check failed. The bench now clocks those edges first. The new cases were
-then run on a build of the same bench whose dispatcher holds only the logic
-BIST reset cases and ``long``, because that build takes 2 minutes and 1.9 GB
-where the full build takes 28 minutes and 10.1 GB. The results are given in
-the following table. CPU time is user time on the shared machine.
+The full scan bench was built as CI builds it, with coverage, and every
+``test-scan`` case was run on seed 1 by ``make COVERAGE=1 BUILD=build/cov
+test-scan``. The build took 14 minutes 44 seconds of wall time, 918 s of
+user and 22 s of system CPU time and a peak resident set of 10,039,104 KB
+(9.6 GiB) on the shared machine. All 32 cases passed in 7 minutes 45
+seconds, with the cycle counts given in the following table.
 
-============  =======  ===========================  =================
-Case          Seeds    Result                       Seed 1
-============  =======  ===========================  =================
-lbist_por     1, 2, 3  pass                         19,530 cycles, 14 s
-lbist_trst    1, 2, 3  pass                         22,442 cycles, 19 s
-lbist_tlr     1, 2, 3  pass                         22,463 cycles, 20 s
-lbist_stop    1, 2, 3  pass                         26,977 cycles, 14 s
-lbist_reset   1        pass                         18,910 cycles, 13 s
-============  =======  ===========================  =================
+================  =======  ================  =======
+Case              Cycles   Case              Cycles
+================  =======  ================  =======
+matrix            61,734   comp_reset_tap    17,716
+deliver           7,076    comp_encode       9,568
+axi_err           16,527   perf_comp_short   8,475
+fetch_dest_mask   13,501   lbist_bcast       10,544
+rsp_drop          11,307   lbist_subset      15,160
+bcast_read        6,041    lbist_stop        27,166
+inline_read       11,121   lbist_lock        21,568
+tlr               7,362    lbist_reset       18,910
+format            6,017    lbist_por         19,530
+comp_bcast        14,468   lbist_trst        22,442
+comp_mode         18,207   lbist_tlr         22,463
+comp_mixed        8,383    lbist_continue    17,101
+comp_sizes        117,886  lbist_field       32,677
+comp_axi_err      11,872   perf_lbist_short  10,413
+comp_frame        6,754
+comp_lock         12,559
+comp_reset_func   10,661
+comp_reset_por    11,200
+================  =======  ================  =======
+
+The logic BIST reset cases and lbist_stop were also run on seeds 2 and 3
+on the same build. Every run passed, with the cycle counts given in the
+following table.
+
+============  =======  =======  =======
+Case          Seed 1   Seed 2   Seed 3
+============  =======  =======  =======
+lbist_por     19,530   20,253   19,053
+lbist_trst    22,442   22,022   22,187
+lbist_tlr     22,463   22,052   22,198
+lbist_stop    27,166   25,623   25,548
+lbist_reset   18,910   19,631   18,431
+============  =======  =======  =======
+
+An earlier run of every case failed lbist_trst and lbist_tlr, whose first
+REGACC scan after the boot missed the two TCK edges that the TAP holds in
+Test-Logic-Reset after power-on reset (control path specification, section
+3.1), so the Capture-IR check failed. The bench now clocks those edges
+first.
 
 Each check was run once against a deliberate fault in the bench, which was
-then removed. The faults and the checks that caught them are given in the
-following table.
+then removed. The lbist_stop faults were run on a build whose dispatcher
+held lbist_stop alone. The faults and the checks that caught them are given
+in the following table.
 
 ==================================  ============  ===========================
 Fault                               Case          Failing check
@@ -583,19 +618,29 @@ Functional reset held with TRST     lbist_trst    PROC_STATUS idle right
                                                   after TRST, segments cut
 Five TMS highs left out             lbist_tlr     IDCODE after the reset,
                                                   REGACC capture with done 1
-Stop wait bound cut to x + 1        lbist_stop    none (see below)
+Stop wait bound cut to x + 1        lbist_stop    stop wait at all 32
+                                                  endpoints, seeds 1 to 3
+Stop wait bound cut by 7 cycles     lbist_stop    stop wait at all 32
+                                                  endpoints, seed 1
 ``o_pready`` high in reset          lbist_reset   hub handshake output high
                                                   in reset
 Router readies checked from the     lbist_reset   router input ready high in
 first edge of reset                               reset
 ==================================  ============  ===========================
 
-The stop wait check of lbist_stop cannot fail as the case is built. The
-CAPTURE behind the stop is an inline packet, which the processor sends
-after the stop packet, and its flits reach the endpoints after the parser's
-wait has ended. The bound is then set by their arrival, not by C + 6, so
-even a bound of x + 1 passes on seed 1. The CAPTURE began at most 17 cycles
-after the stop pair was taken on seeds 1 to 3.
+In lbist_stop the stop packet and the CAPTURE behind it are fetched as two
+descriptors. They reach the root without a gap (Pattern fetch, network
+root and response sink, section 2.3), so the CAPTURE's two flits are in the
+input FIFO while the parser waits after the stop. On seeds 1 to 3 the
+CAPTURE began at most 10 cycles after the stop pair was taken and at least
+6 cycles after its mask flit reached the parser, so its start was set by
+the wait. That puts the parser's wait at 6 cycles or less, against C + 6
+with C of 6, 5 and 3. No capture sequence was running at the stop on these
+seeds, and a bound cut by 6 cycles still passed on seed 1, so a wait longer
+than the RTL's by up to C cycles outside a capture sequence is not caught.
+With the CAPTURE sent inline, as the case was built before, it arrived
+after the wait had ended, began 1 cycle after its mask flit reached the
+parser, and the case passed with the bound cut to x + 1.
 
 4. Engine ports of the BIST scheduler
 =====================================
