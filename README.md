@@ -878,11 +878,15 @@ line for line before and after.
   ready about 30 cycles after that run's done, and the bench reads collar 0
   first, before it is ready. The fix belongs in the collar, which is left
   unchanged here.
-- The stop wait check of `lbist_stop` cannot fail as the case is built. The
-  CAPTURE behind the stop is an inline packet, which reaches the endpoints
-  after the parser's wait has ended, so the bound comes from its arrival and
-  not from the C + 6 cycles of the endpoint specification. A bound cut to
-  one cycle still passed. The wait is bounded on the endpoint bench only.
+- The stop wait check of `lbist_stop` fetches the stop packet and the
+  CAPTURE behind it back to back, so the CAPTURE waits in the input FIFO
+  and its start is set by the parser's wait. The check failed at every
+  endpoint with the bound cut to one cycle (seeds 1 to 3) or by 7 cycles
+  (seed 1). It holds the general bound of C + 6 cycles only. On seeds 1 to
+  3 no capture sequence was running at the stop and the parser waited 6
+  cycles with C of 3 to 6, so a wait too long by up to C cycles outside a
+  capture sequence would not be caught here (a bound cut by 6 cycles still
+  passed on seed 1).
 - The first start after a functional reset reaches cycle 0 of its segment
   one cycle later than a start into an idle endpoint, because the parser
   holds its first header for the settle count after reset. The endpoint
@@ -903,7 +907,9 @@ line for line before and after.
   coroutine of 68 MB, because Verilator inlines every test task into the
   initial process. One compiler process builds it, which took 28 minutes
   and 10.1 GB at most on the shared machine at `-O0`, so a CI machine must
-  have about 10.5 GB free for that build. With only the logic BIST reset
+  have about 10.5 GB free for that build. The coverage build of the
+  current bench, as CI builds it, took 15 minutes of wall time, 940
+  CPU-seconds and a peak resident set of 10,039,104 KB (9.6 GiB). With only the logic BIST reset
   cases and `long` in the test dispatcher the same bench built in 2 minutes
   and 1.9 GB, so a build per group of cases is a way out.
   `-fno-inline-funcs` would split it but is refused for tasks that read
