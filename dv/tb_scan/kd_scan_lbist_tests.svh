@@ -553,6 +553,12 @@
   // behind it runs with the new D; a CHAINS write and a SHIFT follow and
   // must take full effect. A READ held before the stop and the tagged READ
   // after that SHIFT give the same words.
+  //
+  // The stop packet and the CAPTURE are fetched as two descriptors, which
+  // reach the root without a gap. The CAPTURE's flits then wait in the
+  // input FIFO while the parser waits after the stop, so its start is set
+  // by the C + 6 wait and not by its arrival. An inline CAPTURE arrives
+  // after the wait has ended, which leaves the bound untested.
   task automatic t_lbist_stop();
     logic [31:0]     status;
     longint unsigned t_mark;
@@ -560,6 +566,7 @@
     longint unsigned worst;
     longint unsigned t_stop;
     longint unsigned wait_worst;
+    longint unsigned held_least;
     int unsigned     count;
     int unsigned     packets;
     int unsigned     lat;
@@ -595,9 +602,9 @@
     pairs.push_back(32'h1 << LB_CTRL_STOP_BIT);
     pairs.push_back(32'(EP_REG_DEAD));
     pairs.push_back(32'(dead_new));
-    p_config(DEST_BROADCAST, 0, pairs);
+    p_config(DEST_BROADCAST, 0, pairs, 1);
     n_cap = ops.size();
-    p_capture(DEST_BROADCAST, 0);
+    p_capture(DEST_BROADCAST, 0, 1);
     p_config(DEST_BROADCAST, 0, pair(32'(EP_REG_CHAINS), 32'd64));
     p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100, 0, 1, -1, LB_MARK);
 
@@ -618,6 +625,7 @@
     // Shifts of each segment up to the CAPTURE behind the stop
     worst      = 0;
     wait_worst = 0;
+    held_least = LB_NONE;
     for (int e = 0; e < NUM_EPS; e++) begin
       longint unsigned x;
       longint unsigned bound;
@@ -667,6 +675,9 @@
       if (lb_pkts[e][k_cap].last + lat > bound) bound = lb_pkts[e][k_cap].last + lat;
       bound++;
       if (n0 - x > wait_worst) wait_worst = n0 - x;
+      if (n0 - lb_pkts[e][k_cap].last - lat < held_least) begin
+        held_least = n0 - lb_pkts[e][k_cap].last - lat;
+      end
       check(n0 <= bound,
             $sformatf({"stop wait: endpoint %0d took the stop pair in cycle %0d and began the ",
                        "CAPTURE behind it in cycle %0d, after cycle %0d (C + 6 = %0d, latency %0d)"},
@@ -701,6 +712,8 @@
              test_name, worst);
     $display("INFO %s: CAPTURE behind the stop began at most %0d cycles after the stop pair was taken",
              test_name, wait_worst);
+    $display("INFO %s: CAPTURE behind the stop began at least %0d cycles after its mask flit reached the parser",
+             test_name, held_least);
     check_links(ops.size(), -1);
     apply_ops(ops.size(), -1);
     for (int e = 0; e < NUM_EPS; e++) begin
