@@ -121,7 +121,7 @@ figures are given in the following table.
 | Synthesis of kd_bist_sched alone at 2,604 ps, slow corner | 33,085 cells, +612.2 ps | `synth` (`SYNTH_RUNS=kd_bist_sched:kd_bist_sched:`) |
 | Synthesis of kd_top with the scheduler at 2,604 ps, slow corner | 190,673 cells, +887.6 ps (156,766 cells and +1,379.2 ps before), worst path from the packet builder's answer job register to the load register | `synth` |
 | March memory select, direct and scheduled, random masks, unit bench with RTL collars | only the selected memories tested; content, read-back words and repair of the others unchanged | `test-mbist` (memsel, memsel_sched, memsel_repair) |
-| Mutants of the scheduler (M087 to M092), the March controller's scheduler port and MEM_SEL (M093 to M095), the root (M096, M098) and the sink's tap (M097) | 10 killed by unit benches, M096 proved equivalent; M098 needs the quadrant scheduler bench and was not run (Known issues) | `mutants-ci`, `mutants` |
+| Mutants of the scheduler (M087 to M092), the March controller's scheduler port and MEM_SEL (M093 to M095), the root (M096, M098) and the sink's tap (M097) | 10 killed by unit benches, M096 proved equivalent, M098 killed by the quadrant scheduler bench (`config_fetch`, 913 CPU-seconds with its build) | `mutants-ci`, `mutants` |
 | Quadrant scheduler cases: a batch run by a processor program, configuration fetched just before RUN, timeouts, refused and busy starts, refusals during a batch, ABORT, lock, each reset alone, memory select, lost charges (logic BIST, and March and interconnect jobs with timeouts of one and two cycles), failed, skipped and aborted engine jobs at STAGGER 1,023, random batches | 14 of 14 pass with the budget monitor at the quadrant's ports in every case, and the suite alone hits 30 of 30 scheduler cover points, this revision (coverage build) | `test-sched-top` |
 | Concurrency: four March C- jobs, the interconnect test on 512 lanes and logic BIST on 32 endpoints (64 chains of 1,000, P = 100) | with a budget of 475 of 950, 104,894 cycles (bound 105,274); with 950, 101,625 cycles (bound 101,990) | `perf-sched`, on the quadrant bench before the scheduler's last RTL fixes |
 
@@ -998,10 +998,9 @@ line for line before and after.
   at unit level.
 - Mutant row M098 (the root's drain after RUN) can be killed only by the
   quadrant scheduler bench, because the hub bench ties the scheduler inputs
-  low. It is left out of the CI subset and has not been run yet, as its
-  whole-quadrant build found no free build slot. The CI subset's root row,
-  M096, is proved equivalent, so no CI row tests the root's third source.
-  The sink's tap row M097 joined the CI subset after that run.
+  low, so it runs in `make mutants` and not in the CI subset. The CI
+  subset's root row, M096, is proved equivalent, so no CI row tests the
+  root's third source. The sink's tap row M097 is in the CI subset.
 - Mutant row M091 is killed only by the packet builder's own assertion
   (`a_pending_owned`), not by the scheduler bench's reference model.
 - kd_top was not synthesized again with the scheduler, and no layout or
