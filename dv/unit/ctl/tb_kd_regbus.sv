@@ -43,7 +43,8 @@ module tb_kd_regbus;
     cycles <= cycles + 1;
     if (cycles > WATCHDOG) begin
       $display("FAIL tb_kd_regbus: watchdog after %0d cycles in %s", cycles, test_name);
-      $display("bus %s valid %b grant %b apb %s psel %b pen %b blk_sel %b", u_bus.state_r.name(), m_valid, m_grant, u_apb.state_r.name(), psel, penable, u_bus.blk_sel_r);
+      $display("valid %b grant %b psel %b pen %b pready %b blk_valid %b", m_valid, m_grant, psel,
+               penable, pready, blk_valid);
       $fatal(1, "watchdog");
     end
   end
@@ -145,9 +146,9 @@ module tb_kd_regbus;
     .i_blk_rsp       (blk_rsp)
   );
 
-  kd_glb_regs #(
-    .MFR_ID (MFR)
-  ) u_glb (
+  // MFR is the default of MFR_ID and is not passed down, so the same
+  // instance also takes the gate-level netlist, which has no parameter
+  kd_glb_regs u_glb (
     .i_clk             (clk),
     .i_rst_n           (rst_n),
     .i_por_rst_n       (por_rst_n),
