@@ -17,7 +17,8 @@ GLS_VFLAGS   := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -
                 -Wno-style -Wno-SPECIFYIGN -Wno-MULTIDRIVEN --x-assign unique --x-initial unique
 
 # Unit runs: bench top, bench files, tests, plusargs per test ($$t) and seed ($$s)
-GLS_UNITS ?= kd_net_router kd_scan_ep kd_scan_ep-lbist kd_proc_top kd_mbist_ctrl kd_ict kd_net_hub
+GLS_UNITS ?= kd_net_router kd_scan_ep kd_scan_ep-lbist kd_proc_top kd_mbist_ctrl kd_ict kd_net_hub \
+             kd_bist_sched
 GLS_BENCH_kd_net_router := tb_kd_net_router
 GLS_FILES_kd_net_router := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv dv/unit/far/tb_far_pkg.sv \
                            dv/unit/far/tb_kd_net_router.sv
@@ -77,6 +78,18 @@ GLS_FILES_kd_net_hub    := rtl/pkg/kd_pkg.sv rtl/pkg/kd_net_pkg.sv dv/unit/hub/t
 GLS_TESTS_kd_net_hub    := regs fetch order mask error format lock sink rsp_bad_count rsp_len_wrap \
                            reset perf
 GLS_ARGS_kd_net_hub     := +TEST=$$t +SEED=$$s
+
+# The scheduler bench steps its reference model on the ports every cycle and
+# reads the scheduler's state through its registers only
+GLS_SCHED_BATCHES        ?= 100
+GLS_BENCH_kd_bist_sched  := kd_sched_tb
+GLS_FILES_kd_bist_sched  := -Idv/unit/sched rtl/pkg/kd_pkg.sv dv/ref/kd_sched_ref_pkg.sv \
+                            dv/unit/sched/kd_sched_eng_model.sv dv/unit/sched/kd_sched_net_model.sv \
+                            dv/unit/sched/kd_sched_reg_bfm.sv dv/unit/sched/kd_sched_tb.sv
+GLS_TESTS_kd_bist_sched  := basic results refuse stagger barrier stop_on_fail lost abort lock reset \
+                            regs meet fuse sof_abort_lock release_idle release_held random
+GLS_ARGS_kd_bist_sched   := +TEST=$$t +SEED=$$s +BATCHES=$(GLS_SCHED_BATCHES)
+GLS_OPT_kd_bist_sched    := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # kd_top under JTAG, APB and processor traffic
 GLS_TOP_SRC  := rtl/pkg/kd_pkg.sv rtl/pkg/kd_proc_pkg.sv dv/tb/kd_asm_pkg.sv dv/tb/kd_apb_bfm.sv \
