@@ -18,7 +18,7 @@ GLS_VFLAGS   := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -
 
 # Unit runs: bench top, bench files, tests, plusargs per test ($$t) and seed ($$s)
 GLS_UNITS ?= kd_net_router kd_scan_ep kd_scan_ep-lbist kd_proc_top kd_mbist_ctrl kd_ict kd_net_hub \
-             kd_bist_sched
+             kd_bist_sched kd_glb_regs
 GLS_BENCH_kd_net_router := tb_kd_net_router
 GLS_FILES_kd_net_router := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv dv/unit/far/tb_far_pkg.sv \
                            dv/unit/far/tb_kd_net_router.sv
@@ -90,6 +90,13 @@ GLS_TESTS_kd_bist_sched  := basic results refuse stagger barrier stop_on_fail lo
                             regs meet fuse sof_abort_lock release_idle release_held random
 GLS_ARGS_kd_bist_sched   := +TEST=$$t +SEED=$$s +BATCHES=$(GLS_SCHED_BATCHES)
 GLS_OPT_kd_bist_sched    := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# The register bus bench takes one netlist at a time, with the APB slave and
+# the other of the two units in RTL
+GLS_CTL_RTL              := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ctl_pkg.sv rtl/common/kd_sync.sv \
+                            rtl/common/kd_rst_sync.sv rtl/regbus/kd_apb_slave.sv
+GLS_BENCH_kd_glb_regs    := tb_kd_regbus
+GLS_FILES_kd_glb_regs    := $(GLS_CTL_RTL) rtl/regbus/kd_regbus.sv dv/unit/ctl/tb_kd_regbus.sv
 
 # kd_top under JTAG, APB and processor traffic
 GLS_TOP_SRC  := rtl/pkg/kd_pkg.sv rtl/pkg/kd_proc_pkg.sv dv/tb/kd_asm_pkg.sv dv/tb/kd_apb_bfm.sv \
