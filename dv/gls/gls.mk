@@ -80,7 +80,9 @@ GLS_TESTS_kd_net_hub    := regs fetch order mask error format lock sink rsp_bad_
 GLS_ARGS_kd_net_hub     := +TEST=$$t +SEED=$$s
 
 # The scheduler bench steps its reference model on the ports every cycle and
-# reads the scheduler's state through its registers only
+# reads the scheduler's state through its registers only. MAXCYC stops a hung
+# run after 2,000,000 cycles, about four times the longest random run,
+# because the bench's own limit of 400,000,000 would take hours here.
 GLS_SCHED_BATCHES        ?= 100
 GLS_BENCH_kd_bist_sched  := kd_sched_tb
 GLS_FILES_kd_bist_sched  := -Idv/unit/sched rtl/pkg/kd_pkg.sv dv/ref/kd_sched_ref_pkg.sv \
@@ -88,7 +90,7 @@ GLS_FILES_kd_bist_sched  := -Idv/unit/sched rtl/pkg/kd_pkg.sv dv/ref/kd_sched_re
                             dv/unit/sched/kd_sched_reg_bfm.sv dv/unit/sched/kd_sched_tb.sv
 GLS_TESTS_kd_bist_sched  := basic results refuse stagger barrier stop_on_fail lost abort lock reset \
                             regs meet fuse sof_abort_lock release_idle release_held random
-GLS_ARGS_kd_bist_sched   := +TEST=$$t +SEED=$$s +BATCHES=$(GLS_SCHED_BATCHES)
+GLS_ARGS_kd_bist_sched   := +TEST=$$t +SEED=$$s +BATCHES=$(GLS_SCHED_BATCHES) +MAXCYC=2000000
 GLS_OPT_kd_bist_sched    := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # The register bus bench takes one netlist at a time, with the APB slave and
