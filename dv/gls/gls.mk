@@ -18,7 +18,7 @@ GLS_VFLAGS   := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -
 
 # Unit runs: bench top, bench files, tests, plusargs per test ($$t) and seed ($$s)
 GLS_UNITS ?= kd_net_router kd_scan_ep kd_scan_ep-lbist kd_proc_top kd_mbist_ctrl kd_ict kd_net_hub \
-             kd_bist_sched kd_glb_regs
+             kd_bist_sched kd_regbus kd_glb_regs
 GLS_BENCH_kd_net_router := tb_kd_net_router
 GLS_FILES_kd_net_router := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv dv/unit/far/tb_far_pkg.sv \
                            dv/unit/far/tb_kd_net_router.sv
@@ -97,6 +97,8 @@ GLS_OPT_kd_bist_sched    := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 # the other of the two units in RTL
 GLS_CTL_RTL              := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ctl_pkg.sv rtl/common/kd_sync.sv \
                             rtl/common/kd_rst_sync.sv rtl/regbus/kd_apb_slave.sv
+GLS_BENCH_kd_regbus      := tb_kd_regbus
+GLS_FILES_kd_regbus      := $(GLS_CTL_RTL) rtl/regbus/kd_glb_regs.sv dv/unit/ctl/tb_kd_regbus.sv
 GLS_BENCH_kd_glb_regs    := tb_kd_regbus
 GLS_FILES_kd_glb_regs    := $(GLS_CTL_RTL) rtl/regbus/kd_regbus.sv dv/unit/ctl/tb_kd_regbus.sv
 
