@@ -617,6 +617,12 @@ netlist only at its ports and registers, as they see the RTL. The register
 bus bench takes one netlist at a time and keeps the APB slave and the other
 of kd_regbus and kd_glb_regs in RTL.
 
+The scheduler bench was also run once on a copy of the kd_bist_sched netlist
+in which one AND2 cell of the LOAD adder had been changed to OR2, to show
+that its comparison sees the netlist. `basic` failed at cycle 2,071
+(`o_ict_start_valid` 0, model 1), `meet` passed, and `random` was stopped
+after 335 s with no result. The changed netlist is not kept.
+
 ### Formal proofs
 
 `make formal` (`doc/formal.rst`, run by `make ci`) gave the following on the
