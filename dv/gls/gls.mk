@@ -18,7 +18,7 @@ GLS_VFLAGS   := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -
 
 # Unit runs: bench top, bench files, tests, plusargs per test ($$t) and seed ($$s)
 GLS_UNITS ?= kd_net_router kd_scan_ep kd_scan_ep-lbist kd_proc_top kd_mbist_ctrl kd_ict kd_net_hub \
-             kd_bist_sched kd_regbus kd_glb_regs
+             kd_bist_sched kd_fuse_ctrl kd_regbus kd_glb_regs
 GLS_BENCH_kd_net_router := tb_kd_net_router
 GLS_FILES_kd_net_router := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv dv/unit/far/tb_far_pkg.sv \
                            dv/unit/far/tb_kd_net_router.sv
@@ -92,6 +92,15 @@ GLS_TESTS_kd_bist_sched  := basic results refuse stagger barrier stop_on_fail lo
                             regs meet fuse sof_abort_lock release_idle release_held random
 GLS_ARGS_kd_bist_sched   := +TEST=$$t +SEED=$$s +BATCHES=$(GLS_SCHED_BATCHES) +MAXCYC=2000000
 GLS_OPT_kd_bist_sched    := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# The fuse bench sees the controller at its ports, the eFuse model and the
+# collar op buses
+GLS_BENCH_kd_fuse_ctrl   := tb_fuse
+GLS_FILES_kd_fuse_ctrl   := rtl/pkg/kd_pkg.sv rtl/pkg/kd_fuse_pkg.sv dv/ref/kd_fuse_ref_pkg.sv \
+                            dv/models/kd_efuse_model.sv dv/unit/fuse/tb_fuse.sv
+GLS_TESTS_kd_fuse_ctrl   := boot_apply boot_crc lifecycle program lc_lock lc_lock_fail regs \
+                            prog_block prog_block_crc
+GLS_ARGS_kd_fuse_ctrl    := +test=$$t
 
 # The register bus bench takes one netlist at a time, with the APB slave and
 # the other of the two units in RTL
