@@ -53,7 +53,8 @@ GLS_FILES_kd_mbist_ctrl := rtl/pkg/kd_pkg.sv rtl/pkg/kd_mbist_pkg.sv rtl/pkg/kd_
                            rtl/mbist/kd_mem_collar.sv dv/unit/mbist/kd_mbist_tb_pkg.sv \
                            dv/unit/mbist/kd_sram_model.sv dv/unit/mbist/kd_collar_slot.sv \
                            dv/unit/mbist/kd_mbist_tb.sv
-GLS_TESTS_kd_mbist_ctrl := marchc repair regs
+GLS_TESTS_kd_mbist_ctrl := marchc repair regs memsel memsel_sched memsel_repair sched_ready sched_end \
+                           sched_own sched_collide
 GLS_ARGS_kd_mbist_ctrl  := +TEST=$$t +SEED=$$s
 
 # The random and target tests take a few cases each at gate level. The bench
