@@ -601,16 +601,18 @@ wall-clock on the shared machine while a layout was running.
 | `gls-units` (Verilator) | tb_kd_scan_ep, every case of the uncompressed bench | kd_scan_ep of this revision with logic BIST, synthesized by its layout run | 1, 2 | PASS | 7 to 9 s each |
 | `gls-units` (Verilator) | tb_kd_scan_ep_lbist, its ten cases with `+quick=1` (`kd_scan_ep-lbist`) | the same netlist | 1, 2 | PASS, 20 of 20 | up to 2 s each after a 14 min build |
 | `gls-units` (Verilator) | kd_ict_tb: thesis, regs, directed, spare, unrep, toomany, abort, reset, reset_first, and random and perf with 20 cases each | kd_ict of the release, restructured, synthesized by its layout run | 1, 2 | PASS, 22 of 22 | up to 13 s each |
-| `gls-units` (Verilator) | tb_kd_net_hub: regs, fetch, order, mask, error, format, lock, sink, rsp_bad_count, rsp_len_wrap, reset, perf | kd_net_hub of this revision, synthesized by its layout run, 24,750 cells | 1, 2 | PASS, 24 of 24 | up to 96 s each (rsp_len_wrap, 1,048,638 cycles) after a 12 min build, 0.8 GB |
+| `gls-units` (Verilator) | tb_kd_net_hub: regs, fetch, order, mask, error, format, lock, sink, rsp_bad_count, rsp_len_wrap, reset, perf | kd_net_hub before power-budgeted scheduling, synthesized by its layout run, 24,750 cells | 1, 2 | PASS, 24 of 24 | up to 96 s each (rsp_len_wrap, 1,048,638 cycles) after a 12 min build, 0.8 GB |
 | `gls-units` (Verilator) | kd_sched_tb, reference model compared on every port in every cycle: the 16 directed cases of `test-sched` and random with 100 batches | kd_bist_sched of this revision with power-budgeted scheduling, synthesized by its layout run, 33,085 cells | 1, 2 | PASS, 34 of 34 | directed cases up to 2 s each, random 39 s (252,870 cycles) and 100 s (440,507 cycles), after a 2.7 min build at `-O0` |
 | `gls-units` (Verilator) | kd_mbist_tb with RTL collars: marchc (41,005 cycles), repair, regs, memsel, memsel_sched, memsel_repair, sched_ready, sched_end, sched_own, sched_collide | kd_mbist_ctrl of this revision with memory select and the scheduler ports, synthesized by its layout run, 16,538 cells | 1, 2 | PASS, 20 of 20 | up to 9 s each (repair) after a 16.5 min build |
 | `gls-units` (Verilator) | tb_fuse with the eFuse model: boot_apply, boot_crc, lifecycle, program, lc_lock, lc_lock_fail, regs, prog_block, prog_block_crc | kd_fuse_ctrl of this revision, synthesized by its layout run, 7,006 cells | 1, 2 | PASS, 18 of 18 | under 2 s each after a 3 min build |
 | `gls-units` (Verilator) | tb_kd_regbus, its one sequence (power-on lock, wait states, errors, traffic, round robin, interrupts, BIST status, lock and reset, APB reset), with kd_glb_regs and the APB slave in RTL | kd_regbus of this revision, synthesized by its layout run, 823 cells | 1, 2 | PASS, 2 of 2 | under 1 s each after a 1 min build |
 | `gls-units` (Verilator) | tb_kd_regbus, the same sequence, with kd_regbus and the APB slave in RTL | kd_glb_regs of this revision, synthesized by its layout run, 393 cells | 1, 2 | PASS, 2 of 2 | 1 s each after a 2 min build |
 
-The collar layouts have no `gls-units` run, because the collar has no
-bench of its own. The March unit bench keeps its collars in RTL around the
-controller netlist.
+The kd_ict and kd_net_hub netlists with the scheduler port, root source and
+sink tap have not been simulated at gate level yet, because their layout
+runs had not reached synthesis. The collar layouts have no `gls-units` run,
+because the collar has no bench of its own. The March unit bench keeps its
+collars in RTL around the controller netlist.
 
 The unit runs use the synthesis netlist of each layout run (`1_2_yosys.v`),
 not the routed one, and start their flops at zero rather than from random
