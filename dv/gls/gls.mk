@@ -17,7 +17,8 @@ GLS_VFLAGS   := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -
                 -Wno-style -Wno-SPECIFYIGN -Wno-MULTIDRIVEN --x-assign unique --x-initial unique
 
 # Unit runs: bench top, bench files, tests, plusargs per test ($$t) and seed ($$s)
-GLS_UNITS ?= kd_net_router kd_scan_ep kd_scan_ep-lbist kd_proc_top kd_mbist_ctrl kd_ict kd_net_hub
+GLS_UNITS ?= kd_net_router kd_scan_ep kd_scan_ep-lbist kd_proc_top kd_mbist_ctrl kd_ict kd_net_hub \
+             kd_bist_sched kd_fuse_ctrl kd_regbus kd_glb_regs
 GLS_BENCH_kd_net_router := tb_kd_net_router
 GLS_FILES_kd_net_router := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv dv/unit/far/tb_far_pkg.sv \
                            dv/unit/far/tb_kd_net_router.sv
@@ -52,7 +53,8 @@ GLS_FILES_kd_mbist_ctrl := rtl/pkg/kd_pkg.sv rtl/pkg/kd_mbist_pkg.sv rtl/pkg/kd_
                            rtl/mbist/kd_mem_collar.sv dv/unit/mbist/kd_mbist_tb_pkg.sv \
                            dv/unit/mbist/kd_sram_model.sv dv/unit/mbist/kd_collar_slot.sv \
                            dv/unit/mbist/kd_mbist_tb.sv
-GLS_TESTS_kd_mbist_ctrl := marchc repair regs
+GLS_TESTS_kd_mbist_ctrl := marchc repair regs memsel memsel_sched memsel_repair sched_ready sched_end \
+                           sched_own sched_collide
 GLS_ARGS_kd_mbist_ctrl  := +TEST=$$t +SEED=$$s
 
 # The random and target tests take a few cases each at gate level. The bench
@@ -77,6 +79,38 @@ GLS_FILES_kd_net_hub    := rtl/pkg/kd_pkg.sv rtl/pkg/kd_net_pkg.sv dv/unit/hub/t
 GLS_TESTS_kd_net_hub    := regs fetch order mask error format lock sink rsp_bad_count rsp_len_wrap \
                            reset perf
 GLS_ARGS_kd_net_hub     := +TEST=$$t +SEED=$$s
+
+# The scheduler bench steps its reference model on the ports every cycle and
+# reads the scheduler's state through its registers only. MAXCYC stops a hung
+# run after 2,000,000 cycles, about four times the longest random run,
+# because the bench's own limit of 400,000,000 would take hours here.
+GLS_SCHED_BATCHES        ?= 100
+GLS_BENCH_kd_bist_sched  := kd_sched_tb
+GLS_FILES_kd_bist_sched  := -Idv/unit/sched rtl/pkg/kd_pkg.sv dv/ref/kd_sched_ref_pkg.sv \
+                            dv/unit/sched/kd_sched_eng_model.sv dv/unit/sched/kd_sched_net_model.sv \
+                            dv/unit/sched/kd_sched_reg_bfm.sv dv/unit/sched/kd_sched_tb.sv
+GLS_TESTS_kd_bist_sched  := basic results refuse stagger barrier stop_on_fail lost abort lock reset \
+                            regs meet fuse sof_abort_lock release_idle release_held random
+GLS_ARGS_kd_bist_sched   := +TEST=$$t +SEED=$$s +BATCHES=$(GLS_SCHED_BATCHES) +MAXCYC=2000000
+GLS_OPT_kd_bist_sched    := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# The fuse bench sees the controller at its ports, the eFuse model and the
+# collar op buses
+GLS_BENCH_kd_fuse_ctrl   := tb_fuse
+GLS_FILES_kd_fuse_ctrl   := rtl/pkg/kd_pkg.sv rtl/pkg/kd_fuse_pkg.sv dv/ref/kd_fuse_ref_pkg.sv \
+                            dv/models/kd_efuse_model.sv dv/unit/fuse/tb_fuse.sv
+GLS_TESTS_kd_fuse_ctrl   := boot_apply boot_crc lifecycle program lc_lock lc_lock_fail regs \
+                            prog_block prog_block_crc
+GLS_ARGS_kd_fuse_ctrl    := +test=$$t
+
+# The register bus bench takes one netlist at a time, with the APB slave and
+# the other of the two units in RTL
+GLS_CTL_RTL              := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ctl_pkg.sv rtl/common/kd_sync.sv \
+                            rtl/common/kd_rst_sync.sv rtl/regbus/kd_apb_slave.sv
+GLS_BENCH_kd_regbus      := tb_kd_regbus
+GLS_FILES_kd_regbus      := $(GLS_CTL_RTL) rtl/regbus/kd_glb_regs.sv dv/unit/ctl/tb_kd_regbus.sv
+GLS_BENCH_kd_glb_regs    := tb_kd_regbus
+GLS_FILES_kd_glb_regs    := $(GLS_CTL_RTL) rtl/regbus/kd_regbus.sv dv/unit/ctl/tb_kd_regbus.sv
 
 # kd_top under JTAG, APB and processor traffic
 GLS_TOP_SRC  := rtl/pkg/kd_pkg.sv rtl/pkg/kd_proc_pkg.sv dv/tb/kd_asm_pkg.sv dv/tb/kd_apb_bfm.sv \
