@@ -16,6 +16,7 @@ PNR_UNITS := kd_tap:kd_tap: \
              kd_fuse_ctrl:kd_fuse_ctrl: \
              kd_mbist_ctrl:kd_mbist_ctrl: \
              kd_ict:kd_ict: \
+             kd_bist_sched:kd_bist_sched: \
              kd_net_hub:kd_net_hub: \
              kd_proc_top:kd_proc_top:
 PNR_ALL   := kd_net_router:kd_net_router: \

@@ -465,7 +465,8 @@ kd_top synthesizes to about 170,000 cells, more than the 40,000 up to which
 a block is laid out whole, so it is laid out unit by unit: kd_tap,
 kd_apb_slave, kd_tap_bridge, kd_regbus and kd_glb_regs (the TAP with the
 register bus and global registers), kd_fuse_ctrl, kd_mbist_ctrl (one March
-controller), kd_ict, kd_net_hub, and kd_proc_top with its program SRAM.
+controller), kd_ict, kd_bist_sched, kd_net_hub, and kd_proc_top with its
+program SRAM.
 kd_net_router, kd_scan_ep and both collar sizes are laid out whole, and so
 is kd_ict at 42,505 cells. Each run
 is made with `make pnr PNR_RUNS=<run>:<top>:<parameters>` as listed in
