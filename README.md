@@ -481,8 +481,11 @@ synthesis when hold repair reached the resizer's buffer limit.
 The runs that finished are given in the following table. Slacks are in ps.
 Every run that finished has every net routed, no router DRC violation and
 no negative setup or hold slack at either corner. The RTL column says
-whether the run used the release RTL or that of this revision, which differ
-only in kd_scan_ep. The kd_scan_ep run of this revision was made before the
+whether the run used the release RTL, the logic BIST revision, which
+differs from it only in kd_scan_ep, or the RTL of power-budgeted scheduling
+(scheduler), which is this revision's. Wall times of the scheduler runs were
+taken on the shared machine beside testbench builds and a second layout, so
+they are longer than the release runs'. The kd_scan_ep run of this revision was made before the
 parser's kind functions were rewritten to return once (Known issues).
 kd_net_router was laid out before its simulation-only delivery assertions
 were added, which synthesis does not read, so its netlist is that of the
@@ -494,20 +497,26 @@ release.
 | kd_apb_slave | 577 | 73.7 | +1,218.8 | +79.9 | +1,412.2 | +47.7 | 589 | release |
 | kd_tap_bridge | 393 | 61.0 | +1,758.1 | +62.8 | +1,949.4 | +49.1 | 626 | release |
 | kd_regbus | 1,321 | 159.0 | +1,276.2 | +48.2 | +1,441.0 | +49.0 | 1,006 | release |
+| kd_regbus with block 10 | 1,361 | 161.7 | +1,261.1 | +91.2 | +1,429.3 | +46.3 | 2,390 | scheduler |
 | kd_glb_regs | 430 | 55.7 | +1,746.1 | +62.0 | +1,947.1 | +52.7 | 618 | release |
+| kd_glb_regs with the scheduler causes | 468 | 60.8 | +1,790.5 | +60.4 | +1,961.7 | +51.5 | 1,672 | scheduler |
 | kd_fuse_ctrl | 6,780 | 926.3 | +1,195.0 | +57.9 | +1,654.4 | +48.0 | 2,205 | release |
+| kd_fuse_ctrl with the program block | 6,687 | 922.2 | +1,174.1 | +39.5 | +1,657.2 | +49.3 | 2,799 | scheduler |
 | kd_proc_top (55% utilization) | 16,961 | 16,386.2 (6 macros) | +1,199.0 | +71.3 | +1,649.3 | +38.9 | 2,122 | release |
 | kd_mbist_ctrl (split) | 15,663 | 2,247.1 | +1,259.1 | +52.3 | +1,719.5 | +38.7 | 1,862 | release |
 | kd_net_router | 11,195 | 1,656.7 | +1,222.2 | +47.8 | +1,719.3 | +27.0 | 2,328 | release |
 | kd_scan_ep (compressed mode) | 23,734 | 3,351.5 | +699.4 | +60.7 | +1,354.4 | +26.2 | 4,085 | release |
-| kd_scan_ep with logic BIST | 25,669 | 3,684.2 | +711.9 | +61.6 | +1,383.7 | +28.1 | 5,178 | this revision |
+| kd_scan_ep with logic BIST | 25,669 | 3,684.2 | +711.9 | +61.6 | +1,383.7 | +28.1 | 5,178 | logic BIST |
 | kd_ict (restructured, 40% utilization) | 42,505 | 7,207.6 (4 macros) | +602.1 | +69.6 | +1,071.0 | +3.0 | 3,598 | release |
 | kd_net_hub (30% utilization) | 29,110 | 6,013.3 (8 macros) | +978.9 | +61.3 | +1,293.5 | +23.4 | 3,604 | release |
+| kd_bist_sched | 30,313 | 4,113.1 | +283.8 | +63.5 | +1,331.0 | +36.2 | 9,914 | scheduler |
 | kd_mem_collar 16,384×144 | 33,889 | 4,496.5 | +453.8 | +62.9 | +1,302.3 | +28.3 | 6,994 | release |
 | kd_mem_collar 4,096×72 | 27,415 | 3,701.9 | +685.7 | +58.6 | +1,363.4 | +27.8 | 5,193 | release |
 
 `make pnr-report` also gives the peak memory of each run's largest flow
-step. On the release RTL kd_scan_ep peaked at 9.0 GB, kd_net_hub at 12.3 GB,
+step. kd_bist_sched peaked at 11.2 GB in detailed routing. Its worst
+WC setup path, +283.8 ps, ends at an end-cycle register of the job block,
+and its BC setup path at the load register. On the release RTL kd_scan_ep peaked at 9.0 GB, kd_net_hub at 12.3 GB,
 kd_ict at 15.5 GB, kd_mem_collar 16,384×144 at 12.3 GB and kd_mem_collar
 4,096×72 at 10.8 GB, each in detailed routing. kd_scan_ep with logic BIST
 peaked at 9.9 GB, in a run beside several testbench builds, and its worst
