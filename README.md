@@ -504,6 +504,7 @@ release.
 | kd_fuse_ctrl with the program block | 6,687 | 922.2 | +1,174.1 | +39.5 | +1,657.2 | +49.3 | 2,799 | scheduler |
 | kd_proc_top (55% utilization) | 16,961 | 16,386.2 (6 macros) | +1,199.0 | +71.3 | +1,649.3 | +38.9 | 2,122 | release |
 | kd_mbist_ctrl (split) | 15,663 | 2,247.1 | +1,259.1 | +52.3 | +1,719.5 | +38.7 | 1,862 | release |
+| kd_mbist_ctrl with MEM_SEL and the scheduler port | 16,482 | 2,337.3 | +1,180.7 | +59.2 | +1,391.0 | +43.2 | 2,684 | scheduler |
 | kd_net_router | 11,195 | 1,656.7 | +1,222.2 | +47.8 | +1,719.3 | +27.0 | 2,328 | release |
 | kd_scan_ep (compressed mode) | 23,734 | 3,351.5 | +699.4 | +60.7 | +1,354.4 | +26.2 | 4,085 | release |
 | kd_scan_ep with logic BIST | 25,669 | 3,684.2 | +711.9 | +61.6 | +1,383.7 | +28.1 | 5,178 | logic BIST |
