@@ -642,10 +642,12 @@ wall-clock on the shared machine while a layout was running.
 | `gls-units` (Verilator) | tb_fuse with the eFuse model: boot_apply, boot_crc, lifecycle, program, lc_lock, lc_lock_fail, regs, prog_block, prog_block_crc | kd_fuse_ctrl of this revision, synthesized by its layout run, 7,006 cells | 1, 2 | PASS, 18 of 18 | under 2 s each after a 3 min build |
 | `gls-units` (Verilator) | tb_kd_regbus, its one sequence (power-on lock, wait states, errors, traffic, round robin, interrupts, BIST status, lock and reset, APB reset), with kd_glb_regs and the APB slave in RTL | kd_regbus of this revision, synthesized by its layout run, 823 cells | 1, 2 | PASS, 2 of 2 | under 1 s each after a 1 min build |
 | `gls-units` (Verilator) | tb_kd_regbus, the same sequence, with kd_regbus and the APB slave in RTL | kd_glb_regs of this revision, synthesized by its layout run, 393 cells | 1, 2 | PASS, 2 of 2 | 1 s each after a 2 min build |
+| `gls-units` (Verilator) | tb_kd_net_hub: regs, fetch, order, mask, error, format, lock, sink, rsp_bad_count, rsp_len_wrap, reset, perf | kd_net_hub of this revision with the root's third source and the sink's tap, synthesized by its layout run (the layout itself is listed under Layout) | 1, 2 | PASS, 24 of 24 | up to 18 s each (rsp_len_wrap, 1,048,638 cycles) |
+| `gls-units` (Verilator) | kd_ict_tb: thesis, regs, directed, spare, unrep, toomany, abort, reset, reset_first, random and perf with 20 cases each, sched_port, sched_own | kd_ict of this revision with the scheduler port, from the synthesis step of the layout flow alone, 43,450 cells | 1, 2 | PASS, 26 of 26 | up to 5 s each |
 
-The kd_ict and kd_net_hub netlists with the scheduler port, root source and
-sink tap have not been simulated at gate level yet, because their layout
-runs had not reached synthesis. The collar layouts have no `gls-units` run,
+The hub bench ties the scheduler's inputs low, so the root's third source
+and the sink's tap are present in the hub netlist but not driven there. The
+collar layouts have no `gls-units` run,
 because the collar has no bench of its own. The March unit bench keeps its
 collars in RTL around the controller netlist.
 
