@@ -108,13 +108,18 @@ BIST. The figures of this revision are given in the following table.
 Power-budgeted BIST scheduling followed. It adds `rtl/sched` and changes
 the network root and response sink (`rtl/net`), the March controller, the
 interconnect engine, the fuse controller, the register bus, the global
-registers and `kd_top`. The synthesis, layout and gate-level figures of
-those units in the tables below were measured before this change and were
-not measured again, except where a row says so. The scheduler's own
-figures are given in the following table.
+registers and `kd_top`. kd_top, kd_bist_sched and every changed unit were
+synthesized again, every changed unit but kd_ict was laid out again, and
+the netlists of kd_bist_sched and the changed units were simulated at gate
+level (Layout, Gate-level simulation). The scheduler's figures and those of
+this revision are given in the following table.
 
 | Figure | Result | Make target |
 |---|---|---|
+| Test command on a clean clone, two cores (`taskset -c 0,1`), revision `d16fe44` | 690 passed, 3 failed, in 55 minutes 56 s and 108.6 CPU-minutes (limit 100 minutes); the three were mutant rows whose lines had moved, killed after the next commit moved them (Suite times) | `ci` (`.ci/run`) |
+| Line and branch coverage, every suite but the memory bench | 98.9% of lines (1,280 of 1,294), 98.2% of branches (1,685 of 1,716), 239 of 239 cover points, revision `d16fe44` | `ci` (`cov-report`) |
+| Mutants of the CI subset | 37 rows, 34 killed or proved in the CI run (M050 and M096 proved), and the three stale rows killed after their lines were moved | `mutants-ci` |
+| Layouts of kd_bist_sched and the changed units but kd_ict | 6 of 6 routed, no DRC, no negative slack at WC and BC | `pnr` |
 | Schedule, 1,000 seeded batches at unit level (seeds 201 to 210) | every start cycle, end cycle, result and register answer equal to the reference model; 5,531 starts and 6,702 job ends of every result | `sched-schedule` |
 | Budget and start spacing, every unit case and batch | the load computed from the engines' ports never above BUDGET, taken starts at least max(3, STAGGER) cycles apart | `test-sched`, `sched-schedule` |
 | Budget proof: a job starts only when it fits, LOAD equals the sum of charged weights | proved by induction at 4 jobs, the sum bound at 16 jobs | `formal` (sched-budget, sched-pkt, sched-sum) |
@@ -135,7 +140,7 @@ make ci
 
 It runs lint (Verilator `-Wall`, slang, Verible), elaboration (Yosys
 `read_slang`, no latch, loop, undriven or multiply driven net), the
-SymbiYosys proofs, every test suite, the coverage report and 36 of the
+SymbiYosys proofs, every test suite, the coverage report and 37 of the
 mutants, and ends with the line `N passed, N failed`. Every suite but the
 quadrant memory bench (`test-mem`, `perf-march`) is built with coverage, and
 those runs count as the test run. The memory bench is built once, without
@@ -361,13 +366,13 @@ exercise have the same RTL in this revision.
 | Logic BIST time, 32 endpoints started by one broadcast CONFIG, 64 chains of 1,000, P = 100, D = 2 (C = 5) | each segment within (P+1)L + P(C+4) + 64 = 101,964 cycles; 32 answers within 32 x 12 + 128 = 512 cycles of the last end | 101,608 cycles at the worst endpoint, its end taken as its held answer's departure; 385 cycles; seeds 6 to 8 | `perf-lbist` |
 | Logic BIST field use, three idle slots on a sync input, a start and two continues by broadcast CONFIG, SHIFTs to the other endpoints | final signatures equal the reference, SHIFT compares correct, the other endpoints shifting in every segment | passes, seeds 6 to 8 | `lbist-field` |
 | Detection: every set of one to three erroneous chains in a shift, unknowns blocked or masked with two opposite draws, a single erroneous bit beside them, and the two aliasing cases of the specification | all flagged, no false fail, aliasing cases not flagged as stated | 43,744 of 43,744 sets flagged; no false fail in 304 patterns with unknowns; 296 of 296 single bits flagged; both aliasing cases give no fail (this revision, seeds 1 and 2; the release RTL gave 309 and 291 of 291 with the bench of then) | `comp-detect` |
-| Line and branch coverage, every suite but the memory bench | at least 90% each | 99.0% of lines, 98.0% of branches, 209 of 209 cover points hit, this revision | `ci` (`cov-report`) |
+| Line and branch coverage, every suite but the memory bench | at least 90% each | 98.9% of lines, 98.2% of branches, 239 of 239 cover points hit, this revision's code (`d16fe44`) | `ci` (`cov-report`) |
 | Line and branch coverage of `rtl/ep`, the endpoint suites only, after the parser's kind functions were made to return once | at least 90% each | 100.0% of lines (193 of 193), 100.0% of branches (248 of 248), 49 of 49 endpoint cover points, this revision | `test-far`, `comp-ci`, `lbist-ci` with `COVERAGE=1` |
 | Line and branch coverage, every suite with the memory bench, before the compressed mode | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `coverage` |
 | SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
-| Mutants of the CI subset | killed or proved equivalent, at most two waived | 36 of 36 (34 killed, M050 and M096 proved) on cores 2 to 7 of the shared machine, this revision; 30 of 30 in the two-core run of the previous subset, and the 10 rows moved to `make regress` 10 of 10 (9 killed, M057 proved); M023 and M054 waived outside the subset | `mutants-ci`, `mutants-regress` |
+| Mutants of the CI subset | killed or proved equivalent, at most two waived | 37 of 37 (35 killed, M050 and M096 proved), three of them in a rerun after their lines were moved (Suite times); the 10 rows moved to `make regress` 10 of 10 (9 killed, M057 proved) before the scheduler; M023 and M054 waived outside the subset | `mutants-ci`, `mutants-regress` |
 | Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +887.6 ps with the BIST scheduler, this revision, its worst path inside the scheduler; +1,379.2 ps on the release RTL and before the scheduler | `synth` |
-| Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 14 of 14 runs pass on the release RTL, and kd_scan_ep with logic BIST on this revision | `pnr` |
+| Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 14 of 14 runs pass on the release RTL, kd_scan_ep with logic BIST, and kd_bist_sched and the five units it changed but kd_ict on this revision | `pnr` |
 
 Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock (`make
 synth`) gave the following. This is timing after synthesis, with ideal
@@ -510,6 +515,7 @@ release.
 | kd_scan_ep with logic BIST | 25,669 | 3,684.2 | +711.9 | +61.6 | +1,383.7 | +28.1 | 5,178 | logic BIST |
 | kd_ict (restructured, 40% utilization) | 42,505 | 7,207.6 (4 macros) | +602.1 | +69.6 | +1,071.0 | +3.0 | 3,598 | release |
 | kd_net_hub (30% utilization) | 29,110 | 6,013.3 (8 macros) | +978.9 | +61.3 | +1,293.5 | +23.4 | 3,604 | release |
+| kd_net_hub with the scheduler source and the answer tap | 30,213 | 6,145.6 (8 macros) | +961.3 | +66.2 | +1,263.0 | +15.5 | 2,164 | scheduler |
 | kd_bist_sched | 30,313 | 4,113.1 | +283.8 | +63.5 | +1,331.0 | +36.2 | 9,914 | scheduler |
 | kd_mem_collar 16,384×144 | 33,889 | 4,496.5 | +453.8 | +62.9 | +1,302.3 | +28.3 | 6,994 | release |
 | kd_mem_collar 4,096×72 | 27,415 | 3,701.9 | +685.7 | +58.6 | +1,363.4 | +27.8 | 5,193 | release |
@@ -517,7 +523,7 @@ release.
 `make pnr-report` also gives the peak memory of each run's largest flow
 step. kd_bist_sched peaked at 11.2 GB in detailed routing. Its worst
 WC setup path, +283.8 ps, ends at an end-cycle register of the job block,
-and its BC setup path at the load register. On the release RTL kd_scan_ep peaked at 9.0 GB, kd_net_hub at 12.3 GB,
+and its BC setup path at the load register. kd_net_hub with the scheduler peaked at 12.7 GB in detailed routing, and its worst setup path at both corners ends at the `o_sch_ready` output. Its first run was stopped by the kernel's out-of-memory killer in detailed routing at 12.5 GB, beside a CI run and a second layout. On the release RTL kd_scan_ep peaked at 9.0 GB, kd_net_hub at 12.3 GB,
 kd_ict at 15.5 GB, kd_mem_collar 16,384×144 at 12.3 GB and kd_mem_collar
 4,096×72 at 10.8 GB, each in detailed routing. kd_scan_ep with logic BIST
 peaked at 9.9 GB, in a run beside several testbench builds, and its worst
@@ -586,8 +592,10 @@ path is `i_lock` to `o_d2d_tx` in both.
 After the changes, kd_ict's global route at 40% utilization ended with no
 overflow, and its layout passed (table above).
 
-Every run has figures on the release RTL, and kd_scan_ep also on this
-revision. The kd_mem_collar 4,096×72 run gave the same cells, area and
+Every run has figures on the release RTL. kd_scan_ep, kd_bist_sched and
+the units that the scheduler changed, but kd_ict, have figures on this
+revision too. kd_ict was not laid out again with its scheduler port, and its
+synthesis netlist of this revision was simulated at gate level only. The kd_mem_collar 4,096×72 run gave the same cells, area and
 slacks as its run on the revision before the release.
 
 ### Gate-level simulation
@@ -731,87 +739,85 @@ logic BIST belong to the netlist before the rewrite.
 
 ### Suite times
 
-The first two-core CI run, of the revision that fitted CI to two cores, was
-measured on two cores of the shared 8-core machine: a fresh clone, HOME set to an empty folder, and `taskset -c 0,1
-bash .ci/run` under `/usr/bin/time -v`. On that machine every
-whole-quadrant bench build must hold a machine-wide lock, which the run
-took through `BIG_BUILD_PREFIX`, and other builds on the machine ran on cores
-2 to 7 (a few of their proof processes also on cores 0 and 1). The run
-gave no valid time, for two reasons. Its quadrant bench builds waited for
-the lock for 1,399 s (scan bench), 2,011 s (memory bench), 2,049 s
-(`test-ict-top`) and 3,845 s (the second scan build), while other
-builds on the machine held it, so all three suite slots waited with no
-work from the 11th to the 23rd minute and again from the 78th. The kernel
-also killed the compiler of the scan bench at 8.5 GB (Known issues) while
-a layout held 12 GB of the machine's 24 GB, so `test-scan` failed and
-`perf-net` had to build the bench again.
+The CI run was measured on a fresh clone of revision `d16fe44`, with HOME
+set to an empty folder, as `taskset -c 0,1 bash .ci/run` under
+`/usr/bin/time -v` on two cores of the shared 8-core machine, while a
+layout ran on cores 4 to 7. `BIG_BUILD_PREFIX` held each whole-quadrant
+bench build until the machine had 3 GB of free memory, or 10.5 GB for the
+scan bench. The scan build waited 50 s for it and the others did not wait.
+The run ended after 55 minutes 56 s of wall time (the limit is 100
+minutes), with 108.6 CPU-minutes (6,328 s user and 188 s system) and a peak
+resident set of 9.6 GiB, in the scan bench build. It printed 690 passed, 3
+failed.
 
-The run was stopped after 114 minutes, with `test-top-ctl`, `test-lock`,
-`openocd` and the short checks still waiting for the lock or a suite slot.
-By then it had used 91.7 CPU-minutes (5,257 s user and 243 s system) and
-8.5 GB at most. The suites it finished, and the unit suites and checks
-that it had not reached, run again on cores 0 and 1 of the same revision
-with three side by side, gave the times below. Each is the suite's own wall time and
-the CPU time (user and system) of all its processes, build included, as
-the runner prints them. Wall times include waits for the lock and for the
-other suites on the two cores.
+The three failures were mutant rows M035, M041 and M046, which reported
+their line gone, because the out-of-line metacomments in the collar and
+analyser functions had moved the lines of their old text. The next commit
+moved them to their new lines, with M038, M047 and M048, whose lines had
+also moved, and the six rows were run again on that revision. All six were
+killed, in 341 CPU-seconds. The two known failures of
+`dv/known_issues.txt` (Known issues) were counted as known.
 
-| Suite | Run | Cases passed | Wall (s) | CPU (s) |
-|---|---|---|---|---|
-| `test-mem` (no coverage) | CI run | 13 of 13 | 2,947 | 1,361 |
-| `mutants-ci` (no coverage) | CI run | 30 rows and the subset check | 620 | 1,083 |
-| `test-mbist` | CI run | 27 of 27 | 626 | 731 |
-| `test-ict-top` | CI run | 9 of 9 | 2,684 | 634 |
-| `test-far` | CI run | 30 of 30 | 242 | 322 |
-| `test-ra` | cores 0 and 1 | 3 of 3 | 427 | 213 |
-| `lbist-ci` | CI run | 11 of 11 | 127 | 184 |
-| `ctl-test` | CI run | 2 of 2 | 112 | 156 |
-| `test-proc` | CI run | 23 of 23 | 131 | 138 |
-| `test-hub` | cores 0 and 1 | 24 of 24 | 232 | 115 |
-| `ict-ci` | CI run | 11 of 11 | 160 | 100 |
-| `perf-march` (no coverage) | CI run | 1 of 1 | 88 | 88 |
-| `test-fuse` | cores 0 and 1 | 14 of 14 | 163 | 81 |
-| `comp-ci` | CI run | 4 of 4 | 52 | 52 |
-| `formal` | cores 0 and 1 | 16 of 16 | 261 | 253 |
-| `comp-tables` | cores 0 and 1 | 6 of 6 | 102 | 51 |
-| `elab` | cores 0 and 1 | 6 of 6 | 25 | 12 |
-| `lint` | cores 0 and 1 | 9 of 9 | 13 | 6 |
-| `lbist-example` | cores 0 and 1 | 2 of 2 | 0 | 0 |
+The suites of the run are given in the following table, as the runner
+printed them. Three suites run side by side on two cores, so each wall time
+includes the time the suite shared the cores with the others. The CPU time
+is that of all the suite's processes, build included.
 
-These suites used 5,580 CPU-seconds (93 CPU-minutes), so the run cannot
-end in less than 47 minutes on two cores. `test-scan`, `perf-net`,
-`test-top-ctl`, `test-lock`, `openocd` and `cov-report` have no two-core
-figure for this revision (the killed scan build had used 652 CPU-seconds).
-In the eight-core run of the previous revision they took 2,454 s of wall
-time. Taken as their CPU time, they bring the whole run to about 8,000
-CPU-seconds, or about 67 minutes on two cores that are never idle. That is
-an estimate, not a measurement. A complete two-core figure still has to be
-measured on a machine with at least 10 GB free and no lock.
+| Suite | Cases passed | Wall (s) | CPU (s) |
+|---|---|---|---|
+| `mutants-ci` (no coverage) | 35 of 38 rows (the three stale rows above) | 1,210 | 1,217 |
+| `test-scan` | 32 of 32 | 2,294 | 1,237 |
+| `test-mem` (no coverage) | 13 of 13 | 1,703 | 933 |
+| `test-sched-top` | 27 of 27 | 1,212 | 890 |
+| `test-mbist` | 37 of 39 (the two known failures) | 474 | 324 |
+| `test-ict-top` | 9 of 9 | 271 | 257 |
+| `test-top-ctl` | 24 of 24 | 396 | 251 |
+| `test-far` | 30 of 30 | 385 | 236 |
+| `formal` | 20 of 20 | 229 | 230 |
+| `test-lock` | 14 of 14 | 211 | 132 |
+| `lbist-ci` | 11 of 11 | 169 | 123 |
+| `ict-ci` | 16 of 16 | 179 | 110 |
+| `openocd` | 2 of 2 | 147 | 93 |
+| `test-sched` | 40 of 40 | 109 | 82 |
+| `test-hub` | 24 of 24 | 92 | 65 |
+| `ctl-test` | 2 of 2 | 94 | 60 |
+| `test-ra` | 3 of 3 | 98 | 60 |
+| `perf-march` (no coverage) | 1 of 1 | 86 | 45 |
+| `comp-ci` | 4 of 4 | 86 | 42 |
+| `test-proc` | 23 of 23 | 60 | 37 |
+| `comp-tables` | 6 of 6 | 56 | 35 |
+| `test-fuse` | 18 of 18 | 40 | 21 |
+| `perf-net` | 1 of 1 | 29 | 21 |
+| `elab` | 6 of 6 | 13 | 9 |
+| `lint` | 9 of 9 | 8 | 4 |
+| `cov-report` | 281 of 281 | 2 | 2 |
+| `lbist-example` | 2 of 2 | 0 | 0 |
+| Total | 690 of 693 | 3,355 | 6,516 |
 
-The changes to the CI run were chosen from the measurements below, made on
-the loaded machine with one build or run at a time. The endpoint benches
-spend most of their build compiling the 12 MB testbench process, and
-their CI cases run for seconds, so they now build at `-O0` (`FAR_OPT`).
-The March unit bench keeps `-Os`, because its cases run eight times slower
-at `-O0`.
+Before the CI run was fitted to two cores, a clean-clone run took 264
+CPU-minutes. The build changes that brought it down were measured one build
+at a time on the loaded machine, and the main ones are given in the
+following table in CPU-seconds. Every quadrant bench of the table keeps
+every case it ran before.
 
-| Build or run | CPU before (s) | CPU after (s) |
+| Build or run | Before | After |
 |---|---|---|
-| Endpoint bench build with coverage (`tb_kd_scan_ep`) | 349 at `-O1` | 56 at `-O0` |
-| Compressed endpoint bench build and its 18 cases | not measured at `-O1` | 70 and 20 |
-| `comp-ci` cases | 16 | 41 |
-| Logic BIST bench and reference build, `lbist-ci` cases | not measured at `-O1` | 111 and 30 |
-| March unit bench build with coverage, 24 cases | 166 and 27 at `-Os` | unchanged (66 and 214 at `-O0`) |
-| Memory bench build without coverage, 13 cases, `perf-march` | 976, 229 and 60 | unchanged |
-| `formal` | 196 | unchanged |
-| Mutant subset | 40 rows, 1,067 s of wall four at a time on eight cores | 30 rows, 1,083 s of CPU, 620 s of wall two at a time on two cores |
+| March unit bench build with coverage, one initial process per case | 2,796 | 386 |
+| Endpoint bench build with coverage, `-O0` in place of `-O1` | 349 | 56 |
+| `test-top-ctl`, one build, the cases run one process each | 787 | 356 |
+| `test-ict-top`, the same | 969 | 271 |
+| `test-proc`, `ctl-test`, `test-ra`, `test-fuse` builds at `-O0` | 725 | 315 |
+| Mutant subset, one killing test per row and shared objects | 1,819 (30 rows) | 1,217 (37 rows and 1 check) |
 
-`make regress` was run on cores 2 to 7 with `JOBS=3`, one suite at a time,
-in two parts while the CI run waited. It ran every suite but
-`test-mem-full` and the scan bench group (`scan-lbist`, `lbist-field`,
-`perf-lbist`, `perf-comp`, `scan-long`), which need the lock and the
-scan bench build. Every case passed, in 35 minutes of wall time and 40
-CPU-minutes, as given in the following table.
+`make regress` was last run on the revision that fitted CI to two cores,
+before the BIST scheduler, on cores 2 to 7 with `JOBS=3`, one suite at a
+time. It ran every suite but `test-mem-full` and the scan bench group
+(`scan-lbist`, `lbist-field`, `perf-lbist`, `perf-comp`, `scan-long`),
+whose figures are those of the Measured results, and every case passed in
+35 minutes of wall time and 40 CPU-minutes, as given in the following
+table. It was not run again with the scheduler. Of the scheduler's long
+targets, `sched-schedule` and `perf-sched` were run on their own (Measured
+results), and `sched-top-long` has not been run.
 
 | Suite | Cases passed | Wall (s) | CPU (s) |
 |---|---|---|---|
@@ -822,87 +828,6 @@ CPU-minutes, as given in the following table.
 | `ra-check` | 1 of 1 | 76 | 67 |
 | `comp-encode` | 3 of 3 | 53 | 53 |
 | `lbist-sig`, `lbist-detect`, `lbist-unknown`, `comp-detect` | 8 of 8 | 15 | 15 |
-
-A second clean-clone run was started on cores 0 and 1, of the revision
-that merged the scheduler's unit and engine benches, before the quadrant
-scheduler bench joined CI (`67bc548`), with no build lock and every other
-build of the machine pinned to cores 2 to 7. It ran with an empty HOME and
-the machine's PATH only. The suites that had ended after 76 minutes are
-given in the following table, as the runner printed them. Every case
-passed. The run had not ended when this README was written, with
-`test-mbist`, the other unit suites, `test-lock`, `openocd`, lint, elab,
-the proofs and the coverage report still to come.
-
-| Suite | Cases passed | Wall (s) | CPU (s) |
-|---|---|---|---|
-| `mutants-ci` (no coverage) | 30 rows and the subset check | 3,078 | 2,017 |
-| `test-mem` (no coverage) | 13 of 13 | 3,031 | 2,022 |
-| `test-scan` | 29 of 29 | 1,989 | 1,278 |
-| `test-ict-top` | 9 of 9 | 1,394 | 969 |
-| `perf-march` (no coverage) | 1 of 1 | 201 | 179 |
-| `perf-net` | 1 of 1 | 43 | 29 |
-| `test-top-ctl` | 24 of 24 | 1,170 | 787 |
-| `test-far` | 30 of 30 | 591 | 401 |
-| `lbist-ci` | 11 of 11 | 372 | 221 |
-| `comp-ci` | 4 of 4 | 120 | 60 |
-
-Their CPU times are higher than the first run's, because the other cores
-ran builds and simulations that share the memory bandwidth and caches.
-
-The mutant subset was measured again on cores 2 to 7 of the shared
-machine, two rows at a time beside other builds, before and after the
-scheduler, March and root rows joined it. In between, each CI row was given
-a single killing test or bench where its suite can select one (the
-interconnect rows run `ci`, M074 runs `lbist_config`, and the analyser rows
-the directed bench through `RA_CHECKS`), and the precompiled headers were
-added to the shared objects. The CPU time per unit, build, tests and proofs
-included, is given in the following table. The 30 old rows went from 1,819
-to 1,510 CPU-seconds, and the 36 rows of the subset used 1,782 CPU-seconds
-in 1,344 s of wall time, 34 killed and 2 proved.
-
-| Unit | Rows before | CPU before (s) | Rows after | CPU after (s) |
-|---|---|---|---|---|
-| mbist | 4 | 533 | 5 | 514 |
-| lbist | 2 | 242 | 2 | 268 |
-| ict | 3 | 276 | 3 | 258 |
-| proc | 4 | 240 | 4 | 196 |
-| sched | 0 | 0 | 4 | 177 |
-| ctl | 4 | 158 | 4 | 144 |
-| hub | 4 | 90 | 5 | 91 |
-| fuse | 4 | 80 | 4 | 56 |
-| ra | 4 | 175 | 4 | 50 |
-| far | 1 | 28 | 1 | 26 |
-
-The first row of every bench builds it from scratch and takes most of its
-unit's time, as the shared objects serve only the later rows. The later
-March, interconnect and logic BIST rows still cost 70 to 140 CPU-seconds
-each, because a mutation changes large generated files of their benches
-(in the March bench, the 1.3 MB file that evaluates the whole design).
-
-The clean-clone run of the previous revision, on eight cores, ended with
-568 passed, 0 failed in 60 minutes of wall time and 263.9 CPU-minutes, with
-40 mutant rows four at a time and every endpoint bench at `-O1`.
-
-The unit suites were then measured one build and one run at a time under
-`/usr/bin/time`, built with coverage as CI builds them, on cores 2 to 7 of
-the loaded machine. The following table gives the CPU seconds (user and
-system) of each build and run before and after the changes to their builds
-(Build and test). Builds after the changes took the run-time objects from
-the shared cache where an earlier build had compiled them, which saves
-about 16 s a build. Before the change, the five-collar build of the March
-unit bench took 1,123 CPU-seconds and its deep build 1,673, most of them
-in one gcc process on each build's coroutine. Its cases passed before and
-after, but for the known `memsel_zero` failure. The coverage report of the
-TAP, register bus, test processor, fuse and analyser suites is the same
-line for line before and after.
-
-| Suite | Build before | Run before | Build after | Run after |
-|---|---|---|---|---|
-| `test-mbist` (38 cases) | 2,796 | 113 | 386 | 129 |
-| `ctl-test` (2 cases) | 231 | 1 | 106 | 4 |
-| `test-proc` (23 cases) | 199 | 2 | 64 | 4 |
-| `test-ra` (3 checks) | 184 | 1 | 114 | 4 |
-| `test-fuse` (18 cases) | 111 | 1 | 31 | 3 |
 
 ## Known issues
 
@@ -929,17 +854,6 @@ line for line before and after.
   holds its first header for the settle count after reset. The endpoint
   specification does not fix the delay from the input port to the parser,
   so the endpoint bench places each segment's cycle 0 by its first shift.
-- The simulation budget, a CI run in under 120 minutes on two cores and
-  the 100 minutes asked of it, is not shown and is likely missed. The
-  second two-core run (Suite times), of the revision before the quadrant
-  scheduler bench joined CI, had finished suites of 133 CPU-minutes after
-  76 minutes and had not ended when this README was written. The quadrant scheduler
-  suite then added about 45 CPU-minutes (its coverage build took 2,150
-  CPU-seconds and 3.3 GB on other cores, its 13 cases 540 s). The
-  quadrant benches (memory, scan, interconnect, control and scheduler)
-  each build their own kd_top model, and the memory and scheduler benches
-  each compile 128 collar copies; sharing one build, or running the
-  scheduler cases in an existing quadrant bench, is the next step.
 - The quadrant scan bench's testbench process compiles to one C++
   coroutine of 68 MB, because Verilator inlines every test task into the
   initial process. One compiler process builds it, which took 28 minutes
@@ -1031,9 +945,12 @@ line for line before and after.
   root's third source. The sink's tap row M097 is in the CI subset.
 - Mutant row M091 is killed only by the packet builder's own assertion
   (`a_pending_owned`), not by the scheduler bench's reference model.
-- kd_top was not synthesized again with the scheduler, and no layout or
-  gate-level run covers the changed units (kd_net_hub, kd_mbist_ctrl,
-  kd_ict, kd_fuse_ctrl, kd_regbus, kd_glb_regs) or kd_bist_sched.
+- kd_ict was not laid out again with its scheduler port. Only its
+  synthesis netlist of this revision was simulated at gate level, and its
+  layout figures are those of the release RTL.
+- `make regress` was not run again with the scheduler, and
+  `sched-top-long` has not been run. `perf-sched` was measured before the
+  scheduler's last RTL fixes.
 - The scheduler's budget proof runs at 4 jobs. The sum of the weights is
   proved at 16 jobs on its own, and the harness reads the RTL's load sum,
   eligibility and request registers by name.
