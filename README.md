@@ -109,17 +109,18 @@ Power-budgeted BIST scheduling followed. It adds `rtl/sched` and changes
 the network root and response sink (`rtl/net`), the March controller, the
 interconnect engine, the fuse controller, the register bus, the global
 registers and `kd_top`. kd_top, kd_bist_sched and every changed unit were
-synthesized again, every changed unit but kd_ict was laid out again, and
+synthesized and laid out again, and
 the netlists of kd_bist_sched and the changed units were simulated at gate
 level (Layout, Gate-level simulation). The scheduler's figures and those of
 this revision are given in the following table.
 
 | Figure | Result | Make target |
 |---|---|---|
+| Test command on a clean clone, four cores (`taskset -c 0-3`), this revision's code | 693 passed, 0 failed, in 26 minutes 59 s | `ci` (`.ci/run`) |
 | Test command on a clean clone, two cores (`taskset -c 0,1`), revision `d16fe44` | 690 passed, 3 failed, in 55 minutes 56 s and 108.6 CPU-minutes (limit 100 minutes); the three were mutant rows whose lines had moved, killed after the next commit moved them (Suite times) | `ci` (`.ci/run`) |
 | Line and branch coverage, every suite but the memory bench | 98.9% of lines (1,280 of 1,294), 98.2% of branches (1,685 of 1,716), 239 of 239 cover points, revision `d16fe44` | `ci` (`cov-report`) |
 | Mutants of the CI subset | 37 rows, 34 killed or proved in the CI run (M050 and M096 proved), and the three stale rows killed after their lines were moved | `mutants-ci` |
-| Layouts of kd_bist_sched and the changed units but kd_ict | 6 of 6 routed, no DRC, no negative slack at WC and BC | `pnr` |
+| Layouts of kd_bist_sched and the changed units | 7 of 7 routed, no DRC, no negative slack at WC and BC | `pnr` |
 | Schedule, 1,000 seeded batches at unit level (seeds 201 to 210) | every start cycle, end cycle, result and register answer equal to the reference model; 5,531 starts and 6,702 job ends of every result | `sched-schedule` |
 | Budget and start spacing, every unit case and batch | the load computed from the engines' ports never above BUDGET, taken starts at least max(3, STAGGER) cycles apart | `test-sched`, `sched-schedule` |
 | Budget proof: a job starts only when it fits, LOAD equals the sum of charged weights | proved by induction at 4 jobs, the sum bound at 16 jobs | `formal` (sched-budget, sched-pkt, sched-sum) |
@@ -372,7 +373,7 @@ exercise have the same RTL in this revision.
 | SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
 | Mutants of the CI subset | killed or proved equivalent, at most two waived | 37 of 37 (35 killed, M050 and M096 proved), three of them in a rerun after their lines were moved (Suite times); the 10 rows moved to `make regress` 10 of 10 (9 killed, M057 proved) before the scheduler; M023 and M054 waived outside the subset | `mutants-ci`, `mutants-regress` |
 | Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +887.6 ps with the BIST scheduler, this revision, its worst path inside the scheduler; +1,379.2 ps on the release RTL and before the scheduler | `synth` |
-| Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 14 of 14 runs pass on the release RTL, kd_scan_ep with logic BIST, and kd_bist_sched and the five units it changed but kd_ict on this revision | `pnr` |
+| Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 14 of 14 runs pass on the release RTL, kd_scan_ep with logic BIST, and kd_bist_sched and the six units it changed on this revision | `pnr` |
 
 Synthesis and timing at the ASAP7 slow corner with a 2,604 ps clock (`make
 synth`) gave the following. This is timing after synthesis, with ideal
@@ -514,6 +515,7 @@ release.
 | kd_scan_ep (compressed mode) | 23,734 | 3,351.5 | +699.4 | +60.7 | +1,354.4 | +26.2 | 4,085 | release |
 | kd_scan_ep with logic BIST | 25,669 | 3,684.2 | +711.9 | +61.6 | +1,383.7 | +28.1 | 5,178 | logic BIST |
 | kd_ict (restructured, 40% utilization) | 42,505 | 7,207.6 (4 macros) | +602.1 | +69.6 | +1,071.0 | +3.0 | 3,598 | release |
+| kd_ict with the scheduler port | 43,170 | 7,245.4 (4 macros) | +627.7 | +75.7 | +1,110.8 | +7.5 | 3,432 | scheduler |
 | kd_net_hub (30% utilization) | 29,110 | 6,013.3 (8 macros) | +978.9 | +61.3 | +1,293.5 | +23.4 | 3,604 | release |
 | kd_net_hub with the scheduler source and the answer tap | 30,213 | 6,145.6 (8 macros) | +961.3 | +66.2 | +1,263.0 | +15.5 | 2,164 | scheduler |
 | kd_bist_sched | 30,313 | 4,113.1 | +283.8 | +63.5 | +1,331.0 | +36.2 | 9,914 | scheduler |
@@ -593,9 +595,8 @@ After the changes, kd_ict's global route at 40% utilization ended with no
 overflow, and its layout passed (table above).
 
 Every run has figures on the release RTL. kd_scan_ep, kd_bist_sched and
-the units that the scheduler changed, but kd_ict, have figures on this
-revision too. kd_ict was not laid out again with its scheduler port, and its
-synthesis netlist of this revision was simulated at gate level only. The kd_mem_collar 4,096×72 run gave the same cells, area and
+the units that the scheduler changed have figures on this revision too.
+kd_ict with the scheduler port peaked at 15.2 GB in detailed routing. The kd_mem_collar 4,096×72 run gave the same cells, area and
 slacks as its run on the revision before the release.
 
 ### Gate-level simulation
@@ -945,9 +946,6 @@ results), and `sched-top-long` has not been run.
   root's third source. The sink's tap row M097 is in the CI subset.
 - Mutant row M091 is killed only by the packet builder's own assertion
   (`a_pending_owned`), not by the scheduler bench's reference model.
-- kd_ict was not laid out again with its scheduler port. Only its
-  synthesis netlist of this revision was simulated at gate level, and its
-  layout figures are those of the release RTL.
 - `make regress` was not run again with the scheduler, and
   `sched-top-long` has not been run. `perf-sched` was measured before the
   scheduler's last RTL fixes.
