@@ -94,16 +94,16 @@ the other units read keep their values, so the synthesis, layout and
 gate-level figures of those units, measured on the release RTL, are those
 of their RTL in this revision too. They were not measured again. kd_scan_ep
 was synthesized, laid out and simulated at gate level again with logic
-BIST. The figures of this revision are given in the following table.
+BIST. The figures of the logic BIST revision are given in the following table.
 
 | Figure | Result | Make target |
 |---|---|---|
-| Test command on a clean clone | 568 passed, 0 failed, 60 minutes on 8 cores, 264 CPU-minutes, before the CI run was fitted to two cores; the two-core run gave no valid time (Suite times) | `ci` (`.ci/run`) |
+| Test command on a clean clone | 568 passed, 0 failed, 60 minutes on 8 cores, 264 CPU-minutes, before the CI run was fitted to two cores | `ci` (`.ci/run`) |
 | Layout of kd_scan_ep with logic BIST at 2,604 ps, WC and BC | every net routed, no DRC, slacks +711.9 and +61.6 ps (WC), +1,383.7 and +28.1 ps (BC) | `pnr` |
 | Logic BIST segment time, 32 endpoints, P = 100, L = 1,000 | 101,608 cycles (limit 101,964), 32 answers 385 cycles after the last end (limit 512) | `perf-lbist` |
 | Logic BIST detection, 1,000 single capture faults | every fault that changes the compacted unload changes the signature, seeds 1 to 4 | `lbist-detect` |
-| Line and branch coverage | 99.0% and 98.0% (target 90%), `rtl/ep` 100.0% and 98.8%, 209 of 209 cover points | `ci` (`cov-report`) |
-| Mutants of the CI subset | 40 of 40 killed or proved (38 killed, 2 proved); every one of the 13 logic BIST rows killed in its own run | `mutants-ci`, `mutants` |
+| Line and branch coverage, before the scheduler | 99.0% and 98.0% (target 90%), `rtl/ep` 100.0% and 98.8%, 209 of 209 cover points | `ci` (`cov-report`) |
+| Mutants of the CI subset, before the scheduler | 40 of 40 killed or proved (38 killed, 2 proved); every one of the 13 logic BIST rows killed in its own run | `mutants-ci`, `mutants` |
 
 Power-budgeted BIST scheduling followed. It adds `rtl/sched` and changes
 the network root and response sink (`rtl/net`), the March controller, the
@@ -212,7 +212,7 @@ The main make targets are listed in the following table.
 | `mutants` | The planted-bug table `dv/mutants/mutants.tsv`, deliberate test bugs applied to copies of the RTL, six to thirteen per unit |
 | `mutants-ci` | Two control and two data rows of every unit, the four compressed-mode rows, the March start handshake row M095, the root row M096 and the sink's tap row M097, less the ten rows of `mutants-regress`: 37 rows, 20 in control logic, every unit; run by `make ci` |
 | `mutants-regress` | M025, M026, M030, M065 to M068, M076 and M077, which each build an endpoint bench of their own, and M057, proved in context; run by `make regress` |
-| `regress` | The full runs whose seeded subsets are in CI: `mutants-regress`, `perf-ict`, `ra-check`, `test-mem-full`, `scan-lbist`, `lbist-field`, `perf-lbist`, `perf-comp`, `scan-long`, `test-ep-lbist` on seeds 1 and 2, `lbist-sig`, `lbist-detect`, `lbist-unknown`, `comp-gen`, `comp-detect` and `comp-encode`, without coverage, in `build/regress`, the endpoint benches at `-O1` |
+| `regress` | The full runs whose seeded subsets are in CI: `mutants-regress`, `perf-ict`, `ra-check`, `test-mem-full`, `sched-schedule`, `perf-sched`, `sched-top-long`, `scan-lbist`, `lbist-field`, `perf-lbist`, `perf-comp`, `scan-long`, `test-ep-lbist` on seeds 1 and 2, `lbist-sig`, `lbist-detect`, `lbist-unknown`, `comp-gen`, `comp-detect` and `comp-encode`, without coverage, in `build/regress`, the endpoint benches at `-O1` |
 | `coverage` | All suites of `test` built with coverage, then the coverage report; `make ci` runs it without the memory bench |
 | `perf-net`, `perf-march` | Network utilization and March C- timing, also run by `make test` |
 | `perf-ict`, `ra-check`, `scan-long` | Long statistical and performance runs, outside CI (seeded subsets of the first two, 200 cases and 1,000 maps, run in `ict-ci` and `test-ra`) |
@@ -268,6 +268,7 @@ endpoint bench, because an unknown value exists only in the core model. They are
 | `kd_cov_collar.sv` | `kd_mem_collar` | Read latency 1 to 3 and every depth, width and spare class |
 | `kd_cov_collar_repair.sv` | `kd_collar_repair` | A spare row and a spare column retired |
 | `kd_cov_ra.sv` | `kd_ra` | No fail, must-repair row, must-repair column, final allocation, unrepairable, table overflow, a spare not free at the start, a repair found with a retired spare |
+| `kd_cov_sched.sv` | `kd_top`, in the quadrant scheduler bench | Every result of March, interconnect and logic BIST jobs (skipped included, and error and lost for logic BIST), a refused start, a barrier take, stop on fail, STAGGER of 0 and of its maximum, a charge carried into a batch, a release by a late report and by a write, and ABORT, lock, functional reset, power-on reset, TRST and Test-Logic-Reset in a batch |
 | `kd_cov_ict.sv` | `kd_ict` | N of 2 and 512, S of 0 and 16, both dominances, both open levels, a pass, a short under each dominance, an open, a short with an open, an unclassified net, G = 1, too many faults, unrepairable, abort |
 
 ### Measured coverage
@@ -277,9 +278,9 @@ every suite of `make test` with coverage, the quadrant memory bench
 included, ran once on an earlier revision, before the compressed mode (and
 before the fetch proof parameters and the router's simulation-only delivery
 checks, which change no synthesized logic). The clean-clone `make ci` run of
-this revision builds every suite but the memory bench with coverage, and
+revision `d16fe44`, whose code is this revision's, builds every suite but the memory bench with coverage, and
 includes the compressed mode, logic BIST, the router's delivery checks and
-the restructured interconnect table. `openocd`
+the restructured interconnect table and the BIST scheduler. `openocd`
 and `comp-tables` carry no data. Verilator counts one line point per block
 of statements, so the counts are blocks rather than source lines. The
 figures by unit are given in the following table.
@@ -287,37 +288,33 @@ figures by unit are given in the following table.
 | Unit | Lines, whole `make coverage` | Branches, whole `make coverage` | Lines, `make ci` | Branches, `make ci` |
 |---|---|---|---|---|
 | `rtl/common` | 95.7% (22 of 23) | 97.1% (33 of 34) | 95.7% (22 of 23) | 97.1% (33 of 34) |
-| `rtl/ep` | 100.0% (117 of 117) | 95.5% (149 of 156) | 100.0% (193 of 193) | 98.8% (245 of 248) |
-| `rtl/fuse` | 96.3% (130 of 135) | 92.6% (187 of 202) | 96.3% (130 of 135) | 92.6% (187 of 202) |
-| `rtl/ict` | 99.2% (117 of 118) | 98.9% (186 of 188) | 99.2% (118 of 119) | 98.9% (178 of 180) |
-| `rtl/mbist` | 98.9% (263 of 266) | 99.0% (289 of 292) | 98.9% (263 of 266) | 99.0% (289 of 292) |
-| `rtl/net` | 100.0% (107 of 107) | 100.0% (148 of 148) | 100.0% (122 of 122) | 100.0% (180 of 180) |
+| `rtl/ep` | 100.0% (117 of 117) | 95.5% (149 of 156) | 100.0% (193 of 193) | 100.0% (248 of 248) |
+| `rtl/fuse` | 96.3% (130 of 135) | 92.6% (187 of 202) | 96.3% (131 of 136) | 92.6% (187 of 202) |
+| `rtl/ict` | 99.2% (117 of 118) | 98.9% (186 of 188) | 99.2% (121 of 122) | 98.9% (188 of 190) |
+| `rtl/mbist` | 98.9% (263 of 266) | 99.0% (289 of 292) | 99.3% (278 of 280) | 99.4% (316 of 318) |
+| `rtl/net` | 100.0% (107 of 107) | 100.0% (148 of 148) | 100.0% (133 of 133) | 100.0% (190 of 190) |
 | `rtl/proc` | 99.4% (169 of 170) | 98.0% (241 of 246) | 99.4% (169 of 170) | 98.0% (241 of 246) |
+| `rtl/sched` | not present | not present | 97.5% (155 of 159) | 96.8% (184 of 190) |
 | `rtl/regbus` | 100.0% (40 of 40) | 100.0% (58 of 58) | 100.0% (40 of 40) | 100.0% (58 of 58) |
 | `rtl/tap` | 100.0% (36 of 36) | 100.0% (40 of 40) | 100.0% (36 of 36) | 100.0% (40 of 40) |
 | `rtl/top` | 100.0% (1 of 1) | no branch points | 100.0% (1 of 1) | no branch points |
-| Total | 98.9% (1,002 of 1,013) | 97.6% (1,331 of 1,364) | 99.0% (1,094 of 1,105) | 98.0% (1,451 of 1,480) |
+| Total | 98.9% (1,002 of 1,013) | 97.6% (1,331 of 1,364) | 98.9% (1,280 of 1,294) | 98.2% (1,685 of 1,716) |
 
-The three branch points of `rtl/ep` that the `make ci` run left unhit were
-arms of the endpoint parser's kind functions that ended in `return`, whose
-hits Verilator 5.052 does not count. The functions now assign a result and
-return once, and the parser is proved equal to its earlier form (Formal
-proofs). A coverage build of the three suites that run the endpoint benches
-(`make COVERAGE=1 test-far comp-ci lbist-ci`) on this revision hit 193 of
-193 line points and 248 of 248 branch points of `rtl/ep`, the three arms
-780,902, 519 and 107,801 times, and all 49 endpoint cover points. The
-`make ci` columns above were not measured again.
+The `make ci` run hit every branch point of `rtl/ep`, after the endpoint
+parser's kind functions were made to assign a result and return once.
+Before, three arms that ended in `return` were left unhit, because
+Verilator 5.052 does not count their hits. The parser is proved equal to
+its earlier form (Formal proofs).
 
 The memory bench hit no line or branch point that the other suites
-missed. Outside `rtl/ep`, `rtl/net` and `rtl/ict`, which later revisions changed,
-the same points stay unhit in both runs, because the March unit bench runs
-the same collar and controller RTL. The
+missed, because the March unit bench runs the same collar and controller
+RTL. The
 whole `make coverage` took 35 minutes at `JOBS=4` on the 8-core machine
 (86 CPU-minutes), of which the memory bench took 33 minutes with its build.
 Built with coverage, the memory bench ran March at about 250 cycles a
 second (14,414 cycles in 57 s).
 
-All 209 cover points were hit in the `make ci` run of this revision. Each
+All 239 cover points were hit in the `make ci` run of revision `d16fe44`. Each
 is printed by name with its hit count in the report, and the following
 table sums them by module or covergroup. The whole `make coverage` run,
 made before the compressed mode, hit all 173 points it then had.
@@ -335,11 +332,12 @@ made before the compressed mode, hit all 173 points it then had.
 | `cg_ict_start` | 8 | 8 | 14 |
 | `kd_cov_ict` | 11 | 11 | 1 |
 | `cg_march` | 59 | 59 | 2,046 |
-| `cg_net_req` | 25 | 25 | 24 |
+| `cg_net_req` | 25 | 25 | 25 |
 | `kd_cov_ra` | 8 | 8 | 2 |
-| `kd_cov_rsp` | 1 | 1 | 3,738 |
+| `kd_cov_rsp` | 1 | 1 | 4,085 |
+| `kd_cov_sched` | 30 | 30 | 1 |
 | `cg_tap_ir` | 29 | 29 | 1 |
-| `kd_cov_top` | 4 | 4 | 2 |
+| `kd_cov_top` | 4 | 4 | 3 |
 
 ## Measured results
 
@@ -370,7 +368,7 @@ exercise have the same RTL in this revision.
 | Line and branch coverage, every suite but the memory bench | at least 90% each | 98.9% of lines, 98.2% of branches, 239 of 239 cover points hit, this revision's code (`d16fe44`) | `ci` (`cov-report`) |
 | Line and branch coverage of `rtl/ep`, the endpoint suites only, after the parser's kind functions were made to return once | at least 90% each | 100.0% of lines (193 of 193), 100.0% of branches (248 of 248), 49 of 49 endpoint cover points, this revision | `test-far`, `comp-ci`, `lbist-ci` with `COVERAGE=1` |
 | Line and branch coverage, every suite with the memory bench, before the compressed mode | at least 90% each | 98.9% of lines, 97.6% of branches, 173 of 173 cover points hit | `coverage` |
-| SymbiYosys proofs and cover runs | every proof passes, every cover reached | 16 of 16 | `formal` |
+| SymbiYosys proofs and cover runs | every proof passes, every cover reached | 20 of 20 | `formal` |
 | Mutants of the CI subset | killed or proved equivalent, at most two waived | 37 of 37 (35 killed, M050 and M096 proved), three of them in a rerun after their lines were moved (Suite times); the 10 rows moved to `make regress` 10 of 10 (9 killed, M057 proved) before the scheduler; M023 and M054 waived outside the subset | `mutants-ci`, `mutants-regress` |
 | Synthesis of kd_top at 2,604 ps, slow corner | no negative slack | +887.6 ps with the BIST scheduler, this revision, its worst path inside the scheduler; +1,379.2 ps on the release RTL and before the scheduler | `synth` |
 | Layout at 2,604 ps, WC and BC | every net routed, no DRC, no negative slack | 14 of 14 runs pass on the release RTL, kd_scan_ep with logic BIST, and kd_bist_sched and the six units it changed on this revision | `pnr` |
@@ -467,7 +465,7 @@ the fast (BC) corner after routing, with extracted parasitics.
 and target. `PNR_RUNS` selects runs, and `make pnr-report` reads the reports
 of runs already made.
 
-kd_top synthesizes to about 170,000 cells, more than the 40,000 up to which
+kd_top synthesizes to about 190,000 cells, more than the 40,000 up to which
 a block is laid out whole, so it is laid out unit by unit: kd_tap,
 kd_apb_slave, kd_tap_bridge, kd_regbus and kd_glb_regs (the TAP with the
 register bus and global registers), kd_fuse_ctrl, kd_mbist_ctrl (one March
@@ -766,7 +764,7 @@ is that of all the suite's processes, build included.
 
 | Suite | Cases passed | Wall (s) | CPU (s) |
 |---|---|---|---|
-| `mutants-ci` (no coverage) | 35 of 38 rows (the three stale rows above) | 1,210 | 1,217 |
+| `mutants-ci` (no coverage) | 34 of 37 rows (the three stale rows above) and the subset check | 1,210 | 1,217 |
 | `test-scan` | 32 of 32 | 2,294 | 1,237 |
 | `test-mem` (no coverage) | 13 of 13 | 1,703 | 933 |
 | `test-sched-top` | 27 of 27 | 1,212 | 890 |
@@ -946,6 +944,20 @@ results), and `sched-top-long` has not been run.
   root's third source. The sink's tap row M097 is in the CI subset.
 - Mutant row M091 is killed only by the packet builder's own assertion
   (`a_pending_owned`), not by the scheduler bench's reference model.
+- The quadrant scheduler bench's budget monitor charges port activity only
+  to jobs that the reference model holds charged, so its over-budget check
+  cannot fail while the model keeps LOAD within BUDGET. Only its checks of
+  activity with no charged job test the design, and in `refuse_busy` the
+  monitor is held off for the whole batch. March operations under the lock
+  are not counted, so `lock` would not see a controller that kept running,
+  and it checks the model's state rather than the scheduler's registers.
+  The monitor must be rewritten to sum the weights of the jobs whose
+  engines are active at the ports, independently of the model.
+- Seven meetings of the scheduler specification have no directed case:
+  an end report or a table write with the lock high, a start taken while a
+  stop-on-fail job fails, several timeouts in one cycle, a logic BIST start
+  while a stop waits, RELEASE in the cycle of a late report, and a logic
+  BIST last answer in a timeout or ABORT cycle.
 - `make regress` was not run again with the scheduler, and
   `sched-top-long` has not been run. `perf-sched` was measured before the
   scheduler's last RTL fixes.
