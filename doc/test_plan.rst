@@ -890,9 +890,13 @@ lock              The lock in mid-batch, RUN refused while locked
 reset             A functional reset in mid-batch, a register access in the
                   first cycle after it
 regs              Reset values, illegal writes, writes refused during a batch
-meet              The meetings of the specification's section 9
+meet              Meetings of the specification's section 9, but an end
+                  report or table write under the lock, a start during a
+                  stop-on-fail, several timeouts in one cycle, a logic BIST
+                  start while a stop waits, RELEASE with a late report and
+                  a last answer in a timeout or ABORT cycle
 fuse              A March job held by the fuse controller's busy
-random            Seeded batches of every kind, result and meeting
+random            Seeded batches of every kind and result
 ================  =============================================================
 
 6. BIST scheduler at quadrant level
