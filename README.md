@@ -794,9 +794,11 @@ is that of all the suite's processes, build included.
 | Total | 690 of 693 | 3,355 | 6,516 |
 
 Before the CI run was fitted to two cores, a clean-clone run took 264
-CPU-minutes. The build changes that brought it down were measured one build
-at a time on the loaded machine, and the main ones are given in the
-following table in CPU-seconds. Every quadrant bench of the table keeps
+CPU-minutes. The build changes that brought it down were measured on the
+loaded machine, one build at a time, and the main ones are given in the
+following table in CPU-seconds. The before figures of the two quadrant
+suites come instead from a two-core CI run of an earlier revision, in which
+three suites shared the two cores. Every quadrant bench of the table keeps
 every case it ran before.
 
 | Build or run | Before | After |
@@ -806,7 +808,7 @@ every case it ran before.
 | `test-top-ctl`, one build, the cases run one process each | 787 | 356 |
 | `test-ict-top`, the same | 969 | 271 |
 | `test-proc`, `ctl-test`, `test-ra`, `test-fuse` builds at `-O0` | 725 | 315 |
-| Mutant subset, one killing test per row and shared objects | 1,819 (30 rows) | 1,217 (37 rows and 1 check) |
+| The 30 older rows of the mutant subset, one killing test per row and shared objects | 1,819 | 1,510 |
 
 `make regress` was last run on the revision that fitted CI to two cores,
 before the BIST scheduler, on cores 2 to 7 with `JOBS=3`, one suite at a
