@@ -319,7 +319,7 @@ module kd_mem_collar #(
       ra_valid_r  <= any_fail && analyse && !any_row_hit && (|ra_diff);
       ra_row_r    <= cmp_addr_r;
       ra_bits_r   <= ra_diff;
-      ra_finish_r <= cmp_finish_r;
+      ra_finish_r <= cmp_finish_r && analyse;
       ra_clear_r  <= cmd_start;
 
       // One report per pass, withdrawn by an abort or a new pass
