@@ -228,12 +228,12 @@ The findings are listed in the following table.
      - Serious
      - The scheduler's start, with priority at the root, overtook CONFIG packets still in pattern fetch, so the endpoints ran the previous seed and P.
      - After RUN the root takes nothing from the scheduler until every packet requested before RUN has been taken. Its priority applies only after that.
-     - ``make -f model/model.mk model`` (root-order-sched and its two seeded faults), ``make test-sched`` (root model with a stream before RUN)
+     - ``make model`` (root-order-sched), ``make model-mutants`` (its two seeded faults), ``make test-sched`` (root model with a stream before RUN), ``make test-sched-top`` (config_fetch, the real root's wait after RUN)
    * - BS-3
      - Serious
      - An aborted interconnect job never reported its end, so its weight stayed charged, ABORT always waited out the second timeout, and a job without timeout kept the batch open.
      - Every engine reports every end of a run the scheduler started, aborted included. A job ends only on a report after its own start, and a direct abort of a named engine answers error.
-     - ``make ict-ci`` (sched_port, sched_own), ``make test-sched`` (lost, meet, random)
+     - ``make ict-ci`` (sched_port, sched_own), ``make test-mbist`` (sched_end), ``make test-sched`` (lost, meet, random)
    * - BS-4
      - Serious
      - A lost job's charge blocked a pending job forever, or was dropped at the batch end while its endpoints still shifted, so a new batch exceeded the budget.
@@ -243,4 +243,4 @@ The findings are listed in the following table.
      - Serious
      - A scheduled March start met a controller busy with a read-back, a fuse injection or a direct run, was dropped, and the job passed on the previous run's done or was lost.
      - Starts use a handshake taken only when the engine is ready. During a batch, direct CTRL start, abort, apply, clear soft repair and RB_SEL of a named engine answer error, and so does the fuse program command while a batch with a March job runs.
-     - ``make test-mbist`` (sched_ready, sched_own, sched_collide), ``make test-fuse`` (prog_block), ``make test-sched`` (fuse)
+     - ``make test-mbist`` (sched_ready, sched_own, sched_collide), ``make test-fuse`` (prog_block), ``make test-sched`` (fuse, stagger), ``make sched-schedule`` (start spacing of every batch), ``make test-sched-top`` (failures, at STAGGER 1,023)
