@@ -28,7 +28,8 @@ row says which one it was measured on:
 
 The current code differs from ``d16fe44`` in one line of the collar RTL, which
 now gives the analyser its finish pulse only outside March mode. No figure
-below was measured with that line.
+below was measured with that line, apart from the four memory select cases
+of section 10.1.
 
 1.1 Release
 -----------
@@ -40,7 +41,7 @@ targets that measured them.
 | Figure                              | Result                                                | Make target          |
 +=====================================+=======================================================+======================+
 | Test command on a clean clone       | 518 passed, 4 failed; the four mutant rows that timed | ``ci`` (``.ci/run``) |
-|                                     | out were killed after the build fix (section 3.2)     |                      |
+|                                     | out were killed after the build fix                   |                      |
 +-------------------------------------+-------------------------------------------------------+----------------------+
 | Layout at 2,604 ps, WC and BC, 14   | every run routed, no DRC, no negative slack           | ``pnr``              |
 | runs                                |                                                       |                      |
@@ -1420,7 +1421,10 @@ gave its analyser the finish pulse in every mode, where the collar section of
 the March specification gives it only outside March mode. The verdict was
 ready about 30 cycles after that run's done, and the bench read collar 0
 first, before it was ready. The collar now gives the finish pulse only
-outside March mode.
+outside March mode. On the current code, the March unit bench built without
+coverage (``make test-mbist`` with ``MBIST_TESTS`` set to ``memsel_zero:207``,
+``memsel:201``, ``memsel_sched:203`` and ``memsel_repair:205``, and no deep cases)
+passed 4 of 4 in 325 CPU-seconds, build included.
 
 10.2 Logic BIST Stop Wait
 -------------------------
