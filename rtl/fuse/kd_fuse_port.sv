@@ -52,8 +52,12 @@ module kd_fuse_port
   assign o_rsp_data  = rsp_data_r;
   assign o_fuse_addr = addr_r;
   assign o_fuse_bit  = bit_r;
-  assign o_fuse_read = (state_r == PORT_READ);
-  assign o_fuse_prog = (state_r == PORT_PULSE);
+
+  // The strobes are gated by the reset, whose assertion is asynchronous,
+  // because the state is random until the first clock edge in reset and a
+  // program strobe then would blow a fuse at power-up
+  assign o_fuse_read = (state_r == PORT_READ) && i_rst_n;
+  assign o_fuse_prog = (state_r == PORT_PULSE) && i_rst_n;
 
   // Address and bit stay stable from the command to the end of its gap or
   // recovery, so the macro sees no change while read or program is high.
