@@ -500,7 +500,8 @@ Bit    Cause               Event
 13     FUSE_PROGRAM        Fuse program command ended
 14     ICT_DONE            Interconnect test finished
 15     SCHED_DONE          A scheduler batch ended
-16     SCHED_ERROR         A scheduler job timed out or was lost
+16     SCHED_ERROR         A scheduler job timed out or was lost, or a
+                           pending job was skipped at the batch end
 =====  ==================  ===================================================
 
 6. Lock

@@ -113,44 +113,46 @@ write writes the whole register. A write to a read-only register, a read of
 CTRL, an access to an offset not in the table, and the writes listed in 2.5
 answer error and change nothing.
 
-======  ===========  ======  =====  =========================================
-Offset  Name         Access  Reset  Fields
-======  ===========  ======  =====  =========================================
-0x00    CTRL         WO      \-     Bit 0 RUN, bit 1 ABORT, bit 2 RELEASE
-                                    (2.2)
-0x04    STATUS       RO      0      Bits 1:0 batch state (table below), bit
-                                    2 stopped on fail, bit 3 job error, bit
-                                    4 charge held, bits 15:8 batch number
-0x08    COUNT_A      RO      0      Jobs in result passed (bits 4:0), failed
-                                    (12:8), aborted (20:16), error (28:24)
-0x0C    COUNT_B      RO      0      Jobs in result timed out (bits 4:0),
-                                    lost (12:8), skipped (20:16), refused
-                                    (28:24)
-0x10    BUDGET       RW      0      Bits 15:0 power budget
-0x14    STAGGER      RW      0      Bits 9:0 minimum cycles between taken
-                                    starts, 0 to 1,023
-0x18    LOAD         RO      0      Bits 15:0 charged weight (3.4)
-0x1C    PEAK         RO      0      Bits 15:0 largest LOAD of the batch
-0x20    CYCLE        RO      0      Batch cycle counter (3.2)
-0x24    STATES_LO    RO      0      Job state codes of jobs 0 to 7, job
-                                    ``j`` in bits ``4j+3:4j``
-0x28    STATES_HI    RO      0      Job state codes of jobs 8 to 15, job
-                                    ``j`` in bits ``4(j-8)+3:4(j-8)``
-0x30    JOB_SEL      RW      0      Bits 3:0 selected job, one register per
-                                    register master
-0x34    JOB_CTRL     RW      0      Kind, target and flags of the selected
-                                    job (2.4)
-0x38    JOB_MASK     RW      0      Memory-select or endpoint mask of the
-                                    selected job
-0x3C    JOB_WEIGHT   RW      0      Bits 15:0 weight of the selected job
-0x40    JOB_TIMEOUT  RW      0      Timeout of the selected job in cycles,
-                                    zero for none
-0x44    JOB_STATE    RO      0      Bits 3:0 state code, bit 4 lost charge
-                                    held, bits 15:8 batch number of its
-                                    last start
-0x48    JOB_START    RO      0      Batch cycle of the selected job's start
-0x4C    JOB_END      RO      0      Batch cycle of the selected job's end
-======  ===========  ======  =====  =========================================
+======  ============  ======  ======  ========================================
+Offset  Name          Access  Reset   Fields
+======  ============  ======  ======  ========================================
+0x00    CTRL          WO      \-      Bit 0 RUN, bit 1 ABORT, bit 2 RELEASE
+                                      (2.2)
+0x04    STATUS        RO      0       Bits 1:0 batch state (table below), bit
+                                      2 stopped on fail, bit 3 job error, bit
+                                      4 charge held, bits 15:8 batch number
+0x08    COUNT_A       RO      0       Jobs in result passed (bits 4:0), failed
+                                      (12:8), aborted (20:16), error (28:24)
+0x0C    COUNT_B       RO      0       Jobs in result timed out (bits 4:0),
+                                      lost (12:8), skipped (20:16), refused
+                                      (28:24)
+0x10    BUDGET        RW      0       Bits 15:0 power budget
+0x14    STAGGER       RW      0       Bits 9:0 minimum cycles between taken
+                                      starts, 0 to 1,023
+0x18    LOAD          RO      0       Bits 15:0 charged weight (3.4)
+0x1C    PEAK          RO      0       Bits 15:0 largest LOAD of the batch
+0x20    CYCLE         RO      0       Batch cycle counter (3.2)
+0x24    STATES_LO     RO      0       Job state codes of jobs 0 to 7, job
+                                      ``j`` in bits ``4j+3:4j``
+0x28    STATES_HI     RO      0       Job state codes of jobs 8 to 15, job
+                                      ``j`` in bits ``4(j-8)+3:4(j-8)``
+0x30    JOB_SEL       RW      0       Bits 3:0 selected job, one register per
+                                      register master
+0x34    JOB_CTRL      RW      0       Kind, target and flags of the selected
+                                      job (2.4)
+0x38    JOB_MASK      RW      0       Memory-select or endpoint mask of the
+                                      selected job
+0x3C    JOB_WEIGHT    RW      0       Bits 15:0 weight of the selected job
+0x40    JOB_TIMEOUT   RW      0       Timeout of the selected job in cycles,
+                                      zero for none
+0x44    JOB_STATE     RO      0       Bits 3:0 state code, bit 4 lost charge
+                                      held, bits 15:8 batch number of its
+                                      last start
+0x48    JOB_START     RO      0       Batch cycle of the selected job's start
+0x4C    JOB_END       RO      0       Batch cycle of the selected job's end
+0x50    STOP_TIMEOUT  RW      0x1000  Second timeout of a stopped job whose
+                                      own timeout is zero, in cycles (5.2)
+======  ============  ======  ======  ========================================
 
 Bits not named in a read-only register read as zero. The batch state codes
 of STATUS bits 1:0 (``sched_batch_e``) are given in the following table.
@@ -187,7 +189,11 @@ Bit   Name     Effect
 
 A write with RUN and ABORT both set answers error and does nothing. RELEASE
 may be combined with either. With RUN it takes effect in the same edge, so
-the batch starts with the released load.
+the batch starts with the released load, and the released engines and
+endpoints are free to the jobs of the batch. An entry whose charge that
+write releases is not armed by its RUN, because it held the charge in the
+RUN cycle (3.1). It stays LOST, with its start and end cycles and batch
+number, and is armed by the next RUN.
 
 2.3 Result counts
 -----------------
@@ -239,7 +245,10 @@ Code  Kind   Target and mask                                      Engine
 4-7   \-     Illegal                                              \-
 ====  =====  ===================================================  ===========
 
-Continue and compare are used by LBIST jobs only. The weight is the job's
+Continue and compare are used by LBIST jobs only. On a MARCH or ICT job
+they are stored and read back like every other field, and have no effect.
+They refuse neither the JOB_CTRL write nor the job at RUN. The weight is the
+job's
 power in the units of BUDGET. The timeout is in cycles of ``i_clk``, and
 zero means no timeout. Every field resets to zero, so after reset every
 entry is empty.
@@ -300,6 +309,7 @@ JOB_CTRL                     A batch runs, the entry holds a lost charge, or
 JOB_MASK, JOB_TIMEOUT        A batch runs, or the entry holds a lost charge
 JOB_WEIGHT                   A batch runs, the entry holds a lost charge, or
                              bits 31:16 nonzero
+STOP_TIMEOUT                 A batch runs, or the value is zero
 Any register                 The request's master is not one of the three
                              register masters (reads answer error too)
 ===========================  ==================================================
@@ -311,6 +321,49 @@ and the later sees the earlier one's effect: a table write after an accepted
 RUN answers error, and a RUN after a table write runs the written table.
 No request can arrive in the cycle in which a RUN is taken, because the RUN
 is still unanswered then.
+
+2.6 Register header
+-------------------
+
+The C header ``sw/kd_regs.h`` is generated from the RTL packages and gives
+software and testbenches every address, field and code of this block. Each
+name is ``KD_`` followed by the package name. The scheduler's names are
+given in the following table.
+
+===================================  =========================================
+Names                                Content
+===================================  =========================================
+``KD_SCH_CTRL`` to                   Register addresses (block base plus
+``KD_SCH_STOP_TIMEOUT``              offset)
+``KD_SCH_CTRL_*_BIT``,               CTRL command bits and width
+``KD_SCH_CTRL_W``
+``KD_SCH_ST_*``                      STATUS field positions, and
+                                     ``KD_SCH_ST_BATCH_W`` the batch state
+                                     width
+``KD_SCH_COUNT_W``,                  COUNT_A and COUNT_B: result count ``i``
+``KD_SCH_COUNT_STRIDE``              of the register in bits from
+                                     ``i * STRIDE``, ``W`` bits wide
+``KD_SCH_STATE_W``,                  STATES_LO and STATES_HI: job ``j`` in
+``KD_SCH_STATES_PER_WORD``           bits from ``(j % PER_WORD) * STATE_W``
+``KD_SCH_JC_*``, ``KD_SCH_KIND_W``,  JOB_CTRL field positions and widths,
+``KD_SCH_TARGET_W``                  and ``KD_SCH_JC_FIELDS`` the mask of
+                                     its legal bits (0x3337)
+``KD_SCH_JS_*``                      JOB_STATE field positions
+``KD_SCH_WEIGHT_W``,                 Widths of weight, BUDGET, LOAD, PEAK,
+``KD_SCH_STAGGER_W``,                STAGGER, timeouts, CYCLE and batch
+``KD_SCH_TIMEOUT_W``,                number
+``KD_SCH_CYCLE_W``,
+``KD_SCH_BATCH_W``
+``KD_SCHED_JOBS``,                   Job table entries and JOB_SEL width
+``KD_SCHED_JOB_W``
+``KD_SCH_STOP_TIMEOUT_RESET``        Reset value of STOP_TIMEOUT
+``KD_SCHED_TAG_BIT``,                READ tag fields (4.2)
+``KD_SCH_TAG_*``
+``KD_KIND_*``, ``KD_JOB_*``,         Job kinds, job state codes and batch
+``KD_BATCH_*``                       state codes
+===================================  =========================================
+
+The other constants of section 10 are in the header under their own names.
 
 3. Batch
 ========
@@ -629,19 +682,34 @@ STOPPING and its stop begins:
 * An LBIST job's stop packet waits for the builder (4.2). The stop reaches
   the endpoints in the cycle in which the root takes the stop CONFIG request.
 
-A job with timeout zero never times out and is never lost.
+A job with timeout zero never times out. Only ABORT stops it, and after
+that stop it is lost when its engine does not end it within STOP_TIMEOUT
+(5.2).
 
 5.2 Second timeout and lost jobs
 --------------------------------
 
 A STOPPING job whose stop reached its engine in cycle ``a`` is lost in cycle
-``a + T`` when it is still STOPPING then and its engine does not end it in
-that cycle. ``T`` is the job's own timeout, so a stop by ABORT has the same
-second timeout. Before its stop reaches the engine a STOPPING job is never
-lost. At the edge that ends cycle ``a + T`` the job ends with result LOST and
-its end cycle is ``a + T``. Its charge stays held, together with its March
-controller, the interconnect engine or its endpoints, and ``o_irq_error``
-pulses in cycle ``a + T + 1``.
+``a + S`` when it is still STOPPING then and its engine does not end it in
+that cycle. ``S`` is the job's own timeout when it is nonzero, and the value
+of STOP_TIMEOUT otherwise, for every job kind. A stop by ABORT therefore has
+the same second timeout as a stop by the timeout. Before its stop reaches
+the engine a STOPPING job is never lost. At the edge that ends cycle
+``a + S`` the job ends with result LOST and its end cycle is ``a + S``. Its
+charge stays held, together with its March controller, the interconnect
+engine or its endpoints, and ``o_irq_error`` pulses in cycle ``a + S + 1``.
+
+STOP_TIMEOUT is 32 bits wide. Its reset value (``SCH_STOP_TIMEOUT_RESET``,
+section 10) covers the stop time of 5.4 for every mask and capture sequence.
+A write of zero answers error and leaves the register unchanged, so every
+stopped job ends or is lost in a bounded time and a batch always ends after
+ABORT. A write while a batch runs answers error, so every stop of a batch
+uses the same value. The second timeout applies to March and interconnect
+jobs with timeout zero as well, because an engine that fails to report its
+abort would otherwise hold the batch open. Their engines report an abort
+three cycles after the abort pulse (March controller and interconnect
+engine specifications, scheduled runs), so any STOP_TIMEOUT of 3 or more
+lets them end ABORTED.
 
 5.3 Held charges
 ----------------
@@ -664,6 +732,54 @@ engine has ended: a March or interconnect report that arrives after the
 release is taken as the end of the job that holds the engine then. A late
 LBIST answer cannot be misread that way, because its tag names the job and
 its batch.
+
+5.4 Stop time of a logic BIST job
+---------------------------------
+
+The stop time of an LBIST job is the number of cycles from cycle ``a``, in
+which the root takes its stop CONFIG request, to the answer cycle (4.2) of
+the last answer that the job counts. It holds under these conditions:
+
+* no other packet is ahead of the stop packet in the root's output buffers,
+  the routers or the endpoints' input buffers, and every endpoint takes one
+  flit per cycle;
+* the ring carries no answer other than those to this job's READs, and
+  ``i_lock`` stays low;
+* every endpoint of the mask runs the segment that the job started, or has
+  ended it, and stops as the Network Router and Scan Endpoint
+  specification gives (section 4.8).
+
+Each endpoint then sends up to two answers: one for the held start READ at
+its segment end, and one for the stop READ that follows the stop CONFIG
+packet. The stop time is the sum of the steps of the following table, for
+``N`` endpoints in the mask and a capture sequence of ``C`` cycles
+(``2D + 1`` or ``2D + G + 2``, Network Router and Scan Endpoint
+specification, section 4.3).
+
+=================================================================  ============
+Step                                                               Cycles
+=================================================================  ============
+Root take to the stop pair's data word taken at every endpoint:    12
+three cycles through the root, four through the router with one
+more for the header, one into the endpoint's input buffer, and
+flit 3 of the packet
+Stop pair to the stop READ's tag word taken: segment end and the   ``C + 8``
+parser's wait of at most ``C + 6`` cycles, then the READ's header
+and mask flits
+Tag word to the answer's header on the endpoint's ring output      2
+Ring: up to 31 endpoints passed at 2 cycles each                   62
+Answers: ``2N`` packets of 12 flits through the hub's ring input   ``24N - 1``
+Last flit taken by the sink to the answer cycle                    2
+=================================================================  ============
+
+The stop time is therefore at most ``C + 85 + 24N`` cycles. The largest
+case, 32 endpoints with launch-off-capture, ``D`` = 255 and ``G`` = 255
+(``C`` = 767), gives 1,620 cycles. An LBIST job whose second timeout ``S``
+(5.2) is at least its stop time ends TIMED_OUT, or ABORTED when ABORT
+stopped it, and is never lost when the conditions above hold. A packet
+ahead of the stop in the network or another job's answers on the ring add
+their own flits to the stop time, so software that sends packets during a
+batch should raise the second timeout to match.
 
 6. ABORT and stop on fail
 =========================
@@ -736,6 +852,35 @@ A reset of the TCK domain alone (TRST or Test-Logic-Reset) does nothing to
 the scheduler, because no part of it is in the TCK domain. Batches, charges
 and results continue as they are.
 
+7.3 First cycle after a reset or the lock
+-----------------------------------------
+
+The scheduler sees one reset, so a functional reset and a power-on reset act
+alike. The scheduler has no ready output: the handshakes it takes part in
+are its own requests, which are low during reset. What arrives in the first
+cycle after a reset, or in the first cycle in which ``i_lock`` is low again,
+is given in the following table.
+
+==================================  ==========================================
+Input in the first cycle            Outcome
+==================================  ==========================================
+Register request after a reset      Taken and answered in the next cycle
+                                    with the reset values, as at any other
+                                    time. A RUN is accepted
+Register request after the lock     As after a reset, with the values the
+                                    lock left (7.1)
+End report of a March controller    Ignored, because no job holds an engine
+or the interconnect engine, after   after a reset or the lock (4.1)
+a reset or the lock
+Answer pulse on ``i_ans_valid``,    Registered and checked in the next cycle,
+after a reset or the lock           and ignored, because no endpoint is
+                                    pending (4.2)
+==================================  ==========================================
+
+An answer pulse in the last cycle of reset is lost with the reset. One in
+the last locked cycle is checked in the first cycle after the lock and is
+ignored in the same way.
+
 8. Interrupts
 =============
 
@@ -804,6 +949,9 @@ holds, or in a job's take cycle
 Answer with a tag of another job or batch,  Ignored
 or from an endpoint not pending for it
 RELEASE and a late report                   The charge is released once
+RUN and RELEASE in one write, an entry      The charge is released at the RUN
+holding a lost charge                       edge. The entry is not armed and
+                                            stays LOST (2.2)
 Two end reports on different engines, or    Each acts on its own job
 a report and an answer
 Several jobs timing out                     Each stops. Their stop packets
@@ -820,21 +968,22 @@ BUDGET write below LOAD                     Error, BUDGET unchanged
 
 The constants are given in the following table.
 
-=========================  =====  ============================================
-Name                       Value  Meaning
-=========================  =====  ============================================
-``SCHED_JOBS``             16     Job table entries
-``SCH_PICK_DELAY``         2      Cycles from the eligibility cycle ``t`` to
-                                  the first cycle a start request is offered
-``SCH_MIN_SPACING``        3      Minimum cycles between taken starts
-``SCH_STAGGER_MAX``        1,023  Largest STAGGER
-``SCH_WEIGHT_W``           16     Weight, BUDGET, LOAD and PEAK width
-``SCH_TIMEOUT_W``          32     Timeout and CYCLE width
-``SCH_BATCH_W``            8      Batch number width
-``SCH_START_LEN``          4      Start CONFIG payload words
-``SCH_STOP_LEN``           2      Stop CONFIG payload words
-``SCH_READ_LEN``           1      READ payload words
-=========================  =====  ============================================
+==========================  =====  ===========================================
+Name                        Value  Meaning
+==========================  =====  ===========================================
+``SCHED_JOBS``              16     Job table entries
+``SCH_PICK_DELAY``          2      Cycles from the eligibility cycle ``t`` to
+                                   the first cycle a start request is offered
+``SCH_MIN_SPACING``         3      Minimum cycles between taken starts
+``SCH_STAGGER_MAX``         1,023  Largest STAGGER
+``SCH_STOP_TIMEOUT_RESET``  4,096  Reset value of STOP_TIMEOUT (5.2)
+``SCH_WEIGHT_W``            16     Weight, BUDGET, LOAD and PEAK width
+``SCH_TIMEOUT_W``           32     Timeout, STOP_TIMEOUT and CYCLE width
+``SCH_BATCH_W``             8      Batch number width
+``SCH_START_LEN``           4      Start CONFIG payload words
+``SCH_STOP_LEN``            2      Stop CONFIG payload words
+``SCH_READ_LEN``            1      READ payload words
+==========================  =====  ===========================================
 
 11. Verification
 ================
