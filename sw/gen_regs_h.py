@@ -5,9 +5,9 @@
 """Reads the block bases (reg_block_e), the interrupt causes (irq_cause_e),
 every `localparam logic [REG_OFFSET_W-1:0] NAME = 8'hXX;`, the endpoint
 CONFIG indices (ep_reg_e), the response words (resp_word_e), the endpoint
-control and status bit numbers and the BIST scheduler's register fields,
-READ tag layout, job kinds and states of the RTL packages, and writes the C
-register header. Run from the repository root."""
+control and status bit numbers, and the BIST scheduler's constants, field
+positions, widths, masks, job kinds and states of the RTL packages, and
+writes the C register header. Run from the repository root."""
 import re
 import sys
 from pathlib import Path
@@ -17,10 +17,11 @@ PREFIX_BLOCK = {"GLB": "GLOBAL", "PROC": "PROC", "FETCH": "FETCH", "NET": "NET",
                 "MB": "MBIST0", "FUSE": "FUSE", "ICT": "ICT", "SCH": "SCHED"}
 
 
-# Bit numbers and field widths of the endpoint CONFIG words, of the answer
-# and of the scheduler's registers and READ tag
-BIT_PREFIXES = ("EP_CTRL_", "LB_CTRL_", "LB_ST_", "RESP_ST_", "SCH_CTRL_", "SCH_ST_", "SCH_JC_",
-                "SCH_JS_", "SCHED_TAG_", "SCH_TAG_")
+# Bit numbers and field widths of the endpoint CONFIG words and of the answer
+BIT_PREFIXES = ("EP_CTRL_", "LB_CTRL_", "LB_ST_", "RESP_ST_")
+
+# Every integer constant and 32-bit mask of the scheduler
+SCHED_PREFIXES = ("SCHED_", "SCH_")
 
 
 def enum_members(text, name):
@@ -32,6 +33,22 @@ def enum_members(text, name):
     for member, base, value in re.findall(r"(\w+)\s*=\s*\d*'([hdb])([0-9A-Fa-f_]+)", body.group(1)):
         members.append((member, int(value.replace("_", ""), {"h": 16, "d": 10, "b": 2}[base])))
     return members
+
+
+def int_params(text):
+    """Every `localparam int unsigned NAME = EXPR;` whose EXPR is a number or
+    an expression of +, -, * and / over numbers and earlier such names."""
+    values = {}
+    for name, expr in re.findall(r"localparam int unsigned\s+(\w+)\s*=\s*([^;]+);", text):
+        expr = expr.strip()
+        if not re.fullmatch(r"[\w\s+\-*/()]+", expr):
+            continue
+        tokens = re.findall(r"[A-Za-z_]\w*", expr)
+        if any(token not in values for token in tokens):
+            continue
+        expr = re.sub(r"[A-Za-z_]\w*", lambda m: str(values[m.group(0)]), expr).replace("/", "//")
+        values[name] = eval(expr, {"__builtins__": {}})
+    return values
 
 
 def main():
@@ -62,15 +79,25 @@ def main():
     out += ["", "/* Endpoint CONFIG register indices, the first word of each CONFIG pair */"]
     for name, value in enum_members(text, "ep_reg_e"):
         out.append(f"#define KD_{name} 0x{value:X}u")
-    out += ["", "/* Endpoint CTRL and LB_CTRL bits, answer STATUS and LB_STATUS bits and widths,"
-            " scheduler register fields and READ tag bits */"]
-    params = re.findall(r"localparam int unsigned\s+(\w+)\s*=\s*(\d+)\s*;", text)
+    out += ["", "/* Endpoint CTRL and LB_CTRL bits, answer STATUS and LB_STATUS bits and widths */"]
+    params = int_params(text)
     for prefix in BIT_PREFIXES:
-        bits = [(name, value) for name, value in params if name.startswith(prefix)]
+        bits = [(name, value) for name, value in params.items() if name.startswith(prefix)]
         if not bits:
             sys.exit(f"no {prefix} bit numbers in rtl/pkg")
         for name, value in bits:
             out.append(f"#define KD_{name} {value}u")
+    out += ["", "/* Scheduler constants, field positions, widths and masks */"]
+    sched = [(name, value) for name, value in params.items() if name.startswith(SCHED_PREFIXES)]
+    if not sched:
+        sys.exit("no scheduler constants in rtl/pkg")
+    for name, value in sched:
+        out.append(f"#define KD_{name} {value}u")
+    masks = re.findall(r"localparam logic \[DATA_W-1:0\]\s+(SCH_\w+)\s*=\s*32'h([0-9A-Fa-f_]+);", text)
+    if not masks:
+        sys.exit("no scheduler masks in rtl/pkg")
+    for name, value in masks:
+        out.append(f"#define KD_{name} 0x{int(value.replace('_', ''), 16):08X}u")
     out += ["", "/* Scheduler job kinds, job states and batch states */"]
     for enum in ("sched_kind_e", "sched_job_state_e", "sched_batch_e"):
         for name, value in enum_members(text, enum):

@@ -125,6 +125,7 @@
 #define KD_SCH_JOB_STATE (KD_SCHED_BASE + 0x44u)
 #define KD_SCH_JOB_START (KD_SCHED_BASE + 0x48u)
 #define KD_SCH_JOB_END (KD_SCHED_BASE + 0x4Cu)
+#define KD_SCH_STOP_TIMEOUT (KD_SCHED_BASE + 0x50u)
 
 /* Interrupt causes, bit numbers in IRQ_STATUS and IRQ_ENABLE */
 #define KD_IRQ_PROC_HALT 0u
@@ -153,7 +154,7 @@
 #define KD_EP_REG_LB_MASK_HI 0xAu
 #define KD_EP_REG_LB_CTRL 0xBu
 
-/* Endpoint CTRL and LB_CTRL bits, answer STATUS and LB_STATUS bits and widths, scheduler register fields and READ tag bits */
+/* Endpoint CTRL and LB_CTRL bits, answer STATUS and LB_STATUS bits and widths */
 #define KD_EP_CTRL_W 2u
 #define KD_EP_CTRL_CLEAR_LOGS_BIT 0u
 #define KD_EP_CTRL_CLEAR_COUNT_BIT 1u
@@ -175,27 +176,53 @@
 #define KD_RESP_ST_ABORT_BIT 2u
 #define KD_RESP_ST_MERGE_LSB 8u
 #define KD_RESP_ST_MERGE_W 8u
+
+/* Scheduler constants, field positions, widths and masks */
+#define KD_SCHED_JOBS 16u
+#define KD_SCHED_JOB_W 4u
+#define KD_SCHED_TAG_BIT 31u
+#define KD_SCH_KIND_W 3u
+#define KD_SCH_TARGET_W 2u
+#define KD_SCH_WEIGHT_W 16u
+#define KD_SCH_LOAD_W 17u
+#define KD_SCH_TIMEOUT_W 32u
+#define KD_SCH_CYCLE_W 32u
+#define KD_SCH_STAGGER_W 10u
+#define KD_SCH_STAGGER_MAX 1023u
+#define KD_SCH_BATCH_W 8u
+#define KD_SCH_COUNT_W 5u
+#define KD_SCH_STATE_W 4u
+#define KD_SCH_PICK_DELAY 2u
+#define KD_SCH_MIN_SPACING 3u
+#define KD_SCH_STOP_TIMEOUT_RESET 4096u
 #define KD_SCH_CTRL_RUN_BIT 0u
 #define KD_SCH_CTRL_ABORT_BIT 1u
 #define KD_SCH_CTRL_RELEASE_BIT 2u
 #define KD_SCH_CTRL_W 3u
 #define KD_SCH_ST_BATCH_LSB 0u
+#define KD_SCH_ST_BATCH_W 2u
 #define KD_SCH_ST_FAIL_STOP_BIT 2u
 #define KD_SCH_ST_ERROR_BIT 3u
 #define KD_SCH_ST_HELD_BIT 4u
 #define KD_SCH_ST_BATCH_NUM_LSB 8u
+#define KD_SCH_COUNT_STRIDE 8u
+#define KD_SCH_STATES_PER_WORD 8u
 #define KD_SCH_JC_KIND_LSB 0u
 #define KD_SCH_JC_TARGET_LSB 4u
 #define KD_SCH_JC_CONTINUE_BIT 8u
 #define KD_SCH_JC_COMPARE_BIT 9u
 #define KD_SCH_JC_BARRIER_BIT 12u
 #define KD_SCH_JC_STOP_BIT 13u
+#define KD_SCH_JS_STATE_LSB 0u
 #define KD_SCH_JS_HELD_BIT 4u
 #define KD_SCH_JS_BATCH_LSB 8u
-#define KD_SCHED_TAG_BIT 31u
+#define KD_SCH_START_LEN 4u
+#define KD_SCH_STOP_LEN 2u
+#define KD_SCH_READ_LEN 1u
 #define KD_SCH_TAG_JOB_LSB 0u
 #define KD_SCH_TAG_STOP_BIT 4u
 #define KD_SCH_TAG_BATCH_LSB 8u
+#define KD_SCH_JC_FIELDS 0x00003337u
 
 /* Scheduler job kinds, job states and batch states */
 #define KD_KIND_NONE 0u

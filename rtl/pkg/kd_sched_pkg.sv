@@ -93,6 +93,10 @@ package kd_sched_pkg;
   localparam logic [REG_OFFSET_W-1:0] SCH_JOB_STATE   = 8'h44;
   localparam logic [REG_OFFSET_W-1:0] SCH_JOB_START   = 8'h48;
   localparam logic [REG_OFFSET_W-1:0] SCH_JOB_END     = 8'h4C;
+  localparam logic [REG_OFFSET_W-1:0] SCH_STOP_TIMEOUT = 8'h50;
+
+  // Covers the longest logic BIST stop time, 1,620 cycles
+  localparam int unsigned SCH_STOP_TIMEOUT_RESET = 4096;
 
   // CTRL commands
   localparam int unsigned SCH_CTRL_RUN_BIT     = 0;
@@ -102,6 +106,7 @@ package kd_sched_pkg;
 
   // STATUS fields
   localparam int unsigned SCH_ST_BATCH_LSB     = 0;
+  localparam int unsigned SCH_ST_BATCH_W       = 2;
   localparam int unsigned SCH_ST_FAIL_STOP_BIT = 2;
   localparam int unsigned SCH_ST_ERROR_BIT     = 3;
   localparam int unsigned SCH_ST_HELD_BIT      = 4;
@@ -109,6 +114,9 @@ package kd_sched_pkg;
 
   // COUNT_A and COUNT_B: one count per byte
   localparam int unsigned SCH_COUNT_STRIDE     = 8;
+
+  // STATES_LO and STATES_HI
+  localparam int unsigned SCH_STATES_PER_WORD  = DATA_W / SCH_STATE_W;
 
   // JOB_CTRL fields
   localparam int unsigned SCH_JC_KIND_LSB      = 0;
@@ -120,6 +128,7 @@ package kd_sched_pkg;
   localparam logic [DATA_W-1:0] SCH_JC_FIELDS  = 32'h0000_3337;
 
   // JOB_STATE fields
+  localparam int unsigned SCH_JS_STATE_LSB     = 0;
   localparam int unsigned SCH_JS_HELD_BIT      = 4;
   localparam int unsigned SCH_JS_BATCH_LSB     = 8;
 
