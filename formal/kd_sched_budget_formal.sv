@@ -43,6 +43,7 @@ module kd_sched_budget_formal
   sched_job_t [JOBS-1:0]                  job_table;
   logic [SCH_WEIGHT_W-1:0]                budget;
   logic [SCH_STAGGER_W-1:0]               stagger;
+  logic [SCH_TIMEOUT_W-1:0]               stop_timeout;
   logic                                   run;
   logic                                   abort;
   logic                                   release_charges;
@@ -70,6 +71,7 @@ module kd_sched_budget_formal
   logic                                   fail_stop;
   logic                                   error;
   logic [JOBS-1:0]                        timer_load;
+  logic [JOBS-1:0]                        timer_stop;
   logic [JOBS-1:0]                        count_en;
 
   logic [NUM_MBIST-1:0]                   mb_abort;
@@ -106,6 +108,7 @@ module kd_sched_budget_formal
     .o_table         (job_table),
     .o_budget        (budget),
     .o_stagger       (stagger),
+    .o_stop_timeout  (stop_timeout),
     .o_run           (run),
     .o_abort         (abort),
     .o_release       (release_charges),
@@ -154,6 +157,7 @@ module kd_sched_budget_formal
     .i_ict_end_result  (i_ict_end_result),
     .i_expire          (i_expire),
     .o_timer_load      (timer_load),
+    .o_timer_stop      (timer_stop),
     .o_count_en        (count_en),
     .o_state           (job_state),
     .o_pending         (pending),

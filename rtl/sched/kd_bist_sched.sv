@@ -71,6 +71,7 @@ module kd_bist_sched
   sched_job_t [JOBS-1:0]                  job_table;
   logic [SCH_WEIGHT_W-1:0]                budget;
   logic [SCH_STAGGER_W-1:0]               stagger;
+  logic [SCH_TIMEOUT_W-1:0]               stop_timeout;
   logic                                   run;
   logic                                   abort;
   logic                                   release_charges;
@@ -97,6 +98,7 @@ module kd_bist_sched
   logic                                   error;
 
   logic [JOBS-1:0]                        timer_load;
+  logic [JOBS-1:0]                        timer_stop;
   logic [JOBS-1:0]                        count_en;
   logic [JOBS-1:0]                        expire;
 
@@ -136,6 +138,7 @@ module kd_bist_sched
     .o_table         (job_table),
     .o_budget        (budget),
     .o_stagger       (stagger),
+    .o_stop_timeout  (stop_timeout),
     .o_run           (run),
     .o_abort         (abort),
     .o_release       (release_charges),
@@ -187,6 +190,7 @@ module kd_bist_sched
     .i_ict_end_result  (i_ict_end_result),
     .i_expire          (expire),
     .o_timer_load      (timer_load),
+    .o_timer_stop      (timer_stop),
     .o_count_en        (count_en),
     .o_state           (job_state),
     .o_pending         (pending),
@@ -223,12 +227,14 @@ module kd_bist_sched
   kd_bist_sched_timer #(
     .JOBS (JOBS)
   ) u_timer (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_table    (job_table),
-    .i_load     (timer_load),
-    .i_count_en (count_en),
-    .o_expire   (expire)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_table        (job_table),
+    .i_stop_timeout (stop_timeout),
+    .i_load         (timer_load),
+    .i_stop         (timer_stop),
+    .i_count_en     (count_en),
+    .o_expire       (expire)
   );
 
   // ===========================================================================
@@ -368,6 +374,49 @@ module kd_bist_sched
     i_lock |-> !take && (o_mb_start_valid == '0) && !o_ict_start_valid && !o_net_req_valid);
   a_no_packet_before_run : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_net_req_valid |-> run_given_r && (batch == BATCH_RUNNING));
+
+  // A stopped job is STOPPING for at most its second timeout after its stop
+  // reaches the engine: its own timeout, or STOP_TIMEOUT when that is zero
+  logic [JOBS-1:0]                   stop_reach;
+  logic [JOBS-1:0]                   stop_reached_r;
+  logic [JOBS-1:0][SCH_CYCLE_W-1:0]  stop_wait_r;
+  logic [JOBS-1:0][SCH_CYCLE_W-1:0]  second_timeout;
+
+  always_comb begin
+    for (int j = 0; j < JOBS; j++) begin
+      stop_reach[j] = (job_state[j] == JOB_STOPPING)
+                      && (((job_table[j].kind == KIND_LBIST) && stop_taken
+                           && (32'(stop_taken_job) == j))
+                          || ((job_table[j].kind == KIND_MARCH)
+                              && o_mb_abort[job_table[j].target])
+                          || ((job_table[j].kind == KIND_ICT) && o_ict_abort));
+      second_timeout[j] = (job_table[j].timeout != '0) ? job_table[j].timeout : stop_timeout;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_reached_r <= '0;
+      stop_wait_r    <= '0;
+    end else begin
+      for (int j = 0; j < JOBS; j++) begin
+        if (stop_reach[j]) begin
+          stop_reached_r[j] <= 1'b1;
+          stop_wait_r[j]    <= SCH_CYCLE_W'(1);
+        end else if (job_state[j] != JOB_STOPPING) begin
+          stop_reached_r[j] <= 1'b0;
+        end else if (stop_reached_r[j]) begin
+          stop_wait_r[j] <= stop_wait_r[j] + SCH_CYCLE_W'(1);
+        end
+      end
+    end
+  end
+
+  for (genvar j = 0; j < JOBS; j++) begin : g_stop_bound
+    a_stop_bounded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((job_state[j] == JOB_STOPPING) && stop_reached_r[j])
+        |-> (stop_wait_r[j] <= second_timeout[j]));
+  end
 `endif
 
 endmodule

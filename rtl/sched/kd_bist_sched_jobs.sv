@@ -43,6 +43,7 @@ module kd_bist_sched_jobs
   // Timeouts
   input  logic [JOBS-1:0]                       i_expire,
   output logic [JOBS-1:0]                       o_timer_load,
+  output logic [JOBS-1:0]                       o_timer_stop,
   output logic [JOBS-1:0]                       o_count_en,
 
   // Job view
@@ -270,6 +271,7 @@ module kd_bist_sched_jobs
       end_we[j]           = 1'b0;
       skip_at_end[j]      = 1'b0;
       o_timer_load[j]     = 1'b0;
+      o_timer_stop[j]     = 1'b0;
 
       refuse = (i_table[j].kind > KIND_LBIST)
                || ((is_ict[j] || is_lbist[j]) && (i_table[j].target != '0))
@@ -349,6 +351,7 @@ module kd_bist_sched_jobs
                   || (i_stop_taken && (32'(i_stop_taken_job) == j))) begin
                 stop_reached_nxt[j] = 1'b1;
                 o_timer_load[j]     = 1'b1;
+                o_timer_stop[j]     = 1'b1;
               end
             end
           end

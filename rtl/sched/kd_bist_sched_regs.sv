@@ -22,6 +22,7 @@ module kd_bist_sched_regs
   output sched_job_t [JOBS-1:0]                 o_table,
   output logic [SCH_WEIGHT_W-1:0]               o_budget,
   output logic [SCH_STAGGER_W-1:0]              o_stagger,
+  output logic [SCH_TIMEOUT_W-1:0]              o_stop_timeout,
 
   // Commands, in the request cycle
   output logic                                  o_run,
@@ -44,8 +45,7 @@ module kd_bist_sched_regs
   input  logic [JOBS-1:0][SCH_BATCH_W-1:0]      i_job_batch
 );
 
-  localparam int unsigned STATES_PER_WORD = DATA_W / SCH_STATE_W;
-  localparam int unsigned RESULTS         = 8;
+  localparam int unsigned RESULTS = 8;
 
   // Count order of COUNT_A then COUNT_B
   localparam sched_job_state_e RESULT_CODE [RESULTS] = '{
@@ -59,6 +59,7 @@ module kd_bist_sched_regs
   sched_job_t [JOBS-1:0]                     table_r;
   logic [SCH_WEIGHT_W-1:0]                   budget_r;
   logic [SCH_STAGGER_W-1:0]                  stagger_r;
+  logic [SCH_TIMEOUT_W-1:0]                  stop_timeout_r;
   logic [NUM_MASTERS-1:0][SCHED_JOB_W-1:0]   sel_r;
   logic                                      rsp_valid_r;
   reg_rsp_t                                  rsp_r;
@@ -114,6 +115,7 @@ module kd_bist_sched_regs
   logic                         release_nxt;
   logic                         budget_we;
   logic                         stagger_we;
+  logic                         stop_timeout_we;
   logic                         sel_we;
   logic                         job_we;
   logic [SCH_CTRL_W-1:0]        command;
@@ -124,16 +126,17 @@ module kd_bist_sched_regs
   assign entry   = table_r[sel];
 
   always_comb begin
-    err         = 1'b0;
-    rdata       = '0;
-    run_nxt     = 1'b0;
-    abort_nxt   = 1'b0;
-    release_nxt = 1'b0;
-    budget_we   = 1'b0;
-    stagger_we  = 1'b0;
-    sel_we      = 1'b0;
-    job_we      = 1'b0;
-    entry_nxt   = entry;
+    err             = 1'b0;
+    rdata           = '0;
+    run_nxt         = 1'b0;
+    abort_nxt       = 1'b0;
+    release_nxt     = 1'b0;
+    budget_we       = 1'b0;
+    stagger_we      = 1'b0;
+    stop_timeout_we = 1'b0;
+    sel_we          = 1'b0;
+    job_we          = 1'b0;
+    entry_nxt       = entry;
 
     if (!master_ok) begin
       err = 1'b1;
@@ -153,7 +156,7 @@ module kd_bist_sched_regs
         end
         SCH_STATUS: begin
           err = write;
-          rdata[SCH_ST_BATCH_LSB+:2]                  = i_batch;
+          rdata[SCH_ST_BATCH_LSB+:SCH_ST_BATCH_W]     = i_batch;
           rdata[SCH_ST_FAIL_STOP_BIT]                 = i_fail_stop;
           rdata[SCH_ST_ERROR_BIT]                     = i_error;
           rdata[SCH_ST_HELD_BIT]                      = |i_job_held;
@@ -200,11 +203,11 @@ module kd_bist_sched_regs
         end
         SCH_STATES_LO, SCH_STATES_HI: begin
           err = write;
-          for (int i = 0; i < STATES_PER_WORD; i++) begin
+          for (int i = 0; i < SCH_STATES_PER_WORD; i++) begin
             if ((offset == SCH_STATES_LO) && (i < JOBS)) begin
               rdata[i*SCH_STATE_W+:SCH_STATE_W] = read_state[i];
-            end else if ((offset == SCH_STATES_HI) && (i + STATES_PER_WORD < JOBS)) begin
-              rdata[i*SCH_STATE_W+:SCH_STATE_W] = read_state[i+STATES_PER_WORD];
+            end else if ((offset == SCH_STATES_HI) && (i + SCH_STATES_PER_WORD < JOBS)) begin
+              rdata[i*SCH_STATE_W+:SCH_STATE_W] = read_state[i+SCH_STATES_PER_WORD];
             end
           end
         end
@@ -262,7 +265,7 @@ module kd_bist_sched_regs
         end
         SCH_JOB_STATE: begin
           err   = write || !sel_ok;
-          rdata[SCH_STATE_W-1:0]                  = read_state[sel];
+          rdata[SCH_JS_STATE_LSB+:SCH_STATE_W]    = read_state[sel];
           rdata[SCH_JS_HELD_BIT]                  = i_job_held[sel];
           rdata[SCH_JS_BATCH_LSB+:SCH_BATCH_W]    = i_job_batch[sel];
         end
@@ -273,6 +276,13 @@ module kd_bist_sched_regs
         SCH_JOB_END: begin
           err   = write || !sel_ok;
           rdata = i_job_end[sel];
+        end
+        SCH_STOP_TIMEOUT: begin
+          if (write) begin
+            err             = running || (wdata == '0);
+            stop_timeout_we = !err;
+          end
+          rdata = stop_timeout_r;
         end
         default: err = 1'b1;
       endcase
@@ -311,12 +321,13 @@ module kd_bist_sched_regs
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      table_r     <= '0;
-      budget_r    <= '0;
-      stagger_r   <= '0;
-      sel_r       <= '0;
-      rsp_valid_r <= 1'b0;
-      rsp_r       <= '0;
+      table_r        <= '0;
+      budget_r       <= '0;
+      stagger_r      <= '0;
+      stop_timeout_r <= SCH_TIMEOUT_W'(SCH_STOP_TIMEOUT_RESET);
+      sel_r          <= '0;
+      rsp_valid_r    <= 1'b0;
+      rsp_r          <= '0;
     end else begin
       rsp_valid_r <= i_reg_valid;
       if (i_reg_valid) begin
@@ -328,6 +339,9 @@ module kd_bist_sched_regs
       end
       if (i_reg_valid && stagger_we) begin
         stagger_r <= wdata[SCH_STAGGER_W-1:0];
+      end
+      if (i_reg_valid && stop_timeout_we) begin
+        stop_timeout_r <= wdata;
       end
       if (i_reg_valid && sel_we) begin
         sel_r[i_reg_req.master] <= wdata[SCHED_JOB_W-1:0];
@@ -343,6 +357,7 @@ module kd_bist_sched_regs
   assign o_table         = table_r;
   assign o_budget        = budget_r;
   assign o_stagger       = stagger_r;
+  assign o_stop_timeout  = stop_timeout_r;
 
   // ===========================================================================
   // Assertions
@@ -356,6 +371,8 @@ module kd_bist_sched_regs
     o_run |-> !i_lock && !running);
   a_budget_covers_load : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     budget_r >= i_load);
+  a_stop_timeout_nonzero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stop_timeout_r != '0);
   a_one_answer : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_reg_valid |=> o_reg_rsp_valid);
 `endif
