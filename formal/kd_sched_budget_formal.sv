@@ -91,6 +91,7 @@ module kd_sched_budget_formal
   logic [SCH_WEIGHT_W-1:0]                peak;
   logic                                   lb_issue;
   logic [SCHED_JOB_W-1:0]                 lb_issue_job;
+  sched_job_t                             issue_entry;
   logic [NUM_MBIST-1:0]                   mb_start_valid;
   logic [COLLARS_PER_MBIST-1:0]           mb_mem_sel;
   logic                                   ict_start_valid;
@@ -212,6 +213,7 @@ module kd_sched_budget_formal
     .i_lb_take          (i_lb_take),
     .o_lb_issue         (lb_issue),
     .o_lb_issue_job     (lb_issue_job),
+    .o_issue_entry      (issue_entry),
     .o_mb_start_valid   (mb_start_valid),
     .i_mb_start_ready   (i_mb_start_ready),
     .o_mb_mem_sel       (mb_mem_sel),

@@ -61,6 +61,7 @@ module kd_sched_pkt_formal
     .i_halt_now       (i_halt_now),
     .i_issue          (i_issue),
     .i_issue_job      (i_issue_job),
+    .i_issue_entry    (i_table[i_issue_job]),
     .o_start_offered  (start_offered),
     .o_take           (take),
     .o_idle           (idle),

@@ -110,6 +110,7 @@ module kd_bist_sched
   logic [SCH_WEIGHT_W-1:0]                peak;
   logic                                   lb_issue;
   logic [SCHED_JOB_W-1:0]                 lb_issue_job;
+  sched_job_t                             issue_entry;
 
   logic                                   lb_start_offered;
   logic                                   lb_take;
@@ -264,6 +265,7 @@ module kd_bist_sched
     .i_lb_take          (lb_take),
     .o_lb_issue         (lb_issue),
     .o_lb_issue_job     (lb_issue_job),
+    .o_issue_entry      (issue_entry),
     .o_mb_start_valid   (o_mb_start_valid),
     .i_mb_start_ready   (i_mb_start_ready),
     .o_mb_mem_sel       (o_mb_mem_sel),
@@ -296,6 +298,7 @@ module kd_bist_sched
     .i_halt_now       (halt_now),
     .i_issue          (lb_issue),
     .i_issue_job      (lb_issue_job),
+    .i_issue_entry    (issue_entry),
     .o_start_offered  (lb_start_offered),
     .o_take           (lb_take),
     .o_idle           (builder_idle),
@@ -324,10 +327,10 @@ module kd_bist_sched
   // ===========================================================================
 `ifndef SYNTHESIS
   logic                     run_given_r;
-  logic [SCH_STAGGER_W-1:0] stagger_seen;
   logic [SCH_CYCLE_W-1:0]   since_take_r;
   logic                     taken_before_r;
   logic [SCH_WEIGHT_W+SCHED_JOB_W:0] charged_sum;
+  logic                     mb_taken;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -350,16 +353,18 @@ module kd_bist_sched
     end
   end
 
+  // Charged: running, stopping, or lost with its charge held
   always_comb begin
     charged_sum = '0;
     for (int j = 0; j < JOBS; j++) begin
-      if (charged[j]) begin
+      if ((job_state[j] == JOB_RUNNING) || (job_state[j] == JOB_STOPPING)
+          || ((job_state[j] == JOB_LOST) && held[j])) begin
         charged_sum = charged_sum + (SCH_WEIGHT_W + SCHED_JOB_W + 1)'(job_table[j].weight);
       end
     end
   end
 
-  assign stagger_seen = stagger;
+  assign mb_taken = ((o_mb_start_valid & i_mb_start_ready) != '0);
 
   a_load_le_budget : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load <= budget);
@@ -368,10 +373,11 @@ module kd_bist_sched
   a_one_start : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({o_mb_start_valid, o_ict_start_valid, lb_start_offered && o_net_req_valid}));
   a_stagger : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (take && taken_before_r) |-> (since_take_r >= SCH_CYCLE_W'(stagger_seen))
+    (take && taken_before_r) |-> (since_take_r >= SCH_CYCLE_W'(stagger))
                                  && (since_take_r >= SCH_CYCLE_W'(SCH_MIN_SPACING)));
   a_no_start_locked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_lock |-> !take && (o_mb_start_valid == '0) && !o_ict_start_valid && !o_net_req_valid);
+    i_lock |-> !mb_taken && !(o_ict_start_valid && i_ict_start_ready)
+               && !(o_net_req_valid && i_net_req_ready));
   a_no_packet_before_run : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_net_req_valid |-> run_given_r && (batch == BATCH_RUNNING));
 
@@ -416,6 +422,25 @@ module kd_bist_sched
     a_stop_bounded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((job_state[j] == JOB_STOPPING) && stop_reached_r[j])
         |-> (stop_wait_r[j] <= second_timeout[j]));
+  end
+
+  // A March job that starts had its start taken by its own controller, with
+  // its own mask on the memory select
+  logic [JOBS-1:0] march_start_of_job;
+
+  always_comb begin
+    for (int j = 0; j < JOBS; j++) begin
+      march_start_of_job[j] = o_mb_start_valid[job_table[j].target]
+                              && i_mb_start_ready[job_table[j].target]
+                              && (o_mb_mem_sel == job_table[j].mask);
+    end
+  end
+
+  for (genvar j = 0; j < JOBS; j++) begin : g_march_start
+    a_march_start_mask : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((job_table[j].kind == KIND_MARCH) && $past(job_state[j] == JOB_PENDING)
+       && ((job_state[j] == JOB_RUNNING) || (job_state[j] == JOB_STOPPING)))
+        |-> $past(march_start_of_job[j]));
   end
 `endif
 

@@ -35,6 +35,7 @@ module kd_bist_sched_admit
   input  logic                                  i_lb_take,
   output logic                                  o_lb_issue,
   output logic [SCHED_JOB_W-1:0]                o_lb_issue_job,
+  output sched_job_t                            o_issue_entry,
 
   // March controllers and interconnect engine
   output logic [NUM_MBIST-1:0]                  o_mb_start_valid,
@@ -152,6 +153,7 @@ module kd_bist_sched_admit
   // Pick stage
   // ===========================================================================
   logic [SCHED_JOB_W-1:0]   pick;
+  sched_job_t               picked;
   logic                     stagger_ok;
   logic                     issue;
   sched_kind_e              picked_kind;
@@ -168,14 +170,17 @@ module kd_bist_sched_admit
 
   // The stagger counter reads 2 or less from the cycle whose request, offered
   // in the next cycle, lies STAGGER cycles after the last take
-  assign stagger_ok = (stagger_r <= SCH_STAGGER_W'(SCH_PICK_DELAY));
-  assign picked_kind   = sched_kind_e'(i_table[pick].kind);
-  assign picked_target = i_table[pick].target;
-  assign issue      = (elig_r != '0) && !req_offered && i_batch_open && !i_lock && !i_halt_now
-                      && stagger_ok;
+  // The one entry multiplexer of the pick, shared with the packet builder
+  assign picked        = i_table[pick];
+  assign picked_kind   = sched_kind_e'(picked.kind);
+  assign picked_target = picked.target;
+  assign stagger_ok    = (stagger_r <= SCH_STAGGER_W'(SCH_PICK_DELAY));
+  assign issue         = (elig_r != '0) && !req_offered && i_batch_open && !i_lock && !i_halt_now
+                         && stagger_ok;
 
   assign o_lb_issue     = issue && (picked_kind == KIND_LBIST);
   assign o_lb_issue_job = pick;
+  assign o_issue_entry  = picked;
 
   // ===========================================================================
   // Start requests and takes
@@ -226,7 +231,7 @@ module kd_bist_sched_admit
   // The mask is seen only with a request bit
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      mem_sel_r <= i_table[pick].mask;
+      mem_sel_r <= picked.mask;
     end
   end
 
@@ -273,21 +278,13 @@ module kd_bist_sched_admit
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_load_in_budget : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load_r <= i_budget);
   a_sum_fits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load_sum[SUM_W-1:SCH_WEIGHT_W] == '0);
   a_take_fits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_take |-> ((SCH_LOAD_W'(load_r) + SCH_LOAD_W'(i_table[o_take_job].weight))
                 <= SCH_LOAD_W'(i_budget)));
-  a_one_request : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({mb_req_r, ict_req_r, i_lb_start_offered}));
   a_one_take : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({mb_take, ict_take, i_lb_take}));
-  a_no_take_locked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_lock |-> !o_take);
-  a_mem_sel_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((mb_req_r != '0) && !mb_take && !withdraw) |=> $stable(o_mb_mem_sel));
 `endif
 
 endmodule

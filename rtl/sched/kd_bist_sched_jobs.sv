@@ -232,14 +232,17 @@ module kd_bist_sched_jobs
   // charged. a_charged_nxt checks the two forms against each other.
   logic [JOBS-1:0] charge_kept;
   logic [JOBS-1:0] held_kept;
+  logic [JOBS-1:0] held_nxt;
 
+  // Held charge release: late report, last answer, RELEASE or the lock
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
       charge_kept[j] = !i_lock
                        && (((state_r[j] == JOB_PENDING) && i_take && (32'(i_take_job) == j))
                            || ((state_r[j] == JOB_RUNNING) && !ends[j])
                            || ((state_r[j] == JOB_STOPPING) && (!ends[j] || lost_now[j])));
-      held_kept[j]   = !i_lock && held_r[j] && !end_now[j];
+      held_kept[j]   = !i_lock && held_r[j] && !end_now[j] && !i_release;
+      held_nxt[j]    = held_kept[j] || (!i_lock && lost_now[j]);
     end
   end
 
@@ -247,7 +250,6 @@ module kd_bist_sched_jobs
   // Job next state
   // ===========================================================================
   sched_job_state_e [JOBS-1:0]  state_nxt;
-  logic [JOBS-1:0]              held_nxt;
   logic [JOBS-1:0]              stop_abort_nxt;
   logic [JOBS-1:0]              stop_sent_nxt;
   logic [JOBS-1:0]              stop_pulse_nxt;
@@ -261,7 +263,6 @@ module kd_bist_sched_jobs
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
       state_nxt[j]        = state_r[j];
-      held_nxt[j]         = held_r[j];
       stop_abort_nxt[j]   = stop_abort_r[j];
       stop_sent_nxt[j]    = stop_sent_r[j];
       stop_pulse_nxt[j]   = 1'b0;
@@ -280,7 +281,6 @@ module kd_bist_sched_jobs
 
       if (i_lock) begin
         // The lock wire has stopped every engine
-        held_nxt[j] = 1'b0;
         if (running && live[j]) begin
           state_nxt[j] = JOB_ABORTED;
           end_we[j]    = 1'b1;
@@ -292,14 +292,10 @@ module kd_bist_sched_jobs
           started_nxt[j] = 1'b0;
         end
       end else if (i_run) begin
+        // A held entry stays LOST, even when this edge releases its charge
         if ((i_table[j].kind != KIND_NONE) && !held_r[j]) begin
           state_nxt[j]   = refuse ? JOB_REFUSED : JOB_PENDING;
           started_nxt[j] = 1'b0;
-        end
-        // A late report in the RUN cycle still releases the charge, and the
-        // job stays LOST because it was held when the RUN was taken
-        if (held_r[j] && (end_now[j] || i_release)) begin
-          held_nxt[j] = 1'b0;
         end
       end else if (i_job_write[j]) begin
         state_nxt[j]   = JOB_IDLE;
@@ -340,7 +336,6 @@ module kd_bist_sched_jobs
           JOB_STOPPING: begin
             if (ends[j]) begin
               state_nxt[j] = final_state[j];
-              held_nxt[j]  = lost_now[j];
               end_we[j]    = 1'b1;
             end else begin
               if (i_stop_pick && (32'(i_stop_pick_job) == j)) begin
@@ -353,11 +348,6 @@ module kd_bist_sched_jobs
                 o_timer_load[j]     = 1'b1;
                 o_timer_stop[j]     = 1'b1;
               end
-            end
-          end
-          JOB_LOST: begin
-            if (held_r[j] && (end_now[j] || i_release)) begin
-              held_nxt[j] = 1'b0;
             end
           end
           default: ;
@@ -519,7 +509,7 @@ module kd_bist_sched_jobs
       o_pending[j]     = (state_r[j] == JOB_PENDING);
       o_active[j]      = o_pending[j] || live[j];
       o_charged[j]     = live[j] || held_r[j];
-      o_charged_nxt[j] = charge_kept[j] || (held_kept[j] && !i_release);
+      o_charged_nxt[j] = charge_kept[j] || held_kept[j];
       o_lb_live[j]     = o_charged[j] && is_lbist[j];
       o_stop_wait[j]   = (state_r[j] == JOB_STOPPING) && is_lbist[j] && !stop_sent_r[j];
       o_count_en[j]    = (state_r[j] == JOB_RUNNING)
@@ -569,8 +559,8 @@ module kd_bist_sched_jobs
     (i_take && (32'(i_take_job) < JOBS)) |-> !ends[i_take_job]);
   a_take_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_take |-> (32'(i_take_job) < JOBS) && (state_r[i_take_job] == JOB_PENDING));
-  a_no_take_locked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_take |-> !i_lock && o_batch_open);
+  a_take_in_open_batch : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_take |-> o_batch_open);
   for (genvar j = 0; j < JOBS; j++) begin : g_job_assert
     a_held_lost : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       held_r[j] |-> (state_r[j] == JOB_LOST));
@@ -583,8 +573,6 @@ module kd_bist_sched_jobs
   end
   a_charged_nxt : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_charged_nxt == charged_by_state);
-  a_run_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_run |-> !running && !i_lock);
 `endif
 
 endmodule

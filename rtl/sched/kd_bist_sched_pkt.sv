@@ -25,6 +25,7 @@ module kd_bist_sched_pkt
   // Admission
   input  logic                                  i_issue,
   input  logic [SCHED_JOB_W-1:0]                i_issue_job,
+  input  sched_job_t                            i_issue_entry,
   output logic                                  o_start_offered,
   output logic                                  o_take,
   output logic                                  o_idle,
@@ -58,6 +59,12 @@ module kd_bist_sched_pkt
 
   localparam int unsigned WORD_W = 2;
 
+  // The builder takes the mask and the LBIST flags of an issued entry
+  logic unused_entry;
+  assign unused_entry = ^{i_issue_entry.kind, i_issue_entry.target, i_issue_entry.barrier,
+                          i_issue_entry.stop_on_fail, i_issue_entry.weight,
+                          i_issue_entry.timeout};
+
   // Only the job and batch fields of a tag are checked
   logic unused_tag;
   assign unused_tag = ^{i_ans_tag[FLIT_W-1:SCH_TAG_BATCH_LSB+SCH_BATCH_W],
@@ -79,9 +86,6 @@ module kd_bist_sched_pkt
   logic                     req_taken;
   logic                     word_taken;
   logic                     word_last;
-  logic [NUM_EPS-1:0]       issued_mask;
-  logic                     issued_continue;
-  logic                     issued_compare;
 
   always_comb begin
     stop_job = '0;
@@ -92,23 +96,20 @@ module kd_bist_sched_pkt
     end
   end
 
-  assign stop_any    = (i_stop_wait != '0);
-  assign issued_mask     = i_table[i_issue_job].mask;
-  assign issued_continue = i_table[i_issue_job].lb_continue;
-  assign issued_compare  = i_table[i_issue_job].lb_compare;
-  assign req_taken   = o_net_req_valid && i_net_req_ready;
-  assign word_taken  = o_net_valid && i_net_ready;
-  assign word_last   = (state_r == PB_READ_DATA)
-                       || (32'(word_r) == (stop_r ? SCH_STOP_LEN : SCH_START_LEN) - 1);
+  assign stop_any   = (i_stop_wait != '0);
+  assign req_taken  = o_net_req_valid && i_net_req_ready;
+  assign word_taken = o_net_valid && i_net_ready;
+  assign word_last  = (state_r == PB_READ_DATA)
+                      || (32'(word_r) == (stop_r ? SCH_STOP_LEN : SCH_START_LEN) - 1);
 
   // Start pairs: CTRL clear logs, then LB_CTRL start or continue with compare
   logic [FLIT_W-1:0] start_control;
 
   always_comb begin
     start_control = '0;
-    start_control[LB_CTRL_START_BIT]    = !issued_continue;
-    start_control[LB_CTRL_CONTINUE_BIT] = issued_continue;
-    start_control[LB_CTRL_COMPARE_BIT]  = issued_compare;
+    start_control[LB_CTRL_START_BIT]    = !i_issue_entry.lb_continue;
+    start_control[LB_CTRL_CONTINUE_BIT] = i_issue_entry.lb_continue;
+    start_control[LB_CTRL_COMPARE_BIT]  = i_issue_entry.lb_compare;
   end
 
   always_ff @(posedge i_clk) begin
@@ -172,7 +173,7 @@ module kd_bist_sched_pkt
   always_ff @(posedge i_clk) begin
     if (state_r == PB_IDLE) begin
       if (i_issue) begin
-        mask_r    <= issued_mask;
+        mask_r    <= i_issue_entry.mask;
         control_r <= start_control;
       end else begin
         mask_r    <= i_table[stop_job].mask;
@@ -346,6 +347,32 @@ module kd_bist_sched_pkt
     (o_net_valid && !i_net_ready) |=> o_net_valid && $stable(o_net_data) && $stable(o_net_last));
   a_data_after_req : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_net_valid |-> (state_r == PB_CFG_DATA) || (state_r == PB_READ_DATA));
+  a_start_of_issue : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_issue && (state_r == PB_IDLE)) |=> (mask_r == i_table[job_r].mask));
+
+  // One answer per endpoint per job: answered_r[j] holds the endpoints
+  // counted for job j since its start, and the job ends at the answer that
+  // completes its mask
+  logic [JOBS-1:0][NUM_EPS-1:0] answered_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      answered_r <= '0;
+    end else begin
+      for (int j = 0; j < JOBS; j++) begin
+        if (o_take && (32'(job_r) == j)) begin
+          answered_r[j] <= '0;
+        end else if (counted && (32'(ans_job_r) == j)) begin
+          answered_r[j] <= answered_r[j] | ep_bit;
+        end
+      end
+    end
+  end
+
+  a_one_answer_per_endpoint : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    counted |-> ((answered_r[ans_job_r] & ep_bit) == '0));
+  a_end_at_last_answer : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ans_done |-> ((answered_r[ans_job_r] | ep_bit) == answered_mask));
 `endif
 
 endmodule

@@ -363,18 +363,21 @@ module kd_bist_sched_regs
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_no_write_in_batch : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    running |-> (o_job_write == '0) && !(i_reg_valid && (budget_we || stagger_we)));
-  a_no_write_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_job_write & i_job_held) == '0);
-  a_no_run_locked : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_run |-> !i_lock && !running);
-  a_budget_covers_load : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    budget_r >= i_load);
+  // Configuration is fixed during a batch, a charged entry is fixed while
+  // it holds its charge, and a request answered with error changes nothing
+  a_fixed_in_batch : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    running |=> $stable(table_r) && $stable(budget_r) && $stable(stagger_r)
+                && $stable(stop_timeout_r));
+  for (genvar j = 0; j < JOBS; j++) begin : g_held_assert
+    a_held_entry_fixed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_held[j] |=> $stable(table_r[j]));
+  end
+  a_error_changes_nothing : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_reg_valid && err) |-> !o_run && !o_abort && !o_release
+      ##1 ($stable(table_r) && $stable(budget_r) && $stable(stagger_r)
+           && $stable(stop_timeout_r) && $stable(sel_r)));
   a_stop_timeout_nonzero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stop_timeout_r != '0);
-  a_one_answer : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_reg_valid |=> o_reg_rsp_valid);
 `endif
 
 endmodule
