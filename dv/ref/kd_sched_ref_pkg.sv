@@ -28,6 +28,7 @@ package kd_sched_ref_pkg;
   localparam logic [7:0] SR_JOB_STATE   = 8'h44;
   localparam logic [7:0] SR_JOB_START   = 8'h48;
   localparam logic [7:0] SR_JOB_END     = 8'h4C;
+  localparam logic [7:0] SR_STOP_TIMEOUT = 8'h50;
 
   localparam int CMD_RUN     = 0;
   localparam int CMD_ABORT   = 1;
@@ -82,6 +83,7 @@ package kd_sched_ref_pkg;
   localparam int START_LEN   = 4;
   localparam int STOP_LEN    = 2;
   localparam int READ_LEN    = 1;
+  localparam int STOP_TIMEOUT_RESET = 4096;
 
   // READ tag
   localparam int TAG_STOP_BIT  = 4;
@@ -235,6 +237,7 @@ package kd_sched_ref_pkg;
     logic [15:0]  peak;
     logic [15:0]  budget;
     logic [9:0]   stagger;
+    logic [31:0]  stop_timeout;
     logic [3:0]   job_sel [NUM_MASTERS];
     bit           stopped_on_fail;
     bit           job_error;
@@ -300,6 +303,7 @@ package kd_sched_ref_pkg;
       peak            = '0;
       budget          = '0;
       stagger         = '0;
+      stop_timeout    = 32'(STOP_TIMEOUT_RESET);
       foreach (job_sel[m]) job_sel[m] = '0;
       stopped_on_fail = 1'b0;
       job_error       = 1'b0;
@@ -385,6 +389,11 @@ package kd_sched_ref_pkg;
 
     function bit fits(int j);
       return (17'(load()) + 17'(jobs[j].weight)) <= 17'(budget);
+    endfunction
+
+    // Second timeout: the job's own timeout, or STOP_TIMEOUT when that is zero
+    function longint second_timeout(int j);
+      return (jobs[j].timeout != 0) ? longint'(jobs[j].timeout) : longint'(stop_timeout);
     endfunction
 
     function bit stop_waiting();
@@ -552,6 +561,7 @@ package kd_sched_ref_pkg;
         end
         SR_JOB_START: data = jobs[sel].start_bc;
         SR_JOB_END:   data = jobs[sel].end_bc;
+        SR_STOP_TIMEOUT: data = stop_timeout;
         default: return 1'b0;
       endcase
       return 1'b1;
@@ -660,6 +670,10 @@ package kd_sched_ref_pkg;
               if ((batch_state == BS_RUNNING) || (wdata[31:10] != '0)) rsp_error = 1'b1;
               else stagger = wdata[9:0];
             end
+            SR_STOP_TIMEOUT: begin
+              if ((batch_state == BS_RUNNING) || (wdata == '0)) rsp_error = 1'b1;
+              else stop_timeout = wdata;
+            end
             SR_JOB_SEL: begin
               if (wdata[31:4] != '0) rsp_error = 1'b1;
               else job_sel[master] = wdata[3:0];
@@ -742,12 +756,13 @@ package kd_sched_ref_pkg;
       // Timeouts and lost jobs
       // -----------------------------------------------------------------------
       foreach (jobs[j]) begin
-        if (jobs[j].timeout == 0 || end_now[j]) continue;
-        if ((jobs[j].state == JS_RUNNING) && (now == jobs[j].take + longint'(jobs[j].timeout))) begin
+        if (end_now[j]) continue;
+        if ((jobs[j].timeout != 0) && (jobs[j].state == JS_RUNNING)
+            && (now == jobs[j].take + longint'(jobs[j].timeout))) begin
           stop_now[j] = 1'b1;
         end
         if ((jobs[j].state == JS_STOPPING) && jobs[j].reached
-            && (now == jobs[j].reach + longint'(jobs[j].timeout))) begin
+            && (now == jobs[j].reach + second_timeout(j))) begin
           lost_now[j] = 1'b1;
         end
       end
