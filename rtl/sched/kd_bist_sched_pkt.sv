@@ -250,6 +250,8 @@ module kd_bist_sched_pkt
   logic                       answered_compare;
   sched_lb_flags_t            outcome;
   logic [NUM_EPS-1:0]         release_mask;
+  logic [JOBS-1:0]            take_of_job;
+  logic [JOBS-1:0]            count_of_job;
 
   assign job_ok   = (32'(ans_job_r) < JOBS);
   assign answered_mask    = i_table[ans_job_r].mask;
@@ -271,6 +273,14 @@ module kd_bist_sched_pkt
       outcome.failed = answered_compare && !ans_status_r[LB_ST_PASS_BIT];
     end else begin
       outcome.error = 1'b1;
+    end
+  end
+
+  // Per-job start take and counted answer
+  always_comb begin
+    for (int j = 0; j < JOBS; j++) begin
+      take_of_job[j]  = o_take && (32'(job_r) == j);
+      count_of_job[j] = counted && (32'(ans_job_r) == j);
     end
   end
 
@@ -298,9 +308,9 @@ module kd_bist_sched_pkt
                      | (o_take ? mask_r : '0);
       end
       for (int j = 0; j < JOBS; j++) begin
-        if (o_take && (32'(job_r) == j)) begin
+        if (take_of_job[j]) begin
           flags_r[j] <= '0;
-        end else if (counted && (32'(ans_job_r) == j)) begin
+        end else if (count_of_job[j]) begin
           flags_r[j] <= flags_r[j] | outcome;
         end
       end
@@ -360,11 +370,7 @@ module kd_bist_sched_pkt
       answered_r <= '0;
     end else begin
       for (int j = 0; j < JOBS; j++) begin
-        if (o_take && (32'(job_r) == j)) begin
-          answered_r[j] <= '0;
-        end else if (counted && (32'(ans_job_r) == j)) begin
-          answered_r[j] <= answered_r[j] | ep_bit;
-        end
+        answered_r[j] <= take_of_job[j] ? '0 : (answered_r[j] | (count_of_job[j] ? ep_bit : '0));
       end
     end
   end
