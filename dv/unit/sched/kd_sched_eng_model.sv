@@ -43,6 +43,12 @@ module kd_sched_eng_model
   int abort_delay_max;
   int recover_max;
 
+  // Directed timing: ready low before ready_from, and the running run's
+  // report placed in finish_cycle
+  longint   ready_from;
+  longint   finish_cycle;
+  eng_end_e finish_result;
+
   // ===========================================================================
   // Run state
   // ===========================================================================
@@ -67,6 +73,9 @@ module kd_sched_eng_model
     hang_pct        = 0;
     abort_delay_max = 6;
     recover_max     = 3;
+    ready_from      = 0;
+    finish_cycle    = -1;
+    finish_result   = ENG_PASS;
     errors          = 0;
     o_start_ready   = 1'b0;
     o_end           = 1'b0;
@@ -116,6 +125,12 @@ module kd_sched_eng_model
   function automatic void stray_end(eng_end_e result);
     stray_pending = 1'b1;
     stray_result  = result;
+  endfunction
+
+  // Ends the running run with its report in cycle report_cycle
+  function automatic void finish_at(longint report_cycle, eng_end_e result);
+    finish_cycle  = report_cycle;
+    finish_result = result;
   endfunction
 
   // Drawing power: a run taken and not yet ended or gated by the lock
@@ -168,6 +183,13 @@ module kd_sched_eng_model
           running = 1'b0;
         end
 
+        if (running && (finish_cycle == i_cycle + 1)) begin
+          remaining        = 0;
+          aborting         = 1'b0;
+          run_plan.result  = finish_result;
+          finish_cycle     = -1;
+        end
+
         if (running && (remaining == 0)) begin
           end_now    = 1'b1;
           end_result = aborting ? ENG_ABORTED : run_plan.result;
@@ -189,7 +211,8 @@ module kd_sched_eng_model
 
       // Ready: a flop, low while running, recovering or locked, and at random
       if (recover > 0) recover--;
-      o_start_ready <= !running && (recover == 0) && !i_lock && (draw(1, 100) > ready_drop_pct);
+      o_start_ready <= !running && (recover == 0) && !i_lock && (draw(1, 100) > ready_drop_pct)
+                       && (i_cycle + 1 >= ready_from);
       lock_q = i_lock;
     end
   end

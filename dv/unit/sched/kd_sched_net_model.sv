@@ -24,7 +24,8 @@ module kd_sched_net_model
   output logic [LB_ST_W-1:0]   o_ans_lb_status
 );
 
-  localparam int MAX_WORDS = 64;
+  localparam int MAX_WORDS  = 64;
+  localparam int STOP_WORDS = 2;
 
   int errors;
 
@@ -166,6 +167,9 @@ module kd_sched_net_model
   int               answers_sent;
   int               segments_begun;
 
+  // Directed timing: the segment ends so that its answer pulses in this cycle
+  longint           answer_cycle [NUM_EPS];
+
   initial begin
     ep_refuse_pct = 5;
     ep_dur_min    = 20;
@@ -184,6 +188,7 @@ module kd_sched_net_model
       held[e]           = 1'b0;
       ep_last_due[e]    = 0;
       ep_last_answer[e] = 0;
+      answer_cycle[e]   = -1;
     end
   end
 
@@ -249,6 +254,12 @@ module kd_sched_net_model
     ep_outbox[ep].push_back(a);
   endfunction
 
+  // Ends the endpoint's segment with its answer on the sink tap in cycle
+  // pulse, the held READ being answered with no ring delay
+  function automatic void answer_at(int ep, longint pulse);
+    answer_cycle[ep] = pulse;
+  endfunction
+
   function automatic void set_drain(int lo, int hi);
     drain_min = lo;
     drain_max = hi;
@@ -263,10 +274,11 @@ module kd_sched_net_model
   // ===========================================================================
   // Endpoint actions
   // ===========================================================================
-  function automatic void snapshot(int ep, logic [FLIT_W-1:0] tag);
+  // An answer from the endpoint's state, picked by the sink in cycle due + 1,
+  // or after a random ring delay
+  function automatic void snapshot(int ep, logic [FLIT_W-1:0] tag, longint due = -1);
     answer_t a;
-    longint  due;
-    due = i_cycle + draw(ring_min, ring_max);
+    if (due < 0) due = i_cycle + draw(ring_min, ring_max);
     if (due <= ep_last_answer[ep]) due = ep_last_answer[ep] + 1;
     ep_last_answer[ep] = due;
     a.due    = due;
@@ -288,7 +300,7 @@ module kd_sched_net_model
     lb_st[ep][5:0]  = '0;
   endfunction
 
-  function automatic void segment_end(int ep);
+  function automatic void segment_end(int ep, longint due = -1);
     bit completed;
     completed = !seg_stopped[ep] && !seg_locked[ep];
     lb_st[ep][LB_ST_DONE_BIT]    = completed;
@@ -301,7 +313,7 @@ module kd_sched_net_model
     seg[ep] = SEG_IDLE;
     if (held[ep]) begin
       held[ep] = 1'b0;
-      snapshot(ep, held_tag[ep]);
+      snapshot(ep, held_tag[ep], due);
     end
   endfunction
 
@@ -456,7 +468,10 @@ module kd_sched_net_model
         while ((ep_inbox[e].size() != 0) && (ep_inbox[e][0].due <= i_cycle)) begin
           apply(e, ep_inbox[e].pop_front());
         end
-        if (seg[e] != SEG_IDLE) begin
+        if ((seg[e] != SEG_IDLE) && (answer_cycle[e] == i_cycle + 1)) begin
+          answer_cycle[e] = -1;
+          segment_end(e, i_cycle);
+        end else if (seg[e] != SEG_IDLE) begin
           if (seg_left[e] == 0) segment_end(e);
           else if (seg_left[e] > 0) seg_left[e]--;
         end
@@ -495,10 +510,63 @@ module kd_sched_net_model
     end
   end
 
+  // ===========================================================================
+  // Stop time
+  // ===========================================================================
+  // With capture_cycles set to the capture sequence C, a stop CONFIG packet
+  // and the READ after it are answered as late as the stop time of the
+  // scheduler specification allows. Every endpoint of the mask ends its
+  // segment, then answers its held start READ and the stop READ, and the 2N
+  // answers reach the sink 12 cycles apart, in endpoint order, the first with
+  // its answer cycle C + 97 cycles after the root took the stop request.
+  int          capture_cycles;
+  longint      stop_take;
+  logic [31:0] stop_mask;
+  bit          stop_read_due;
+
+  initial begin
+    capture_cycles = -1;
+    stop_read_due  = 1'b0;
+  end
+
+  // Answer cycle of the k-th answer, counted from 1, after the stop request
+  function automatic longint stop_answer_cycle(longint take, int k);
+    return take + capture_cycles + 85 + 12 * k;
+  endfunction
+
+  function automatic void stop_answers(packet_t p, bit read);
+    int k;
+    k = read ? 2 : 1;
+    for (int e = 0; e < NUM_EPS; e++) begin
+      if (!p.req.mask[e]) continue;
+      if (read) begin
+        snapshot(e, p.data[0], stop_answer_cycle(stop_take, k) - 2);
+      end else if (seg[e] != SEG_IDLE) begin
+        seg_stopped[e] = 1'b1;
+        segment_end(e, stop_answer_cycle(stop_take, k) - 2);
+      end
+      k += 2;
+    end
+  endfunction
+
   // Each addressed endpoint acts on a packet some cycles after the root takes
   // its last word, in packet order
   function automatic void deliver(packet_t p);
     delivery_t d;
+    if ((capture_cycles >= 0) && !p.cut && (p.req.spec.ptype_sel != PSEL_READ)
+        && (p.words == STOP_WORDS) && p.data[1][LB_CTRL_STOP_BIT]) begin
+      stop_take     = p.take;
+      stop_mask     = p.req.mask;
+      stop_read_due = 1'b1;
+      stop_answers(p, 1'b0);
+      return;
+    end
+    if ((capture_cycles >= 0) && stop_read_due && !p.cut && (p.req.spec.ptype_sel == PSEL_READ)
+        && (p.req.mask == stop_mask)) begin
+      stop_read_due = 1'b0;
+      stop_answers(p, 1'b1);
+      return;
+    end
     d.is_read = p.req.spec.ptype_sel == PSEL_READ;
     d.words   = p.words;
     d.cut     = p.cut;

@@ -115,9 +115,16 @@ module kd_sched_tb;
   // ===========================================================================
   // Engines, network and register master
   // ===========================================================================
+  // With reset_alone set, a reset reaches the scheduler and the register
+  // master only, and the engines and endpoints run on
+  bit   reset_alone;
+  logic env_rst_n;
+
+  assign env_rst_n = i_rst_n || reset_alone;
+
   kd_sched_eng_model #(.NAME("mbist0")) u_mb0 (
     .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
+    .i_rst_n       (env_rst_n),
     .i_lock        (i_lock),
     .i_start_valid (mb_start_valid[0]),
     .o_start_ready (mb_start_ready[0]),
@@ -131,7 +138,7 @@ module kd_sched_tb;
 
   kd_sched_eng_model #(.NAME("mbist1")) u_mb1 (
     .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
+    .i_rst_n       (env_rst_n),
     .i_lock        (i_lock),
     .i_start_valid (mb_start_valid[1]),
     .o_start_ready (mb_start_ready[1]),
@@ -145,7 +152,7 @@ module kd_sched_tb;
 
   kd_sched_eng_model #(.NAME("mbist2")) u_mb2 (
     .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
+    .i_rst_n       (env_rst_n),
     .i_lock        (i_lock),
     .i_start_valid (mb_start_valid[2]),
     .o_start_ready (mb_start_ready[2]),
@@ -159,7 +166,7 @@ module kd_sched_tb;
 
   kd_sched_eng_model #(.NAME("mbist3")) u_mb3 (
     .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
+    .i_rst_n       (env_rst_n),
     .i_lock        (i_lock),
     .i_start_valid (mb_start_valid[3]),
     .o_start_ready (mb_start_ready[3]),
@@ -173,7 +180,7 @@ module kd_sched_tb;
 
   kd_sched_eng_model #(.NAME("ict")) u_ict (
     .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
+    .i_rst_n       (env_rst_n),
     .i_lock        (i_lock),
     .i_start_valid (ict_start_valid),
     .o_start_ready (ict_start_ready),
@@ -187,7 +194,7 @@ module kd_sched_tb;
 
   kd_sched_net_model u_net (
     .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
+    .i_rst_n         (env_rst_n),
     .i_lock          (i_lock),
     .i_cycle         (cycle),
     .i_run           (net_run),
@@ -380,6 +387,93 @@ module kd_sched_tb;
   end
 
   // ===========================================================================
+  // Port events, for the directed cases and the trace
+  // ===========================================================================
+  typedef enum int {
+    PE_MB_TAKE,
+    PE_ICT_TAKE,
+    PE_MB_END,
+    PE_ICT_END,
+    PE_MB_ABORT,
+    PE_ICT_ABORT,
+    PE_START_REQ,
+    PE_STOP_REQ,
+    PE_READ_REQ,
+    PE_ANSWER,
+    PE_IRQ_DONE,
+    PE_IRQ_ERROR
+  } port_ev_e;
+
+  typedef struct {
+    port_ev_e    kind;
+    longint      cycle;
+    int          index;
+    logic [31:0] data;
+  } port_ev_t;
+
+  port_ev_t port_log [$];
+  bit       port_record;
+
+  function automatic void port_event(port_ev_e kind, int index, logic [31:0] data);
+    port_ev_t ev;
+    ev.kind  = kind;
+    ev.cycle = cycle;
+    ev.index = index;
+    ev.data  = data;
+    port_log.push_back(ev);
+    if (trace) $display("TRACE %0d: port %s %0d 0x%08h", cycle, kind.name(), index, data);
+  endfunction
+
+  // First event of a kind and index in or after cycle from, -1 when none;
+  // an index of -1 matches any
+  function automatic longint port_seen(port_ev_e kind, int index, longint from);
+    foreach (port_log[i]) begin
+      if ((port_log[i].kind == kind) && ((index < 0) || (port_log[i].index == index))
+          && (port_log[i].cycle >= from)) begin
+        return port_log[i].cycle;
+      end
+    end
+    return -1;
+  endfunction
+
+  // The same for a request to one endpoint mask
+  function automatic longint request_seen(port_ev_e kind, logic [31:0] mask, longint from);
+    foreach (port_log[i]) begin
+      if ((port_log[i].kind == kind) && (port_log[i].data == mask) && (port_log[i].cycle >= from)) begin
+        return port_log[i].cycle;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Recorded in reset too, so that an input pulse in a reset cycle is seen
+  always @(posedge i_clk) if (port_record) begin
+    for (int k = 0; k < NUM_MBIST; k++) begin
+      if (mb_start_valid[k] && mb_start_ready[k]) port_event(PE_MB_TAKE, k, mb_mem_sel);
+      if (mb_end[k]) port_event(PE_MB_END, k, 32'(mb_end_result[k]));
+      if (mb_abort[k]) port_event(PE_MB_ABORT, k, '0);
+    end
+    if (ict_start_valid && ict_start_ready) port_event(PE_ICT_TAKE, 0, '0);
+    if (ict_end) port_event(PE_ICT_END, 0, 32'(ict_end_result));
+    if (ict_abort) port_event(PE_ICT_ABORT, 0, '0);
+    if (net_req_valid && net_req_ready) begin
+      if (net_req.spec.ptype_sel == PSEL_READ) port_event(PE_READ_REQ, 0, net_req.mask);
+      else if (net_req.length == PKT_LEN_W'(STOP_LEN)) port_event(PE_STOP_REQ, 0, net_req.mask);
+      else port_event(PE_START_REQ, 0, net_req.mask);
+    end
+    if (ans_valid) port_event(PE_ANSWER, int'(ans_ep), ans_tag);
+    if (irq_done) port_event(PE_IRQ_DONE, 0, '0);
+    if (irq_error) port_event(PE_IRQ_ERROR, 0, '0);
+  end
+
+  // Port events recorded and every event printed, for a directed case
+  function automatic void trace_on();
+    trace       = 1'b1;
+    port_record = 1'b1;
+    ends_seen   = model.ends.size();
+  endfunction
+
+  // ===========================================================================
   // Budget and stagger monitor, from the ports alone
   // ===========================================================================
   // Load is the weight of every engine run and logic BIST segment begun by a
@@ -570,6 +664,26 @@ module kd_sched_tb;
     check(error, $sformatf("%s: write 0x%02h = 0x%08h answered no error", what, offset, data));
   endtask
 
+  // A write presented in the current cycle, which is its request cycle. The
+  // bus issues no request in the cycle of an answer.
+  task automatic write_now(logic [7:0] offset, logic [31:0] data, output bit error);
+    logic [31:0] rdata;
+    check(!reg_rsp_valid, "request placed in the cycle of an answer");
+    reg_access(1'b1, offset, data, rdata, error, MASTER_APB, 1'b1);
+  endtask
+
+  // The same with i_lock high in the request cycle alone
+  task automatic write_locked(logic [7:0] offset, logic [31:0] data, output bit error);
+    fork
+      begin
+        i_lock = 1'b1;
+        wait_cycles(1);
+        i_lock = 1'b0;
+      end
+      write_now(offset, data, error);
+    join
+  endtask
+
   task automatic rd(logic [7:0] offset, output logic [31:0] data);
     bit error;
     reg_access(1'b0, offset, '0, data, error);
@@ -589,6 +703,12 @@ module kd_sched_tb;
       @(posedge i_clk);
       #1;
     end
+  endtask
+
+  // Wait for cycle c exactly, which a directed case must not have passed
+  task automatic wait_exact(longint c, string what);
+    check(cycle <= c, $sformatf("%s: cycle %0d already past", what, c));
+    wait_until(c);
   endtask
 
   // ===========================================================================
@@ -727,6 +847,7 @@ module kd_sched_tb;
     rd(SR_STATES_HI, d);
     rd(SR_BUDGET, d);
     rd(SR_STAGGER, d);
+    rd(SR_STOP_TIMEOUT, d);
     for (int j = 0; j < SCHED_JOBS; j++) begin
       wr_ok(SR_JOB_SEL, 32'(j));
       rd(SR_JOB_STATE, d);
@@ -867,6 +988,15 @@ module kd_sched_tb;
     endcase
   endfunction
 
+  function automatic void mb_finish(int k, longint report_cycle, eng_end_e result);
+    unique case (k)
+      0: u_mb0.finish_at(report_cycle, result);
+      1: u_mb1.finish_at(report_cycle, result);
+      2: u_mb2.finish_at(report_cycle, result);
+      default: u_mb3.finish_at(report_cycle, result);
+    endcase
+  endfunction
+
   function automatic bit mb_running(int k);
     unique case (k)
       0: return u_mb0.running;
@@ -910,6 +1040,25 @@ module kd_sched_tb;
     u_net.ep_hang_pct   = hang_pct;
   endfunction
 
+  // Fixed delays everywhere, so that a directed case can place its events
+  function automatic void exact_timing();
+    engine_knobs(0, 20, 80, 0, 0, 0);
+    endpoint_knobs(0, 20, 80, 0, 0, 0);
+    u_mb0.recover_max = 0;
+    u_mb1.recover_max = 0;
+    u_mb2.recover_max = 0;
+    u_mb3.recover_max = 0;
+    u_ict.recover_max = 0;
+    u_net.set_drain(0, 0);
+    u_net.req_ready_pct  = 100;
+    u_net.word_ready_pct = 100;
+    u_net.other_pct      = 0;
+    u_net.deliver_min    = 3;
+    u_net.deliver_max    = 3;
+    u_net.ring_min       = 2;
+    u_net.ring_max       = 2;
+  endfunction
+
   // Stops, by other means, every engine and endpoint whose job holds a lost
   // charge, as software must before RELEASE
   function automatic void kill_lost_engines();
@@ -939,6 +1088,8 @@ module kd_sched_tb;
   // Tests
   // ===========================================================================
   `include "kd_sched_tests.svh"
+  `include "kd_sched_meet.svh"
+  `include "kd_sched_rules.svh"
 
   task automatic report(string name, int err_mark);
     if (model.ambiguous != 0) begin
@@ -963,6 +1114,8 @@ module kd_sched_tb;
     max_cycles     = 64'd400_000_000;
     i_lock         = 1'b0;
     i_rst_n        = 1'b0;
+    reset_alone    = 1'b0;
+    port_record    = 1'b0;
     fuse_busy      = 1'b0;
     takes_seen     = 0;
     ends_seen      = 0;
@@ -984,23 +1137,35 @@ module kd_sched_tb;
     err_mark = 0;
 
     unique case (test_name)
-      "basic":        test_basic();
-      "results":      test_results();
-      "refuse":       test_refuse();
-      "stagger":      test_stagger();
-      "barrier":      test_barrier();
-      "stop_on_fail": test_stop_on_fail();
-      "sof_abort_lock": test_sof_abort_lock();
-      "release_idle": test_release_running(1'b0);
-      "release_held": test_release_running(1'b1);
-      "lost":         test_lost();
-      "abort":        test_abort();
-      "lock":         test_lock();
-      "reset":        test_reset();
-      "regs":         test_regs();
-      "meet":         test_meet();
-      "fuse":         test_fuse();
-      "random":       test_random(batches);
+      "basic":             test_basic();
+      "results":           test_results();
+      "refuse":            test_refuse();
+      "stagger":           test_stagger();
+      "barrier":           test_barrier();
+      "stop_on_fail":      test_stop_on_fail();
+      "sof_abort_lock":    test_sof_abort_lock();
+      "release_idle":      test_release_running(1'b0);
+      "release_held":      test_release_running(1'b1);
+      "lost":              test_lost();
+      "abort":             test_abort();
+      "lock":              test_lock();
+      "reset":             test_reset();
+      "regs":              test_regs();
+      "meet":              test_meet();
+      "fuse":              test_fuse();
+      "meet_lock_end":     test_meet_lock_end();
+      "meet_lock_write":   test_meet_lock_write();
+      "meet_sof_take":     test_meet_sof_take();
+      "meet_timeouts":     test_meet_timeouts();
+      "meet_stop_wait":    test_meet_stop_wait();
+      "meet_release_late": test_meet_release_late();
+      "meet_answer":       test_meet_answer();
+      "stop_timeout":      test_stop_timeout();
+      "stop_time":         test_stop_time();
+      "run_release":       test_run_release();
+      "engine_flags":      test_engine_flags();
+      "first_cycle":       test_first_cycle();
+      "random":            test_random(batches);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -597,7 +597,7 @@
   task automatic test_regs();
     logic [31:0] d;
     bit          error;
-    logic [7:0]  unmapped [4] = '{8'h2C, 8'h50, 8'h01, 8'hFC};
+    logic [7:0]  unmapped [4] = '{8'h2C, 8'h54, 8'h01, 8'hFC};
     logic [7:0]  read_only [11] = '{SR_STATUS, SR_COUNT_A, SR_COUNT_B, SR_LOAD, SR_PEAK, SR_CYCLE,
                                     SR_STATES_LO, SR_STATES_HI, SR_JOB_STATE, SR_JOB_START,
                                     SR_JOB_END};
@@ -1028,6 +1028,7 @@
       if (budget < model.load()) budget = model.load();
       stagger = chance(60) ? rnd_range(0, 8) : (chance(90) ? rnd_range(9, 80) : rnd_range(81, 1023));
       setup(budget, stagger);
+      wr_ok(SR_STOP_TIMEOUT, chance(25) ? 32'(rnd_range(3, 800)) : 32'(STOP_TIMEOUT_RESET));
       clear_table();
       jobs = rnd_range(1, SCHED_JOBS);
       for (int j = 0; j < jobs; j++) tbl[j] = random_job(budget);
@@ -1048,11 +1049,20 @@
       join
 
       // A batch held by an engine that never answers and has no timeout is
-      // aborted, and if the abort cannot end it, locked
+      // aborted. Every stopped job then ends or is lost at its second
+      // timeout, so the batch must end; the lock ends it if not.
       while (batch_running() && (cycle - start < 60000)) wait_cycles(50);
       if (batch_running()) begin
+        longint aborted_at;
+        longint limit;
         wr_ok(SR_CTRL, 32'h1 << CMD_ABORT);
-        wait_cycles(3000);
+        aborted_at = cycle;
+        limit      = 0;
+        foreach (model.jobs[j]) if (model.second_timeout(j) > limit) limit = model.second_timeout(j);
+        limit += 6000;
+        while (batch_running() && (cycle - aborted_at < limit)) wait_cycles(50);
+        check(!batch_running(), $sformatf("%s: batch still running %0d cycles after ABORT", tag,
+                                          cycle - aborted_at));
       end
       if (batch_running()) begin
         i_lock = 1'b1;

@@ -20,6 +20,9 @@ SCHED_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 SCHED_TESTS      ?= basic:1 results:2 refuse:3 stagger:4 barrier:5 stop_on_fail:6 lost:7 \
                     abort:8 lock:9 reset:10 regs:11 meet:12 fuse:13 sof_abort_lock:14 \
                     release_idle:15 release_held:16 \
+                    meet_lock_end:17 meet_lock_write:18 meet_sof_take:19 meet_timeouts:20 \
+                    meet_stop_wait:21 meet_release_late:22 meet_answer:23 stop_timeout:24 \
+                    stop_time:25 run_release:26 engine_flags:27 first_cycle:28 \
                     random:101 random:102 random:103 random:104
 SCHED_CI_BATCHES ?= 100
 
@@ -31,7 +34,7 @@ SCHED_SCHEDULE_BATCHES ?= 100
 
 sched-build: $(SCHED_BIN)
 
-$(SCHED_BIN): $(SCHED_RTL) $(SCHED_TB) dv/unit/sched/kd_sched_tests.svh
+$(SCHED_BIN): $(SCHED_RTL) $(SCHED_TB) $(wildcard dv/unit/sched/*.svh)
 	@mkdir -p $(SCHED_BUILD)/obj
 	verilator $(SCHED_FLAGS) --top-module kd_sched_tb -Mdir $(SCHED_BUILD)/obj \
 	  $(SCHED_RTL) $(SCHED_TB) > $(SCHED_BUILD)/build.log 2>&1 \
