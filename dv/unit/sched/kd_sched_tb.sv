@@ -1091,6 +1091,85 @@ module kd_sched_tb;
   `include "kd_sched_meet.svh"
   `include "kd_sched_rules.svh"
 
+  // The tests are split over several processes, one of which runs the test
+  // named, because the compile time of one process grows faster than its
+  // length
+  localparam int SIDE_PROCESSES = 5;
+
+  event  side_start;
+  int    side_done;
+  int    side_missed;
+  int    batches;
+
+  initial begin
+    @(side_start);
+    case (test_name)
+      "basic":             test_basic();
+      "results":           test_results();
+      "refuse":            test_refuse();
+      "stagger":           test_stagger();
+      "barrier":           test_barrier();
+      "stop_on_fail":      test_stop_on_fail();
+      "sof_abort_lock":    test_sof_abort_lock();
+      "release_idle":      test_release_running(1'b0);
+      "release_held":      test_release_running(1'b1);
+      default: side_missed++;
+    endcase
+    side_done++;
+  end
+
+  initial begin
+    @(side_start);
+    case (test_name)
+      "lost":              test_lost();
+      "abort":             test_abort();
+      "lock":              test_lock();
+      "reset":             test_reset();
+      "regs":              test_regs();
+      default: side_missed++;
+    endcase
+    side_done++;
+  end
+
+  initial begin
+    @(side_start);
+    case (test_name)
+      "meet":              test_meet();
+      "fuse":              test_fuse();
+      "random":            test_random(batches);
+      default: side_missed++;
+    endcase
+    side_done++;
+  end
+
+  initial begin
+    @(side_start);
+    case (test_name)
+      "meet_lock_end":     test_meet_lock_end();
+      "meet_lock_write":   test_meet_lock_write();
+      "meet_sof_take":     test_meet_sof_take();
+      "meet_timeouts":     test_meet_timeouts();
+      "meet_stop_wait":    test_meet_stop_wait();
+      "meet_release_late": test_meet_release_late();
+      "meet_answer":       test_meet_answer();
+      default: side_missed++;
+    endcase
+    side_done++;
+  end
+
+  initial begin
+    @(side_start);
+    case (test_name)
+      "stop_timeout":      test_stop_timeout();
+      "stop_time":         test_stop_time();
+      "run_release":       test_run_release();
+      "engine_flags":      test_engine_flags();
+      "first_cycle":       test_first_cycle();
+      default: side_missed++;
+    endcase
+    side_done++;
+  end
+
   task automatic report(string name, int err_mark);
     if (model.ambiguous != 0) begin
       $display("INFO sched-%s: %0d model events at an unstated order, first: %s", name,
@@ -1104,7 +1183,6 @@ module kd_sched_tb;
 
   initial begin
     int unsigned seed;
-    int          batches;
     int          err_mark;
     errors         = 0;
     reset_seen     = 1'b0;
@@ -1136,38 +1214,9 @@ module kd_sched_tb;
     reset_dut();
     err_mark = 0;
 
-    unique case (test_name)
-      "basic":             test_basic();
-      "results":           test_results();
-      "refuse":            test_refuse();
-      "stagger":           test_stagger();
-      "barrier":           test_barrier();
-      "stop_on_fail":      test_stop_on_fail();
-      "sof_abort_lock":    test_sof_abort_lock();
-      "release_idle":      test_release_running(1'b0);
-      "release_held":      test_release_running(1'b1);
-      "lost":              test_lost();
-      "abort":             test_abort();
-      "lock":              test_lock();
-      "reset":             test_reset();
-      "regs":              test_regs();
-      "meet":              test_meet();
-      "fuse":              test_fuse();
-      "meet_lock_end":     test_meet_lock_end();
-      "meet_lock_write":   test_meet_lock_write();
-      "meet_sof_take":     test_meet_sof_take();
-      "meet_timeouts":     test_meet_timeouts();
-      "meet_stop_wait":    test_meet_stop_wait();
-      "meet_release_late": test_meet_release_late();
-      "meet_answer":       test_meet_answer();
-      "stop_timeout":      test_stop_timeout();
-      "stop_time":         test_stop_time();
-      "run_release":       test_run_release();
-      "engine_flags":      test_engine_flags();
-      "first_cycle":       test_first_cycle();
-      "random":            test_random(batches);
-      default: $fatal(1, "unknown test %s", test_name);
-    endcase
+    ->side_start;
+    wait (side_done == SIDE_PROCESSES);
+    if (side_missed != SIDE_PROCESSES - 1) $fatal(1, "unknown test %s", test_name);
 
     wait_cycles(4);
     errors += u_net.errors + u_bfm.errors + u_mb0.errors + u_mb1.errors + u_mb2.errors
