@@ -861,43 +861,146 @@ A monitor adds up the weights of the running engines and endpoint segments
 seen at the ports, fails when the sum exceeds BUDGET, and checks that taken
 starts are at least max(3, STAGGER) cycles apart.
 
+The directed cases of events that meet run with fixed delays and place each
+event in the cycle that the meeting needs: an engine's report, an endpoint's
+answer pulse or an engine's start ready is set to a chosen cycle, and a
+register request or the lock is driven in a chosen cycle. Each case checks
+from the port events that the meeting took place in that cycle, and its log
+prints every port event with its cycle (``TRACE``) and one ``MEET`` line per
+meeting. For the stop time the root and endpoint models answer a stop packet
+as late as the stop time of the scheduler specification (section 5.4)
+allows, with a capture sequence of 767 cycles. Every endpoint of the mask
+sends the answer to its held start READ and then the one to the stop READ,
+and the 2N answers reach the sink 12 cycles apart. Because an endpoint's
+counted answer always comes before the answer to its stop READ, the last
+counted answer is the (2N-1)th, 1,608 cycles after the stop request for 32
+endpoints, which is 12 cycles inside the bound of 1,620. A reset can be
+applied to the scheduler alone, with the engine and endpoint models running
+on.
+
 5.2 Cases
 ---------
 
-The cases are given in the following table. ``make test-sched`` runs every
-directed case on its own seed and four random seeds of 100 batches.
-``make sched-schedule`` runs ten seeds (201 to 210) of 100 batches.
+The cases are given in the following table. Meetings are those of the
+scheduler specification, section 9.
 
-================  =============================================================
-Case              Checks
-================  =============================================================
-basic             One job of each kind, passed
-results           Every result of every kind, the logic BIST error result of
-                  a refused and of a busy endpoint (BS-1)
-refuse            Jobs refused at RUN: illegal kind or target, weight above
-                  BUDGET, empty mask
-stagger           STAGGER of 0, 1, 3, 4, 37 and 1,023 between taken starts,
-                  and 1,024 refused
-barrier           A barrier job held until every job above it has ended
-stop_on_fail      The batch stopped by a failing job, pending jobs skipped
-sof_abort_lock    A stop-on-fail job ended by ABORT and by the lock
-release_idle      RELEASE with no held charge during a batch
-release_held      RELEASE of a lost March job beside a running logic BIST job
-lost              A job lost at its second timeout, its charge held into the
-                  next batch and released by a late report (BS-4)
-abort             ABORT with jobs pending, running and stopping
-lock              The lock in mid-batch, RUN refused while locked
-reset             A functional reset in mid-batch, a register access in the
-                  first cycle after it
-regs              Reset values, illegal writes, writes refused during a batch
-meet              Meetings of the specification's section 9, but an end
-                  report or table write under the lock, a start during a
-                  stop-on-fail, several timeouts in one cycle, a logic BIST
-                  start while a stop waits, RELEASE with a late report and
-                  a last answer in a timeout or ABORT cycle
-fuse              A March job held by the fuse controller's busy
-random            Seeded batches of every kind and result
-================  =============================================================
+=================  ============================================================
+Case               Checks
+=================  ============================================================
+basic              One job of each kind, passed
+results            Every result of every kind, the logic BIST error result of
+                   a refused and of a busy endpoint (BS-1)
+refuse             Jobs refused at RUN: illegal kind or target, weight above
+                   BUDGET, empty mask
+stagger            STAGGER of 0, 1, 3, 4, 37 and 1,023 between taken starts,
+                   and 1,024 refused
+barrier            A barrier job held until every job above it has ended
+stop_on_fail       The batch stopped by a failing job, pending jobs skipped
+sof_abort_lock     A stop-on-fail job ended by ABORT and by the lock
+release_idle       RELEASE with no held charge during a batch
+release_held       RELEASE of a lost March job beside a running logic BIST job
+lost               A job lost at its second timeout, its charge held into the
+                   next batch and released by a late report (BS-4)
+abort              ABORT with jobs pending, running and stopping
+lock               The lock in mid-batch, RUN refused while locked
+reset              A functional reset in mid-batch, a register access in the
+                   first cycle after it
+regs               Reset values, illegal writes, writes refused during a batch
+meet               Meetings of a report with a timeout, a second timeout and
+                   ABORT on March and interconnect jobs, of a timeout, a batch
+                   end and a late report with ABORT or RUN, stray reports and
+                   answers
+meet_lock_end      A March report, an interconnect report while stopping and
+                   a logic BIST last answer in the lock cycle end ABORTED, a
+                   pending job is skipped, a stop-on-fail job sets STATUS bit
+                   2, and ``o_irq_done`` pulses in the next cycle
+meet_lock_write    Table writes in the lock cycle: an ended entry is written
+                   and reads IDLE with cleared start and end cycles, while a
+                   held entry and a write during a batch answer error
+meet_sof_take      A start taken in the cycle of a stop-on-fail job's failing
+                   report runs, as does one taken a cycle earlier. One made
+                   ready a cycle later is withdrawn and skipped
+meet_timeouts      Five jobs of every kind time out in one cycle, both abort
+                   pulses follow in the next, and the three stop packets go
+                   in job order
+meet_stop_wait     A logic BIST start issued in the first cycle of another
+                   job's waiting stop goes first, and so does one issued a
+                   cycle earlier. One eligible a cycle later follows the stop
+meet_release_late  RELEASE in the cycle of a lost March job's late report and
+                   in the answer cycle of a lost logic BIST job's late answer:
+                   released once, still LOST, LOAD zero, and the engine or
+                   endpoint serves the next batch
+meet_answer        A logic BIST last answer a cycle before, in and a cycle
+                   after the timeout cycle, the second timeout cycle and the
+                   ABORT cycle, with no stop packet where the answer wins
+stop_timeout       STOP_TIMEOUT reset value, writes, a refused zero and writes
+                   refused during a batch. ABORT of jobs with timeout zero
+                   whose endpoints or controller never answer ends them LOST
+                   at STOP_TIMEOUT and ends the batch. A nonzero own timeout
+                   wins, an abort report three cycles after its pulse ends
+                   ABORTED with STOP_TIMEOUT 3 and LOST with 2, and the
+                   default of 4,096 applies after reset
+stop_time          A logic BIST job on 32 endpoints, stopped with the network
+                   answering as late as the stop time allows. With a timeout
+                   of 1,620 (the bound) or 1,608 (the model's stop time) it
+                   ends TIMED_OUT, with 1,607 LOST. Through STOP_TIMEOUT after
+                   ABORT, 1,620 ends ABORTED and 1,607 LOST
+run_release        RUN with RELEASE while two entries hold charges: they stay
+                   LOST with their start and end cycles and batch number, the
+                   released controller and endpoint serve the batch's jobs,
+                   and the next RUN arms the entries
+engine_flags       Continue and compare on March and interconnect jobs are
+                   stored and read back, and change no start or result
+first_cycle        A RUN, a STATUS read or a STOP_TIMEOUT read, a March and
+                   an interconnect report and an answer pulse, all in the
+                   first cycle after a reset of the scheduler alone and after
+                   the lock, and an answer pulse in the last cycle of the
+                   reset or the lock
+fuse               A March job held by the fuse controller's busy
+random             Seeded batches of every kind and result
+=================  ============================================================
+
+5.3 Running
+-----------
+
+``make test-sched`` runs every directed case on its own seed and four random
+seeds of 100 batches. ``make sched-schedule`` runs ten seeds (201 to 210) of
+100 batches. A quarter of the random batches set STOP_TIMEOUT to a random
+value from 3 to 800, and the others to its reset value. A random batch that
+still runs 60,000 cycles after its RUN is aborted, and it must then end
+within its longest second timeout and 6,000 more cycles, or the case fails.
+Resets of the TCK domain have no port on this bench and are tested on the
+quadrant bench (section 6).
+
+5.4 Results
+-----------
+
+The latest runs are given in the following table. They were made on the
+RTL with STOP_TIMEOUT, on a shared machine under a load of about 20, and the
+CPU times are user seconds. The before figures are those of the bench
+without the later cases, built and run just before the after figures.
+
+======================  ======================================================
+Run                     Result
+======================  ======================================================
+``test-sched``          32 of 32 cases pass, with their 32 ``-job-batch``
+                        lines. 34.5 CPU-seconds (29.2 and 30.1 in two earlier
+                        runs), against 34.1 and 28.7 for the 20 cases before.
+                        The build took 196 CPU-seconds, 146 before. With
+                        every test in one process it took 281
+``sched-schedule``      10 of 10 seeds pass, 1,000 batches with 5,480 starts
+                        and 6,901 job ends: 3,029 passed, 856 failed, 143
+                        aborted, 505 error, 779 timed out, 142 lost and 1,447
+                        skipped. 78.6 CPU-seconds
+Checks that can fail    In a copy of the bench with every expectation of the
+                        twelve later cases inverted, 303 of 303 executed
+                        checks failed. A copy of the model without the
+                        second timeout of STOP_TIMEOUT disagreed with the RTL
+                        in ``stop_timeout`` in the cycle of the first loss.
+                        With the limit after ABORT set to zero, the random
+                        cases failed on all four seeds of ``test-sched``
+                        (one to four batches each), so that check runs there
+======================  ======================================================
 
 6. BIST scheduler at quadrant level
 ===================================
