@@ -424,12 +424,13 @@ module kd_sched_tb;
     if (trace) $display("TRACE %0d: port %s %0d 0x%08h", cycle, kind.name(), index, data);
   endfunction
 
-  // First event of a kind and index in or after cycle from, -1 when none;
-  // an index of -1 matches any
-  function automatic longint port_seen(port_ev_e kind, int index, longint from);
+  // First event of a kind and index in or after cycle from, -1 when none. An
+  // index of -1 matches any, and with by_data set the data must match too.
+  function automatic longint port_seen(port_ev_e kind, int index, longint from, bit by_data = 1'b0,
+                                       logic [31:0] data = '0);
     foreach (port_log[i]) begin
       if ((port_log[i].kind == kind) && ((index < 0) || (port_log[i].index == index))
-          && (port_log[i].cycle >= from)) begin
+          && (port_log[i].cycle >= from) && (!by_data || (port_log[i].data == data))) begin
         return port_log[i].cycle;
       end
     end
@@ -438,12 +439,7 @@ module kd_sched_tb;
 
   // The same for a request to one endpoint mask
   function automatic longint request_seen(port_ev_e kind, logic [31:0] mask, longint from);
-    foreach (port_log[i]) begin
-      if ((port_log[i].kind == kind) && (port_log[i].data == mask) && (port_log[i].cycle >= from)) begin
-        return port_log[i].cycle;
-      end
-    end
-    return -1;
+    return port_seen(kind, -1, from, 1'b1, mask);
   endfunction
 
   // Recorded in reset too, so that an input pulse in a reset cycle is seen
