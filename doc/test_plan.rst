@@ -976,22 +976,26 @@ quadrant bench (section 6).
 -----------
 
 The latest runs are given in the following table. They were made on the
-RTL with STOP_TIMEOUT, on a shared machine under a load of about 20, and the
-CPU times are user seconds. The before figures are those of the bench
-without the later cases, built and run just before the after figures.
+RTL with STOP_TIMEOUT, on a shared machine, and the CPU times are user
+seconds. The before figures are those of the bench without the later cases,
+run just before or after the after figures at the same machine load.
 
 ======================  ======================================================
 Run                     Result
 ======================  ======================================================
 ``test-sched``          32 of 32 cases pass, with their 32 ``-job-batch``
-                        lines. 34.5 CPU-seconds (29.2 and 30.1 in two earlier
-                        runs), against 34.1 and 28.7 for the 20 cases before.
-                        The build took 196 CPU-seconds, 146 before. With
-                        every test in one process it took 281
+                        lines. 19.5 CPU-seconds against 20.4 for the 20 cases
+                        before, at a load of about 14, and 34.5 against 34.1
+                        at a load of about 20. The build took 196
+                        CPU-seconds against 146 at a load of about 20, and
+                        177 at 15. With every test in one process it took
+                        281
 ``sched-schedule``      10 of 10 seeds pass, 1,000 batches with 5,480 starts
                         and 6,901 job ends: 3,029 passed, 856 failed, 143
                         aborted, 505 error, 779 timed out, 142 lost and 1,447
-                        skipped. 78.6 CPU-seconds
+                        skipped. 58.1 CPU-seconds. Seeds 301 to 324 of 100
+                        batches and seeds 31 to 35 of every later directed
+                        case pass too
 Checks that can fail    In a copy of the bench with every expectation of the
                         twelve later cases inverted, 303 of 303 executed
                         checks failed. A copy of the model without the
