@@ -14,7 +14,7 @@ HUB_TB := $(addprefix $(HUB_ROOT)/dv/unit/hub/, \
   tb_hub_pkg.sv tb_hub_axi_slave.sv tb_hub_router_sink.sv tb_kd_net_hub.sv) \
   $(call kd_cov_src,kd_cov_net.sv kd_cov_rsp.sv)
 
-HUB_TESTS ?= regs fetch order mask error format lock sink rsp_bad_count rsp_len_wrap reset perf
+HUB_TESTS ?= regs fetch order mask error format lock sink rsp_bad_count rsp_len_wrap reset perf sched
 HUB_SEEDS ?= 1 2
 
 HUB_LINT_WAIVE := -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD -Wno-SYNCASYNCNET

@@ -64,6 +64,14 @@ module tb_kd_net_hub;
   logic                    inl_ready;
   logic [31:0]             inl_data;
   logic                    inl_last;
+  logic                    sch_run;
+  logic                    sch_req_valid;
+  logic                    sch_req_ready;
+  pkt_req_t                sch_req;
+  logic                    sch_valid;
+  logic                    sch_ready;
+  logic [31:0]             sch_data;
+  logic                    sch_last;
   logic                    arvalid;
   logic                    arready;
   logic [AXI_ID_W-1:0]     arid;
@@ -115,14 +123,14 @@ module tb_kd_net_hub;
     .o_inl_ready           (inl_ready),
     .i_inl_data            (inl_data),
     .i_inl_last            (inl_last),
-    .i_sch_run             (1'b0),
-    .i_sch_req_valid       (1'b0),
-    .o_sch_req_ready       (),
-    .i_sch_req             ('0),
-    .i_sch_valid           (1'b0),
-    .o_sch_ready           (),
-    .i_sch_data            ('0),
-    .i_sch_last            (1'b0),
+    .i_sch_run             (sch_run),
+    .i_sch_req_valid       (sch_req_valid),
+    .o_sch_req_ready       (sch_req_ready),
+    .i_sch_req             (sch_req),
+    .i_sch_valid           (sch_valid),
+    .o_sch_ready           (sch_ready),
+    .i_sch_data            (sch_data),
+    .i_sch_last            (sch_last),
     .o_arvalid             (arvalid),
     .i_arready             (arready),
     .o_arid                (arid),
@@ -261,6 +269,77 @@ module tb_kd_net_hub;
   end
 
   // ===========================================================================
+  // Scheduler source: drain flag reference and take rules
+  // ===========================================================================
+  // Inline packets of length zero end inside the root, so the scheduler test
+  // sends none and the flag below follows the ports exactly. sched_exact
+  // also asks for the take in every cycle the root must take the request,
+  // which holds only with every router ready.
+  typedef struct {
+    longint cycle;
+    int     descs;
+    int     inlines;
+  } run_rec_t;
+
+  bit       drain_ref;
+  bit       inl_open;
+  bit       sch_open;
+  bit       sched_exact;
+  int       desc_taken;
+  int       inl_taken;
+  run_rec_t run_recs[$];
+  longint   sch_takes[$];
+  longint   sch_last_cyc;
+  event     sch_last_ev;
+  event     inl_take_ev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_ref = 1'b0;
+      inl_open  = 1'b0;
+      sch_open  = 1'b0;
+    end else begin
+      bit sch_take;
+      bit inl_take;
+      bit eligible;
+      sch_take = sch_req_valid && sch_req_ready;
+      inl_take = inl_req_valid && inl_req_ready;
+      eligible = sch_req_valid && !drain_ref && !sch_run && !lock;
+
+      // Take rules
+      if (sch_take && (drain_ref || sch_run || lock || inl_open || sch_open)) begin
+        fail($sformatf("scheduler request taken with drain %0d run %0d lock %0d, inline open %0d, scheduler open %0d",
+                       drain_ref, sch_run, lock, inl_open, sch_open));
+      end
+      if (inl_take && eligible) fail("inline request taken ahead of the scheduler's");
+      if (sched_exact && eligible && !sch_take && fetch_idle && !inl_open && !sch_open) begin
+        fail("scheduler request not taken with the root between packets and the drain flag low");
+      end
+
+      // Requests before each RUN
+      if (desc_valid && desc_ready) desc_taken++;
+      if (sch_run) run_recs.push_back('{cyc, desc_taken, inl_taken + int'(inl_req_valid)});
+      if (inl_take) inl_taken++;
+      if (sch_take) sch_takes.push_back(cyc);
+
+      // Drain flag and open packets
+      if (sch_run) drain_ref = 1'b1;
+      else if (fetch_idle && !inl_req_valid && !inl_open) drain_ref = 1'b0;
+      if (inl_valid && inl_ready && inl_last) inl_open = 1'b0;
+      if (inl_take) begin
+        inl_open = 1'b1;
+        -> inl_take_ev;
+      end
+      if (sch_valid && sch_ready && sch_last) begin
+        sch_open     = 1'b0;
+        sch_last_cyc = cyc;
+        -> sch_last_ev;
+      end
+      if (sch_take) sch_open = 1'b1;
+    end
+  end
+
+  // ===========================================================================
   // Register master
   // ===========================================================================
   // Procedural code runs at the falling edge and drives with blocking
@@ -331,6 +410,7 @@ module tb_kd_net_hub;
     logic [3:0]  sel;
     logic [31:0] words[$];
     int          desc_idx;
+    root_src_e   src;
   endclass
 
   exp_pkt              exp_q[$];
@@ -346,7 +426,19 @@ module tb_kd_net_hub;
     p.words.push_back(ref_hdr(s, len));
     p.words.push_back(mask);
     p.desc_idx = -1;
+    p.src = SRC_INLINE;
     return p;
+  endfunction
+
+  // Word w of packet p as a router must see it. The root clears the
+  // scheduler mark in every READ payload word from fetch or an inline send.
+  function automatic logic [31:0] exp_word(input exp_pkt p, input int w);
+    pkt_hdr_t    hdr;
+    logic [31:0] word;
+    hdr  = pkt_hdr_t'(p.words[0]);
+    word = p.words[w];
+    if (w >= 2 && hdr.ptype == PKT_READ && p.src != SRC_SCHED) word[SCHED_TAG_BIT] = 1'b0;
+    return word;
   endfunction
 
   // Per router: flits of packet p from index gi; 0 complete, 1 none, 2 aborted
@@ -355,8 +447,7 @@ module tb_kd_net_hub;
     nwords = 0;
     for (int w = 0; w < p.words.size(); w++) begin
       flit_t       f;
-      pkt_hdr_t    hdr;
-      logic [31:0] exp_word;
+      logic [31:0] word;
       if (gi >= got_size(r)) begin
         if (allow_abort && w == 0) return 1;
         fail($sformatf("router %0d: stream ends inside a packet at word %0d", r, w));
@@ -371,13 +462,10 @@ module tb_kd_net_hub;
         end
         return 2;
       end
-      hdr      = pkt_hdr_t'(p.words[0]);
-      exp_word = p.words[w];
-      // The root clears the scheduler mark in every READ payload word
-      if (w >= 2 && hdr.ptype == PKT_READ) exp_word[SCHED_TAG_BIT] = 1'b0;
-      if (f.data != exp_word || f.last != (w == p.words.size() - 1) || f.abort) begin
+      word = exp_word(p, w);
+      if (f.data != word || f.last != (w == p.words.size() - 1) || f.abort) begin
         fail($sformatf("router %0d: word %0d is %h last %0d abort %0d, expected %h last %0d",
-                       r, w, f.data, f.last, f.abort, exp_word, w == p.words.size() - 1));
+                       r, w, f.data, f.last, f.abort, word, w == p.words.size() - 1));
         return 3;
       end
       gi++;
@@ -467,6 +555,7 @@ module tb_kd_net_hub;
     p = make_pkt(d.spec, d.length, 32'h0);
     for (int i = 0; i < int'(d.length); i++) p.words.push_back(desc_word(d, i));
     p.desc_idx = desc_count;
+    p.src = SRC_FETCH;
     exp_q.push_back(p);
     desc_count++;
     desc_valid = 1'b1;
@@ -475,36 +564,64 @@ module tb_kd_net_hub;
     desc_valid = 1'b0;
   endtask
 
-  task automatic send_inline(input pkt_spec_t s, input logic [19:0] len, input logic [31:0] m,
-                             input bit stop_on_lock = 1'b0);
-    exp_pkt p;
+  function automatic void drive_word(input root_src_e src, input logic valid,
+                                     input logic [31:0] data, input logic last);
+    if (src == SRC_SCHED) begin
+      sch_valid = valid;
+      sch_data  = data;
+      sch_last  = last;
+    end else begin
+      inl_valid = valid;
+      inl_data  = data;
+      inl_last  = last;
+    end
+  endfunction
+
+  // Header request, then the payload words with random gaps, on the inline
+  // or the scheduler port
+  task automatic source_send(input root_src_e src, input pkt_spec_t s, input logic [31:0] words[$],
+                             input logic [31:0] m, input int gap_pct, input bit stop_on_lock = 1'b0);
+    exp_pkt   p;
     pkt_req_t rq;
-    p = make_pkt(s, len, m);
-    for (int i = 0; i < int'(len); i++) p.words.push_back($urandom);
+    p = make_pkt(s, 20'(words.size()), m);
+    p.src = src;
+    foreach (words[i]) p.words.push_back(words[i]);
     exp_q.push_back(p);
     rq.spec   = s;
-    rq.length = len;
+    rq.length = 20'(words.size());
     rq.mask   = m;
-    inl_req_valid = 1'b1;
-    inl_req       = rq;
-    handshake(inl_req_ready);
-    inl_req_valid = 1'b0;
-    for (int i = 0; i < int'(len); i++) begin
-      while ($urandom_range(99) < inl_gap_pct) begin
-        inl_valid = 1'b0;
+    if (src == SRC_SCHED) begin
+      sch_req_valid = 1'b1;
+      sch_req       = rq;
+      handshake(sch_req_ready);
+      sch_req_valid = 1'b0;
+    end else begin
+      inl_req_valid = 1'b1;
+      inl_req       = rq;
+      handshake(inl_req_ready);
+      inl_req_valid = 1'b0;
+    end
+    foreach (words[i]) begin
+      while ($urandom_range(99) < gap_pct) begin
+        drive_word(src, 1'b0, words[i], 1'b0);
         @(negedge clk);
       end
       if (stop_on_lock && lock) begin
-        inl_valid = 1'b0;
+        drive_word(src, 1'b0, words[i], 1'b0);
         return;
       end
-      inl_valid = 1'b1;
-      inl_data  = p.words[i + 2];
-      inl_last  = (i == int'(len) - 1);
-      handshake(inl_ready);
+      drive_word(src, 1'b1, words[i], i == words.size() - 1);
+      if (src == SRC_SCHED) handshake(sch_ready);
+      else handshake(inl_ready);
     end
-    inl_valid = 1'b0;
-    inl_last  = 1'b0;
+    drive_word(src, 1'b0, '0, 1'b0);
+  endtask
+
+  task automatic send_inline(input pkt_spec_t s, input logic [19:0] len, input logic [31:0] m,
+                             input bit stop_on_lock = 1'b0);
+    logic [31:0] words[$];
+    for (int i = 0; i < int'(len); i++) words.push_back($urandom);
+    source_send(SRC_INLINE, s, words, m, inl_gap_pct, stop_on_lock);
   endtask
 
   // ===========================================================================
@@ -539,11 +656,13 @@ module tb_kd_net_hub;
     end
   endtask
 
-  task automatic set_groups();
+  // With to_router0 every group includes an endpoint of router 0
+  task automatic set_groups(input bit to_router0 = 1'b0);
     for (int g = 0; g < 16; g++) begin
       groups[g] = $urandom;
       if (g == 3) groups[g] = 32'h0;
       if (g == 4) groups[g] = 32'h0000_0100;
+      if (to_router0) groups[g][g % 8] = 1'b1;
       reg_wr(1'b1, 8'(4 * g), groups[g]);
     end
   endtask
@@ -1713,6 +1832,320 @@ module tb_kd_net_hub;
     check_counters();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Scheduler source
+  // ---------------------------------------------------------------------------
+  task automatic sched_run_pulse();
+    sch_run = 1'b1;
+    @(negedge clk);
+    sch_run = 1'b0;
+  endtask
+
+  // Start or stop of a logic BIST job as the scheduler's builder sends it:
+  // the CONFIG packet, then the READ with the job's tag
+  task automatic sched_job(input logic [3:0] job, input bit stop, input logic [7:0] batch,
+                           input logic [31:0] m, input int gap_pct);
+    pkt_spec_t   s;
+    logic [31:0] cfg[$];
+    logic [31:0] tag;
+    logic [31:0] lb;
+    lb = ($urandom_range(1) == 0) ? 32'(1 << LB_CTRL_START_BIT) : 32'(1 << LB_CTRL_CONTINUE_BIT);
+    if ($urandom_range(1) == 0) lb |= 32'(1 << LB_CTRL_COMPARE_BIT);
+    if (stop) cfg = '{32'(EP_REG_LB_CTRL), 32'(1 << LB_CTRL_STOP_BIT)};
+    else cfg = '{32'(EP_REG_CTRL), 32'(1 << EP_CTRL_CLEAR_LOGS_BIT), 32'(EP_REG_LB_CTRL), lb};
+    tag = '0;
+    tag[SCHED_TAG_BIT] = 1'b1;
+    tag[15:8] = batch;
+    tag[4]    = stop;
+    tag[3:0]  = job;
+    s = '0;
+    s.dest_mode = DEST_MASK;
+    s.ptype_sel = PSEL_CONFIG;
+    source_send(SRC_SCHED, s, cfg, m, gap_pct);
+    s.ptype_sel = PSEL_READ;
+    source_send(SRC_SCHED, s, '{tag}, m, gap_pct);
+  endtask
+
+  // Destinations that always include router 0, and no packet of length zero
+  function automatic logic [31:0] r0_mask();
+    return $urandom | (32'h1 << $urandom_range(7));
+  endfunction
+
+  function automatic pkt_spec_t r0_spec();
+    pkt_spec_t s;
+    s = rand_spec(1'b1);
+    if (s.dest_mode == DEST_UNICAST) s.dest_id[4:3] = 2'b00;
+    return s;
+  endfunction
+
+  function automatic fetch_desc_t r0_desc(input int min_len, input int max_len);
+    fetch_desc_t d;
+    d = rand_desc(max_len, 1'b0);
+    d.length = 20'($urandom_range(max_len, min_len));
+    if (d.spec.dest_mode == DEST_UNICAST) d.spec.dest_id[4:3] = 2'b00;
+    return d;
+  endfunction
+
+  // Packet p at index gi of router r's stream, without reporting
+  function automatic bit pkt_at(input int r, input int gi, input exp_pkt p);
+    for (int w = 0; w < p.words.size(); w++) begin
+      flit_t f;
+      if (gi + w >= got_size(r)) return 1'b0;
+      f = got_at(r, gi + w);
+      if (f.data != exp_word(p, w) || f.last != (w == p.words.size() - 1) || f.abort) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Rebuilds exp_q in the order in which router 0 received the packets. Each
+  // source keeps its own order, so only the head of each can come next.
+  task automatic merge_sources(output string order);
+    exp_pkt heads[3][$];
+    exp_pkt merged[$];
+    string  letter[3] = '{"F", "I", "S"};
+    int     gi;
+    order = "";
+    gi = 0;
+    foreach (exp_q[i]) heads[exp_q[i].src].push_back(exp_q[i]);
+    while (gi < got_size(0)) begin
+      int hit;
+      int hits;
+      hit  = 0;
+      hits = 0;
+      for (int src = 0; src < 3; src++) begin
+        if (heads[src].size() != 0 && pkt_at(0, gi, heads[src][0])) begin
+          hit = src;
+          hits++;
+        end
+      end
+      if (hits != 1) begin
+        fail($sformatf("router 0 packet %0d at flit %0d matches %0d source heads (order so far %s)",
+                       merged.size(), gi, hits, order));
+        break;
+      end
+      gi += heads[hit][0].words.size();
+      merged.push_back(heads[hit].pop_front());
+      order = {order, letter[hit]};
+    end
+    for (int src = 0; src < 3; src++) begin
+      if (heads[src].size() != 0) begin
+        fail($sformatf("%0d %s packets never reached router 0", heads[src].size(), letter[src]));
+      end
+    end
+    exp_q = merged;
+  endtask
+
+  // Every descriptor accepted and every inline request raised by the cycle
+  // of a RUN goes ahead of each scheduler packet taken after it
+  task automatic check_drain_order();
+    int fetched;
+    int inlined;
+    int sched;
+    fetched = 0;
+    inlined = 0;
+    sched   = 0;
+    foreach (exp_q[i]) begin
+      if (exp_q[i].src == SRC_FETCH) begin
+        fetched++;
+      end else if (exp_q[i].src == SRC_INLINE) begin
+        inlined++;
+      end else begin
+        longint   take;
+        run_rec_t run;
+        bit       found;
+        take  = (sched < sch_takes.size()) ? sch_takes[sched] : -1;
+        found = 1'b0;
+        foreach (run_recs[j]) begin
+          if (run_recs[j].cycle < take) begin
+            run   = run_recs[j];
+            found = 1'b1;
+          end
+        end
+        if (found && (fetched < run.descs || inlined < run.inlines)) begin
+          fail($sformatf("scheduler packet %0d taken in cycle %0d after %0d fetch and %0d inline packets, RUN in cycle %0d asks for %0d and %0d",
+                         sched, take, fetched, inlined, run.cycle, run.descs, run.inlines));
+        end
+        sched++;
+      end
+    end
+    if (sched != sch_takes.size()) fail($sformatf("%0d scheduler takes for %0d packets", sch_takes.size(), sched));
+  endtask
+
+  task automatic sched_phase_start();
+    clear_got();
+    reset_phase();
+    reg_wr(1'b0, FETCH_CTRL, 32'h2);
+    desc_taken = 0;
+    inl_taken  = 0;
+    run_recs.delete();
+    sch_takes.delete();
+  endtask
+
+  // An empty expected order accepts any order that the rules allow
+  task automatic sched_phase_end(input string name, input string expected);
+    string order;
+    int    k;
+    wait_idle();
+    merge_sources(order);
+    check_streams(1'b0, k);
+    check_drain_order();
+    check_counters();
+    if (expected != "" && order != expected) fail($sformatf("%s: source order %s, expected %s", name, order, expected));
+    $display("sched %s: order %s, %0d RUN pulses", name, order, run_recs.size());
+  endtask
+
+  task automatic t_sched();
+    pkt_spec_t   s;
+    fetch_desc_t x;
+    longint      config_end;
+    set_groups(1'b1);
+    ready_pct   = '{100, 100, 100, 100};
+    sched_exact = 1'b1;
+
+    // Idle hub, RUN with the request: the flag holds it two cycles
+    sched_phase_start();
+    fork
+      sched_run_pulse();
+      sched_job(4'd1, 1'b0, 8'd1, r0_mask(), 0);
+    join
+    sched_phase_end("idle", "SS");
+    if (run_recs.size() != 1 || sch_takes[0] - run_recs[0].cycle != 2) begin
+      fail($sformatf("idle: request taken %0d cycles after RUN, expected 2", sch_takes[0] - run_recs[0].cycle));
+    end
+
+    // RUN in the cycle after the CONFIG packet ends, with the READ request
+    sched_phase_start();
+    fork
+      sched_job(4'd2, 1'b0, 8'd1, r0_mask(), 0);
+      begin
+        @(sch_last_ev);
+        config_end = sch_last_cyc;
+        @(negedge clk);
+        sched_run_pulse();
+      end
+    join
+    sched_phase_end("boundary", "SS");
+    if (sch_takes[1] - run_recs[0].cycle != 2 || run_recs[0].cycle != config_end + 1) begin
+      fail($sformatf("boundary: CONFIG ends in cycle %0d, RUN in %0d, READ taken in %0d, expected RUN + 2",
+                     config_end, run_recs[0].cycle, sch_takes[1]));
+    end
+
+    // Drain behind fetch, with a descriptor accepted while the flag is set
+    sched_phase_start();
+    for (int i = 0; i < 3; i++) push_desc(r0_desc(100, 300));
+    fork
+      sched_run_pulse();
+      sched_job(4'd3, 1'b0, 8'd2, r0_mask(), 0);
+      begin
+        @(negedge clk);
+        push_desc(r0_desc(20, 80));
+      end
+    join
+    push_desc(r0_desc(1, 40));
+    sched_phase_end("drain", "FFFFSSF");
+
+    // An inline request waiting at RUN goes first
+    sched_phase_start();
+    for (int i = 0; i < 2; i++) push_desc(r0_desc(100, 300));
+    fork
+      send_inline(r0_spec(), 20'd5, r0_mask());
+      begin
+        repeat (2) @(negedge clk);
+        fork
+          sched_run_pulse();
+          sched_job(4'd4, 1'b1, 8'd2, r0_mask(), 0);
+        join
+      end
+    join
+    sched_phase_end("inline waiting", "FFISS");
+
+    // RUN while an inline packet is open
+    sched_phase_start();
+    inl_gap_pct = 50;
+    fork
+      send_inline(r0_spec(), 20'd30, r0_mask());
+      begin
+        @(inl_take_ev);
+        @(negedge clk);
+        fork
+          sched_run_pulse();
+          sched_job(4'd5, 1'b0, 8'd3, r0_mask(), 0);
+        join
+      end
+    join
+    inl_gap_pct = 20;
+    sched_phase_end("inline open", "ISS");
+
+    // Priority without RUN: the scheduler follows the open fetch packet and
+    // holds off fetch and inline while it presents requests. The inline READ
+    // carries the mark, which the root must clear.
+    sched_phase_start();
+    x = r0_desc(1500, 1500);
+    push_desc(x);
+    while (got_size(0) == 0) @(negedge clk);
+    push_desc(r0_desc(20, 60));
+    push_desc(r0_desc(20, 60));
+    s = r0_spec();
+    s.ptype_sel = PSEL_READ;
+    fork
+      source_send(SRC_INLINE, s, '{$urandom | 32'h8000_0000}, r0_mask(), 0);
+      begin
+        sched_job(4'd6, 1'b0, 8'd3, r0_mask(), 0);
+        sched_job(4'd6, 1'b1, 8'd3, r0_mask(), 0);
+      end
+    join
+    sched_phase_end("priority", "FSSSSFFI");
+
+    // Random mix on busy routers. Fetch must go idle now and then, or every
+    // batch after a RUN waits behind all of it.
+    sched_phase_start();
+    ready_pct   = '{80, 60, 100, 50};
+    sched_exact = 1'b0;
+    fork
+      for (int i = 0; i < 40; i++) begin
+        if ($urandom_range(1) == 0) repeat ($urandom_range(400)) @(negedge clk);
+        push_desc(r0_desc(1, 80));
+      end
+      for (int i = 0; i < 25; i++) begin
+        repeat ($urandom_range(200)) @(negedge clk);
+        s = r0_spec();
+        send_inline(s, (s.ptype_sel == PSEL_READ) ? 20'd1 : 20'($urandom_range(12, 1)), r0_mask());
+      end
+      for (int batch = 0; batch < 12; batch++) begin
+        int jobs;
+        int delay;
+        repeat ($urandom_range(400)) @(negedge clk);
+        jobs  = 1 + $urandom_range(2);
+        delay = $urandom_range(20);
+        case ($urandom_range(2))
+          // A stop with no RUN
+          0: sched_job(4'($urandom), 1'b1, 8'(batch), r0_mask(), 20);
+          // RUN, then the batch's starts 0 to 3 cycles later
+          1: begin
+            fork
+              sched_run_pulse();
+              begin
+                repeat ($urandom_range(3)) @(negedge clk);
+                for (int j = 0; j < jobs; j++) sched_job(4'(j), 1'b0, 8'(batch), r0_mask(), 20);
+              end
+            join
+          end
+          // RUN while the scheduler's own packets are under way
+          default: begin
+            fork
+              for (int j = 0; j < jobs; j++) sched_job(4'(j), 1'b1, 8'(batch), r0_mask(), 20);
+              begin
+                repeat (delay) @(negedge clk);
+                sched_run_pulse();
+              end
+            join
+          end
+        endcase
+      end
+    join
+    sched_phase_end("random", "");
+  endtask
+
   // Broadcast of 64 chains of 1,000 flops at 200-cycle latency
   task automatic t_perf();
     int          k;
@@ -1788,6 +2221,15 @@ module tb_kd_net_hub;
     inl_valid       = 1'b0;
     inl_data        = '0;
     inl_last        = 1'b0;
+    sch_run         = 1'b0;
+    sch_req_valid   = 1'b0;
+    sch_req         = '0;
+    sch_valid       = 1'b0;
+    sch_data        = '0;
+    sch_last        = 1'b0;
+    sched_exact     = 1'b0;
+    desc_taken      = 0;
+    inl_taken       = 0;
     ring_valid      = 1'b0;
     ring_flit       = '0;
     sync_tag        = '0;
@@ -1816,6 +2258,7 @@ module tb_kd_net_hub;
       "rsp_len_wrap": t_rsp_len_wrap();
       "reset": t_reset();
       "perf":  t_perf();
+      "sched": t_sched();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
