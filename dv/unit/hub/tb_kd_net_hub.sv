@@ -285,6 +285,7 @@ module tb_kd_net_hub;
   bit       inl_open;
   bit       sch_open;
   bit       sched_exact;
+  bit       sch_late;
   int       desc_taken;
   int       inl_taken;
   run_rec_t run_recs[$];
@@ -298,6 +299,7 @@ module tb_kd_net_hub;
       drain_ref = 1'b0;
       inl_open  = 1'b0;
       sch_open  = 1'b0;
+      sch_late  = 1'b0;
     end else begin
       bit sch_take;
       bit inl_take;
@@ -312,9 +314,12 @@ module tb_kd_net_hub;
                        drain_ref, sch_run, lock, inl_open, sch_open));
       end
       if (inl_take && eligible) fail("inline request taken ahead of the scheduler's");
-      if (sched_exact && eligible && !sch_take && fetch_idle && !inl_open && !sch_open) begin
+      // Reported once per request
+      if (sched_exact && eligible && !sch_take && fetch_idle && !inl_open && !sch_open && !sch_late) begin
         fail("scheduler request not taken with the root between packets and the drain flag low");
+        sch_late = 1'b1;
       end
+      if (sch_take) sch_late = 1'b0;
 
       // Requests before each RUN
       if (desc_valid && desc_ready) desc_taken++;
@@ -1998,6 +2003,7 @@ module tb_kd_net_hub;
     pkt_spec_t   s;
     fetch_desc_t x;
     longint      config_end;
+    watchdog_limit = 100000;
     set_groups(1'b1);
     ready_pct   = '{100, 100, 100, 100};
     sched_exact = 1'b1;
@@ -2228,6 +2234,7 @@ module tb_kd_net_hub;
     sch_data        = '0;
     sch_last        = 1'b0;
     sched_exact     = 1'b0;
+    sch_late        = 1'b0;
     desc_taken      = 0;
     inl_taken       = 0;
     ring_valid      = 1'b0;
