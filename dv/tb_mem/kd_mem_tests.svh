@@ -1185,6 +1185,138 @@
   endtask
 
   // ===========================================================================
+  // Test: a March-mode run after a repair run leaves every analyser cleared
+  // ===========================================================================
+  // RB_STATUS, RB_FIRST_ADDR and RB_FIRST_BITS of one memory
+  typedef logic [2:0][31:0] verdict_t;
+
+  localparam logic [31:0] STATUS_MASK = 32'h3337_773F;
+
+  task automatic read_verdict(input int unsigned id, output verdict_t v);
+    readback(id, RB_STATUS, v[0]);
+    readback(id, RB_FIRST_ADDR, v[1]);
+    readback(id, RB_FIRST_BITS, v[2]);
+  endtask
+
+  // Reference words after the last run, its first failing READ from the
+  // reference log of the run
+  function automatic verdict_t verdict_ref(input int unsigned id);
+    verdict_t e;
+    mfail_t   first;
+    bit       found = 1'b0;
+    int       low = -1;
+    int       high = -1;
+    e = '0;
+    e[0] = crefs[id].status();
+    foreach (mem_fails[id][i])
+      if (!found || mem_fails[id][i].seq < first.seq) begin
+        first = mem_fails[id][i];
+        found = 1'b1;
+      end
+    if (found) begin
+      for (int b = 0; b < int'(imgs[id].width); b++)
+        if (first.bits[b]) begin
+          if (low < 0) low = b;
+          high = b;
+        end
+      e[1] = {1'b1, 17'b0, 14'(first.addr)};
+      e[2] = {1'b1, 15'b0, 8'(high), 8'(low)};
+    end
+    return e;
+  endfunction
+
+  // A cleared first fail shows only its valid bit
+  function automatic bit verdict_match(input verdict_t v, input verdict_t e);
+    logic [31:0] addr_mask = e[1][31] ? 32'h8000_3FFF : 32'h8000_0000;
+    logic [31:0] bits_mask = e[2][31] ? 32'h8000_FFFF : 32'h8000_0000;
+    return (v[0] & STATUS_MASK) == e[0] && (v[1] & addr_mask) == e[1] && (v[2] & bits_mask) == e[2];
+  endfunction
+
+  task automatic t_march_analyser();
+    int unsigned blamed [NUM_MBIST];
+    int unsigned unrep  [NUM_MBIST];
+    int unsigned fixed  [NUM_MBIST];
+    verdict_t    early  [NUM_MEMS];
+    ref_reset_collars();
+    power_up();
+
+    // Per controller a failing chosen spare row, an unrepairable map and one more map
+    for (int c = 0; c < int'(NUM_MBIST); c++) begin
+      int unsigned base = c * COLLARS_PER_MBIST;
+      do blamed[c] = base + $urandom() % COLLARS_PER_MBIST; while (imgs[blamed[c]].spare_rows == 0);
+      do unrep[c] = base + $urandom() % COLLARS_PER_MBIST; while (unrep[c] == blamed[c]);
+      do fixed[c] = base + $urandom() % COLLARS_PER_MBIST;
+      while (fixed[c] == blamed[c] || fixed[c] == unrep[c]);
+      stuck_cells(blamed[c], $urandom() % lim(blamed[c], 256), '{1, 2, 3});
+      spare_row_fault(blamed[c], 0, 5);
+      inject_map(unrep[c], 3, 256);
+      inject_map(fixed[c], $urandom() % 3, 256);
+      $display("  ctrl %0d: blamed spare row in mem %0d, unrepairable mem %0d, map in mem %0d",
+               c, blamed[c], unrep[c], fixed[c]);
+    end
+
+    // Repair runs leave every analyser done, with a blame and an unrepairable verdict
+    for (int c = 0; c < int'(NUM_MBIST); c++) begin
+      setup(c, MMODE_REPAIR, 256, BG_SOLID, ALG_MARCH_CM, 2);
+      ref_run(c);
+      chk(crefs[blamed[c]].row_blame[0] && crefs[unrep[c]].status()[CST_UNREP_BIT],
+          $sformatf("reference: ctrl %0d repair run gives no blame in mem %0d or no unrepairable mem %0d",
+                    c, blamed[c], unrep[c]));
+    end
+    for (int c = 0; c < int'(NUM_MBIST); c++) start(c);
+    for (int c = 0; c < int'(NUM_MBIST); c++) begin
+      logic [31:0] st;
+      wait_done(c, st);
+      check_log(c, "repair", run_fail[c]);
+      check_collar(blamed[c], "repair");
+      check_collar(unrep[c], "repair");
+      check_collar(fixed[c], "repair");
+    end
+
+    // One March-mode run at a time, so that each controller's first read-back
+    // samples its collar before a verdict given at RUN_END would be ready
+    for (int c = 0; c < int'(NUM_MBIST); c++) begin
+      int unsigned first = $urandom() % COLLARS_PER_MBIST;
+      logic [31:0] st;
+      longint      end_cyc;
+      setup(c, MMODE_MARCH, 256, BG_CHECKERBOARD, ALG_MARCH_CM);
+      ref_run(c);
+      start(c);
+      do @(posedge clk); while (mop[c].cmd != MCMD_RUN_END);
+      end_cyc = cyc;
+      do rd(mb(c, MB_STATUS), st); while (!st[ST_DONE_BIT]);
+      $display("  ctrl %0d: done, first read-back of mem %0d from cycle %0d after RUN_END", c,
+               c * COLLARS_PER_MBIST + first, cyc - end_cyc);
+      chk(cyc - end_cyc < longint'(MOP_FAIL_DELAY + RA_VERDICT_CYCLES),
+          $sformatf("bench: ctrl %0d first read-back %0d cycles after RUN_END, after the analyser bound",
+                    c, cyc - end_cyc));
+      for (int i = 0; i < int'(COLLARS_PER_MBIST); i++) begin
+        int unsigned id = c * COLLARS_PER_MBIST + (first + i) % COLLARS_PER_MBIST;
+        verdict_t    e = verdict_ref(id);
+        read_verdict(id, early[id]);
+        chk(verdict_match(early[id], e),
+            $sformatf("march mem %0d: RB_STATUS 0x%08h FIRST_ADDR 0x%08h FIRST_BITS 0x%08h, expected 0x%08h 0x%08h 0x%08h (collar 2.5, 2.8)",
+                      id, early[id][0], early[id][1], early[id][2], e[0], e[1], e[2]));
+      end
+      check_log(c, "march", run_fail[c]);
+
+      // Nothing changes long after the analyser bound
+      cycles(25 * RA_VERDICT_CYCLES);
+      for (int i = 0; i < int'(COLLARS_PER_MBIST); i++) begin
+        int unsigned id = c * COLLARS_PER_MBIST + i;
+        verdict_t    late;
+        read_verdict(id, late);
+        chk(late == early[id],
+            $sformatf("march mem %0d changed after done: 0x%08h 0x%08h 0x%08h, first read 0x%08h 0x%08h 0x%08h",
+                      id, late[0], late[1], late[2], early[id][0], early[id][1], early[id][2]));
+      end
+      check_collar(blamed[c], "march");
+      check_collar(unrep[c], "march");
+      check_collar(fixed[c], "march");
+    end
+  endtask
+
+  // ===========================================================================
   // Test: full-depth March on the 16,384x144 memory
   // ===========================================================================
   task automatic t_full_depth();
@@ -1254,6 +1386,7 @@
       "mem_clear_soft_retire":  t_clear_soft_retire();
       "mem_final_pass":         t_final_pass();
       "mem_verdict_timeout":    t_verdict_timeout();
+      "mem_march_analyser":     t_march_analyser();
       default: begin
         $display("FAIL %s seed=%0d unknown test", test_name, seed);
         $finish;
