@@ -10,7 +10,12 @@ module kd_mbist_tb;
 
   // The deep build adds collar 5, the largest geometry, and collar 6, whose
   // depth is not a power of two. The other tests run on five collars, so their
-  // seeds keep their cases.
+  // seeds keep their cases. The layout build, for the collar netlists, has the
+  // seven collars and every test, and collar 1 takes the read latency of the
+  // 4,096x72 layout.
+`ifdef KD_MBIST_LAYOUT
+  `define KD_MBIST_DEEP
+`endif
 `ifdef KD_MBIST_DEEP
   localparam int NCOL = 7;
 `else
@@ -21,7 +26,11 @@ module kd_mbist_tb;
   // Geometry of the collars on the bus
   localparam int C_DEPTH [7] = '{64,    4096,  1024,  512,   16384, 16384, 3000};
   localparam int C_WIDTH [7] = '{8,     72,    144,   16,    32,    144,   40};
+`ifdef KD_MBIST_LAYOUT
+  localparam int C_LAT   [7] = '{1,     2,     2,     2,     1,     3,     2};
+`else
   localparam int C_LAT   [7] = '{1,     3,     2,     2,     1,     3,     2};
+`endif
   localparam int C_SROWS [7] = '{2,     4,     4,     0,     1,     4,     2};
   localparam int C_SCOLS [7] = '{1,     2,     2,     0,     1,     2,     1};
   localparam int C_SEED  [7] = '{11,    12,    13,    14,    15,    16,    17};
@@ -1648,7 +1657,7 @@ module kd_mbist_tb;
     rd(MB_STATUS, w);
     expect_eq("collar reset makes the pass late", w[ST_LATE_BIT], 1);
     rd(MB_LATE_MASK, w);
-    expect_eq("every reset collar late", w, 32'h1F);
+    expect_eq("every reset collar late", w, 32'((1 << NCOL) - 1));
     readback(2, RB_SPARE_ROW0, w);
     sp = rb_spare_t'(w);
     expect_eq("spare freed by collar reset", sp.state, SPARE_FREE);
@@ -2966,7 +2975,8 @@ module kd_mbist_tb;
   // Each test has an initial process of its own. Verilator inlines the test
   // tasks into the process that calls them, and one process holding every
   // test compiled to a single C++ coroutine that gcc optimizes slowly. The
-  // deep build holds only the two cases that need its collars.
+  // deep build holds only the two cases that need its collars, and the layout
+  // build holds every case.
   bit test_go      = 1'b0;
   bit test_running = 1'b0;
   bit test_done    = 1'b0;
@@ -2981,7 +2991,17 @@ module kd_mbist_tb;
     end \
   end
 
+`ifdef KD_MBIST_DEEP
+  `KD_MBIST_TEST("full_depth",        test_full_depth())
+  `KD_MBIST_TEST("odd_depth",         test_odd_depth())
+`endif
 `ifndef KD_MBIST_DEEP
+  `define KD_MBIST_ALL_TESTS
+`endif
+`ifdef KD_MBIST_LAYOUT
+  `define KD_MBIST_ALL_TESTS
+`endif
+`ifdef KD_MBIST_ALL_TESTS
   `KD_MBIST_TEST("marchc",            test_marchc())
   `KD_MBIST_TEST("march_a",           test_march_a())
   `KD_MBIST_TEST("march_y",           test_march_y())
@@ -3005,12 +3025,10 @@ module kd_mbist_tb;
   `KD_MBIST_TEST("sched_end",         test_sched_end())
   `KD_MBIST_TEST("sched_own",         test_sched_own())
   `KD_MBIST_TEST("sched_collide",     test_sched_collide())
-`else
-  `KD_MBIST_TEST("full_depth",        test_full_depth())
-  `KD_MBIST_TEST("odd_depth",         test_odd_depth())
 `endif
 
 `undef KD_MBIST_TEST
+`undef KD_MBIST_ALL_TESTS
 
   // ===========================================================================
   // Main
@@ -3071,6 +3089,9 @@ module kd_mbist_tb;
     if (odd_beyond != 0) fail_check($sformatf("collar %0d SRAM requests past its depth", ODD));
 `endif
     tick(5);
+`ifdef KD_MBIST_LAYOUT
+    $display("INFO %s: %0d cycles", test_name, cycle);
+`endif
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
     $finish;
