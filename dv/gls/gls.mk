@@ -57,6 +57,31 @@ GLS_TESTS_kd_mbist_ctrl := marchc repair regs memsel memsel_sched memsel_repair 
                            sched_own sched_collide
 GLS_ARGS_kd_mbist_ctrl  := +TEST=$$t +SEED=$$s
 
+# The collar layouts run in the March bench's layout build. Every collar of
+# the layout's geometry, taken from its PNR_ALL entry, is the netlist, renamed
+# to kd_mem_collar_gate, and the controller and the other collars are RTL.
+GLS_COLLAR_FILES = +define+KD_MBIST_LAYOUT +define+KD_GLS_COLLAR \
+                   $(addprefix +define+KD_GLS_COLLAR_,$(subst $(comma), ,$(lastword \
+                     $(subst :, ,$(filter $(1):%,$(PNR_ALL)))))) \
+                   $(MBIST_RTL) dv/unit/mbist/kd_mbist_tb_pkg.sv dv/unit/mbist/kd_sram_model.sv \
+                   dv/unit/mbist/kd_collar_slot.sv dv/unit/mbist/kd_mbist_tb.sv
+GLS_COLLAR_TESTS = marchc march_a march_y march_col march_col_runs repair final_pass spare_joint \
+                   unrep_joint clear_soft_retire verdict_late lock regs reset random memsel \
+                   memsel_sched memsel_repair memsel_zero sched_end sched_own sched_collide \
+                   full_depth odd_depth
+GLS_COLLAR_SED   = s/^module kd_mem_collar(/module kd_mem_collar_gate(/
+
+GLS_BENCH_kd_mem_collar-4096x72   := kd_mbist_tb
+GLS_FILES_kd_mem_collar-4096x72    = $(call GLS_COLLAR_FILES,kd_mem_collar-4096x72)
+GLS_TESTS_kd_mem_collar-4096x72    = $(GLS_COLLAR_TESTS)
+GLS_ARGS_kd_mem_collar-4096x72    := +TEST=$$t +SEED=$$s
+GLS_SED_kd_mem_collar-4096x72      = $(GLS_COLLAR_SED)
+GLS_BENCH_kd_mem_collar-16384x144 := kd_mbist_tb
+GLS_FILES_kd_mem_collar-16384x144  = $(call GLS_COLLAR_FILES,kd_mem_collar-16384x144)
+GLS_TESTS_kd_mem_collar-16384x144  = $(GLS_COLLAR_TESTS)
+GLS_ARGS_kd_mem_collar-16384x144  := +TEST=$$t +SEED=$$s
+GLS_SED_kd_mem_collar-16384x144    = $(GLS_COLLAR_SED)
+
 # The random and target tests take a few cases each at gate level. The bench
 # is built unoptimized, as in ict.mk: at -Os its build took about 14 minutes,
 # at -O0 under 3.
@@ -181,6 +206,9 @@ gls-units:
 	$(foreach u,$(GLS_UNITS), \
 	  net=$(GLS_PNR_RES)/$(or $(GLS_RUN_$(u)),$(u))/base/1_2_yosys.v; \
 	  if [ ! -f $$net ]; then echo "FAIL gls_$(u): no netlist, run make pnr PNR_RUNS=$(or $(GLS_RUN_$(u)),$(u))"; status=1; \
+	  $(if $(GLS_SED_$(u)),elif ! { mkdir -p $(GLS_DIR)/$(u) && \
+	       sed -e '$(GLS_SED_$(u))' $$net > $(GLS_DIR)/$(u)/netlist.v && net=$(GLS_DIR)/$(u)/netlist.v; }; then \
+	    echo "FAIL gls_$(u): netlist copy"; status=1;) \
 	  elif ! $(VERILATOR) $(GLS_VFLAGS) $(GLS_OPT_$(u)) --top-module $(GLS_BENCH_$(u)) \
 	       -Mdir $(GLS_DIR)/$(u) $(GLS_FILES_$(u)) $$net $(GLS_MACROS) $(GLS_VCELLS) \
 	       > $(GLS_DIR)/$(u)_build.log 2>&1; then \

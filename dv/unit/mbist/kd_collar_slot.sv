@@ -38,36 +38,61 @@ module kd_collar_slot #(
   logic [kd_pkg::MAX_SPARE_COLS-1:0]                        scol_en;
   logic [kd_pkg::MAX_SPARE_COLS-1:0][kd_pkg::MEM_BIT_W-1:0] scol_bit;
 
-  kd_mem_collar #(
-    .DEPTH      (DEPTH),
-    .WIDTH      (WIDTH),
-    .RD_LAT     (RD_LAT),
-    .SPARE_ROWS (SPARE_ROWS),
-    .SPARE_COLS (SPARE_COLS)
-  ) u_collar (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_lock       (i_lock),
-    .i_collar_id  (i_collar_id),
-    .i_mop        (i_mop),
-    .o_fail       (o_fail),
-    .o_rb_valid   (o_rb_valid),
-    .o_rb_data    (o_rb_data),
-    .i_func_en    (i_func_en),
-    .i_func_we    (i_func_we),
-    .i_func_addr  (i_func_addr[AW-1:0]),
-    .i_func_wdata (i_func_wdata[WIDTH-1:0]),
-    .o_func_rdata (func_rdata),
-    .o_sram_en    (sram_en),
-    .o_sram_we    (sram_we),
-    .o_sram_addr  (sram_addr),
-    .o_sram_wdata (sram_wdata),
-    .i_sram_rdata (sram_rdata),
-    .o_srow_en    (srow_en),
-    .o_srow_addr  (srow_addr),
-    .o_scol_en    (scol_en),
+  // Port map of the collar, shared by the RTL and the netlist
+`define KD_SLOT_COLLAR_PORTS \
+    .i_clk        (i_clk), \
+    .i_rst_n      (i_rst_n), \
+    .i_lock       (i_lock), \
+    .i_collar_id  (i_collar_id), \
+    .i_mop        (i_mop), \
+    .o_fail       (o_fail), \
+    .o_rb_valid   (o_rb_valid), \
+    .o_rb_data    (o_rb_data), \
+    .i_func_en    (i_func_en), \
+    .i_func_we    (i_func_we), \
+    .i_func_addr  (i_func_addr[AW-1:0]), \
+    .i_func_wdata (i_func_wdata[WIDTH-1:0]), \
+    .o_func_rdata (func_rdata), \
+    .o_sram_en    (sram_en), \
+    .o_sram_we    (sram_we), \
+    .o_sram_addr  (sram_addr), \
+    .o_sram_wdata (sram_wdata), \
+    .i_sram_rdata (sram_rdata), \
+    .o_srow_en    (srow_en), \
+    .o_srow_addr  (srow_addr), \
+    .o_scol_en    (scol_en), \
     .o_scol_bit   (scol_bit)
-  );
+
+  // A gate-level build defines KD_GLS_COLLAR and the geometry of its netlist,
+  // whose module the build renames to kd_mem_collar_gate. Collars of that
+  // geometry take the netlist and the others stay RTL.
+`ifdef KD_GLS_COLLAR
+  localparam bit GATE = (DEPTH == `KD_GLS_COLLAR_DEPTH) && (WIDTH == `KD_GLS_COLLAR_WIDTH) &&
+                        (RD_LAT == `KD_GLS_COLLAR_RD_LAT) &&
+                        (SPARE_ROWS == `KD_GLS_COLLAR_SPARE_ROWS) &&
+                        (SPARE_COLS == `KD_GLS_COLLAR_SPARE_COLS);
+`else
+  localparam bit GATE = 1'b0;
+`endif
+  logic is_gate;
+
+  assign is_gate = GATE;
+
+  if (GATE) begin : g_gate
+`ifdef KD_GLS_COLLAR
+    kd_mem_collar_gate u_collar (`KD_SLOT_COLLAR_PORTS);
+`endif
+  end else begin : g_rtl
+    kd_mem_collar #(
+      .DEPTH      (DEPTH),
+      .WIDTH      (WIDTH),
+      .RD_LAT     (RD_LAT),
+      .SPARE_ROWS (SPARE_ROWS),
+      .SPARE_COLS (SPARE_COLS)
+    ) u_collar (`KD_SLOT_COLLAR_PORTS);
+  end
+
+`undef KD_SLOT_COLLAR_PORTS
 
   assign o_func_rdata = kd_pkg::MEM_WIDTH_MAX'(func_rdata);
 

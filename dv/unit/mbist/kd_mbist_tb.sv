@@ -93,6 +93,7 @@ module kd_mbist_tb;
   logic [NCOL-1:0][MEM_WIDTH_MAX-1:0]         func_rdata;
   int unsigned                                lock_viol [NCOL];
   int unsigned                                req_errors [NCOL];
+  logic [NCOL-1:0]                            gate_slots;
 
   // Scheduler port and fuse hold
   logic                                       sched_valid;
@@ -166,6 +167,7 @@ module kd_mbist_tb;
       .o_lock_violations (lock_viol[g])
     );
     assign req_errors[g] = u_slot.o_req_errors;
+    assign gate_slots[g] = u_slot.is_gate;
   end
 
   // Handles of the SRAM models, for fault insertion
@@ -1130,7 +1132,7 @@ module kd_mbist_tb;
     wr(MB_CTRL, 32'(1) << CTRL_CLEAR_SOFT_BIT);
     tick(4);
     expect_spare("after CLEAR_SOFT", 1, 1'b0, 2, SPARE_RETIRED, ORIGIN_SOFT, 1'b1, 40);
-    expect_eq("spare row 2 disabled", g_slot[1].u_slot.u_collar.o_srow_en[2], 0);
+    expect_eq("spare row 2 disabled", g_slot[1].u_slot.srow_en[2], 0);
     readback(1, RB_STATUS, w);
     expect_eq("retired rows", w[CST_ROWS_RET_LSB+:3], 1);
     expect_eq("free rows", w[CST_ROWS_FREE_LSB+:3], 3);
@@ -3070,6 +3072,10 @@ module kd_mbist_tb;
     rst_n = 1'b1;
     tick(3);
     ref_reset();
+`ifdef KD_GLS_COLLAR
+    if (gate_slots == '0) fail_check("no collar has the geometry of the netlist");
+    for (int k = 0; k < NCOL; k++) if (gate_slots[k]) $display("INFO collar %0d is the netlist", k);
+`endif
 
     test_go = 1'b1;
     tick(2);
