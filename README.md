@@ -168,8 +168,9 @@ report. In the March unit bench every case starts in an initial process of
 its own, because Verilator inlines the test tasks into the process that
 calls them, and gcc at `-Os` spent over 11 CPU-minutes on the one 18 MB
 coroutine that held them all. Its deep build holds only the two cases that
-need its collars, and its per-cycle code is compiled at `-O1`. The TAP,
-register bus, test processor, fuse and analyser unit benches run for
+need its collars, and its per-cycle code is compiled at `-O1`. Its layout
+build, made only by `gls-units` for the collar netlists, holds every case.
+The TAP, register bus, test processor, fuse and analyser unit benches run for
 seconds and are compiled at `-O0`. Verilator's run-time library is compiled
 once for each set of flags and shared by all benches (`dv/vlt_rtcache.py`,
 as Verilator's `OBJCACHE`). A mutant is killed by a
@@ -651,12 +652,21 @@ wall-clock on the shared machine while a layout was running.
 | `gls-units` (Verilator) | tb_kd_regbus, the same sequence, with kd_regbus and the APB slave in RTL | kd_glb_regs of this revision, synthesized by its layout run, 393 cells | 1, 2 | PASS, 2 of 2 | 1 s each after a 2 min build |
 | `gls-units` (Verilator) | tb_kd_net_hub: regs, fetch, order, mask, error, format, lock, sink, rsp_bad_count, rsp_len_wrap, reset, perf | kd_net_hub of this revision with the root's third source and the sink's tap, synthesized by its layout run (the layout itself is listed under Layout) | 1, 2 | PASS, 24 of 24 | up to 18 s each (rsp_len_wrap, 1,048,638 cycles) |
 | `gls-units` (Verilator) | kd_ict_tb: thesis, regs, directed, spare, unrep, toomany, abort, reset, reset_first, random and perf with 20 cases each, sched_port, sched_own | kd_ict of this revision with the scheduler port, from the synthesis step of the layout flow alone, 43,450 cells | 1, 2 | PASS, 26 of 26 | up to 5 s each |
+| `gls-units` (Verilator) | kd_mbist_tb, layout build, from 811 cycles (regs) to 983,910 (full_depth): marchc, march_a, march_y, march_col, march_col_runs, repair, final_pass, spare_joint, unrep_joint, clear_soft_retire, verdict_late, lock, regs, reset, random, memsel, memsel_sched, memsel_repair, memsel_zero, sched_end, sched_own, sched_collide, full_depth, odd_depth | kd_mem_collar 4,096x72 of this revision as collar 1, from the synthesis step of the layout flow alone, 28,578 cells | 1, 2 | PASS, 48 of 48, each case ending in the same cycle as with the RTL collar | up to 166 s each (full_depth) after a 19 min build |
+| `gls-units` (Verilator) | the same cases | kd_mem_collar 16,384x144 of this revision as collar 5, from the synthesis step of the layout flow alone, 34,170 cells | 1, 2 | PASS, 48 of 48, each case ending in the same cycle as with the RTL collar | up to 106 s each (full_depth) after a 16 min build |
 
 The hub bench ties the scheduler's inputs low, so the root's third source
-and the sink's tap are present in the hub netlist but not driven there. The
-collar layouts have no `gls-units` run,
-because the collar has no bench of its own. The March unit bench keeps its
-collars in RTL around the controller netlist.
+and the sink's tap are present in the hub netlist but not driven there.
+
+The collar has no bench of its own, so the two collar layouts run in the
+layout build of the March unit bench (`KD_MBIST_LAYOUT`). It has the seven
+collars of the deep build and every case, and collar 1 has the read latency
+of the 4,096x72 layout. The rule takes the geometry of each run from its
+entry in `PNR_ALL` and renames the netlist's module to kd_mem_collar_gate in a
+copy under the build folder. Every collar of that geometry then takes the
+netlist, and the controller and the other collars stay RTL. A case fails
+when no collar has the geometry. `GLS_PNR_RES` points the rule at the
+results folder of another layout run.
 
 The unit runs use the synthesis netlist of each layout run (`1_2_yosys.v`),
 not the routed one, and start their flops at zero rather than from random
@@ -664,6 +674,17 @@ values. The interconnect, hub, scheduler, fuse and register bus benches see
 the netlist only at its ports and registers, as they see the RTL. The register
 bus bench takes one netlist at a time and keeps the APB slave and the other
 of kd_regbus and kd_glb_regs in RTL.
+
+The 4,096x72 collar run was made once more on a copy of its netlist in
+which the XOR2 cell that compares bit 5 of the read data had been changed to
+AND2. Of the 48 runs, 40 failed, marchc at cycle 41,091 (log entry 8 at
+address 0, expected 5). regs, unrep_joint, memsel_zero and sched_own passed.
+A second copy, in which the OAI21 cell that gates the analyser's finish pulse
+with the mode had been changed to an inverter of the pulse alone, behaves as
+the collar did before the analyser lost its finish in March mode. It passed
+all 48 runs and memsel_zero on seeds 201 to 240. No case checks that the
+analyser done bit of RB_STATUS stays clear after a March pass. Neither
+changed netlist is kept.
 
 The scheduler bench was also run once on a copy of the kd_bist_sched netlist
 in which one AND2 cell of the LOAD adder had been changed to OR2, to show
