@@ -206,7 +206,7 @@ gls-units:
 	@status=0; \
 	$(foreach u,$(GLS_UNITS), \
 	  net=$(GLS_PNR_RES)/$(or $(GLS_RUN_$(u)),$(u))/base/1_2_yosys.v; \
-	  if [ ! -f $$net ]; then echo "FAIL gls_$(u): no netlist, run make pnr PNR_RUNS=$(or $(GLS_RUN_$(u)),$(u))"; status=1; \
+	  if [ ! -f $$net ]; then echo "FAIL gls_$(u): no netlist, run make pnr PNR_RUNS=$(filter $(or $(GLS_RUN_$(u)),$(u)):%,$(PNR_ALL))"; status=1; \
 	  $(if $(GLS_SED_$(u)),elif ! { mkdir -p $(GLS_DIR)/$(u) && \
 	       sed -e '$(GLS_SED_$(u))' $$net > $(GLS_DIR)/$(u)/netlist.v && net=$(GLS_DIR)/$(u)/netlist.v; }; then \
 	    echo "FAIL gls_$(u): netlist copy"; status=1;) \
