@@ -1192,11 +1192,20 @@ not the routed one, and start their flops at zero rather than from random
 values. The interconnect, hub, scheduler, fuse and register bus benches see
 the netlist only at its ports and registers, as they see the RTL. The
 register bus bench takes one netlist at a time and keeps the APB slave and
-the other of kd_regbus and kd_glb_regs in RTL. The hub bench ties the
-scheduler's inputs low, so the root's third source and the sink's tap are
-present in the hub netlist but not driven there. The collar layouts have no
-``gls-units`` run, because the collar has no bench of its own, and the March
-unit bench keeps its collars in RTL around the controller netlist.
+the other of kd_regbus and kd_glb_regs in RTL. The hub runs of the table
+predate the hub bench's ``sched`` case, so the root's third source was
+present in those netlists but not driven there. The March unit bench keeps
+its collars in RTL around the controller netlist.
+
+The collar has no bench of its own, so the two collar layouts run in the
+layout build of the March unit bench (``KD_MBIST_LAYOUT``). It has the seven
+collars of the deep build and every case, and collar 1 has the read latency
+of the 4,096x72 layout. The rule takes the geometry of each run from its
+entry in ``PNR_ALL`` and renames the netlist's module to kd_mem_collar_gate
+in a copy under the build folder. Every collar of that geometry then takes
+the netlist, and the controller and the other collars stay RTL. A case
+fails when no collar has the geometry. ``GLS_PNR_RES`` points the rule at
+the results folder of another layout run.
 
 The runs made are listed in the following table. Times are wall-clock on the
 shared machine while a layout was running.

@@ -581,13 +581,19 @@ reset    Reset in mid-traffic, then a register read, a descriptor and a ring
 perf     Broadcast of six descriptors of 6,000 words (64 chains of 1,000
          flops, S, E and M), latency 200 plus or minus 20 cycles, ARREADY
          50%, RVALID 60%, routers always ready
+sched    Scheduler packets (start and stop CONFIG, marked READs) beside
+         fetch and inline traffic: no scheduler take while the drain flag
+         of a RUN is set, the take two cycles after RUN when nothing is
+         open, scheduler ahead of an inline request, the mark rule, and
+         every packet requested by the RUN cycle ahead of the batch, in six
+         directed phases and a random phase with router stalls
 =======  ====================================================================
 
 The AXI4 slave model checks ARLEN, ARSIZE, ARBURST, ARID, alignment, the
 4 KB rule, at most 16 outstanding bursts, an address held until ARREADY and
 RREADY in every cycle. The router models check that a presented flit is
-held until taken. The bench holds the scheduler inputs inactive, and its
-reference packets follow the mark rule of section 3.6.
+held until taken. Outside ``sched`` the bench holds the scheduler inputs
+inactive, and its reference packets follow the mark rule of section 3.6.
 
 The bench sees the hub only at its ports and through the FETCH and NET
 registers, so it runs unchanged on the synthesis netlist (``make
