@@ -9,20 +9,6 @@
 
   typedef logic [11:0] uc_t;
 
-  // Bench copy of the job table as written
-  typedef struct {
-    int          kind;
-    int          target;
-    logic [31:0] mask;
-    int unsigned weight;
-    logic [31:0] timeout;
-    bit          cont;
-    bit          compare;
-    bit          barrier;
-    bit          stop_on_fail;
-  } job_cfg_t;
-
-  job_cfg_t tbl [SCHED_JOBS];
   int unsigned batch_budget  = 0;
   int unsigned batch_stagger = 0;
 
@@ -300,7 +286,7 @@
   endfunction
 
   task automatic write_job(input int j, input job_cfg_t c, input bit exp_err = 1'b0);
-    tbl[j] = c;
+    if (!exp_err) tbl[j] = c;
     wr(sr(SR_JOB_SEL), j);
     wr(sr(SR_JOB_CTRL), job_ctrl_word(c.kind, c.target, c.cont, c.compare, c.barrier,
                                       c.stop_on_fail), exp_err);
@@ -309,9 +295,18 @@
     wr(sr(SR_JOB_TIMEOUT), c.timeout, exp_err);
   endtask
 
+  // JOB_STATE of entry j
+  task automatic job_state(input int j, output logic [31:0] v);
+    wr(sr(SR_JOB_SEL), j);
+    rd(sr(SR_JOB_STATE), v);
+  endtask
+
+  // An entry that holds a lost charge cannot be written
   task automatic clear_table();
+    logic [31:0] v;
     for (int j = 0; j < SCHED_JOBS; j++) begin
-      if (model.jobs[j].held) continue;
+      job_state(j, v);
+      if (v[4]) continue;
       write_job(j, job(KIND_NONE, 0, 0, 0));
     end
   endtask
@@ -324,7 +319,6 @@
   endtask
 
   task automatic run_batch();
-    act_clear();
     wr(sr(SR_CTRL), 32'h1);
   endtask
 
@@ -733,9 +727,14 @@
     check(mon_active_cycles == 0, "engines stopped after ABORT");
   endtask
 
-  // The lock in mid-batch ends it at once; only power-on reset unlocks
+  // The lock in mid-batch. No master reaches the scheduler while locked, and
+  // only power-on reset, which also resets the scheduler, unlocks it, so the
+  // end of the batch is seen at the scheduler's ports and at the engines.
   task automatic t_lock();
-    logic [31:0] v;
+    logic [31:0]  v;
+    bist_status_t bs;
+    int           rises;
+    int           pulses;
     march_setup(2, 128);
     ict_setup(512);
     clear_table();
@@ -745,22 +744,48 @@
     set_limits(60, 0);
     run_batch();
     wait_cycles(200 + $urandom % 400);
+
+    // Jobs 0 and 1 run, job 2 waits for controller 2
+    rd(sr(SR_STATUS), v);
+    check_eq(v[1:0], BS_RUNNING, "batch state before the lock");
+    rd(sr(SR_STATES_LO), v);
+    check_eq(v[11:0], {4'(JS_PENDING), 4'(JS_RUNNING), 4'(JS_RUNNING)}, "STATES_LO before the lock");
+    rd(sr(SR_COUNT_A), v);
+    check_eq(v, 0, "COUNT_A before the lock");
+    rd(sr(SR_COUNT_B), v);
+    check_eq(v, 0, "COUNT_B before the lock");
+    rd(sr(SR_LOAD), v);
+    check_eq(v, 40, "LOAD before the lock");
+
+    // Batch done pulse: once, in the cycle after the first locked one
+    rises  = lock_rises.size();
+    pulses = done_pulses.size();
     wr(ra(BLOCK_GLOBAL, GLB_LOCK), 32'h1 << LOCK_SOFTWARE_BIT);
-    wait_cycles(4);
-    check(model.batch_state == BS_ABORTED, "model: batch ended by the lock");
-    for (int j = 0; j < 3; j++) check(model.code_of(j) inside {JS_ABORTED, JS_SKIPPED},
-                                      $sformatf("model: job %0d %s under the lock", j,
-                                                state_name(model.code_of(j))));
     rd(sr(SR_STATUS), v, 1'b1);
     wr(sr(SR_CTRL), 32'h1, 1'b1);
     mon_active_cycles = 0;
-    wait_cycles(200);
+    wait_cycles(300);
+    check(lock_rises.size() == rises + 1, "the scheduler sees the lock rise once");
+    check(done_pulses.size() == pulses + 1 && lock_rises.size() == rises + 1
+          && done_pulses[pulses] == lock_rises[rises] + 1,
+          $sformatf("o_irq_done pulses %0d times after the lock", done_pulses.size() - pulses));
     check(mon_active_cycles == 0, "no engine activity while locked");
     check(!d2d_test_en, "test drive off while locked");
-    check(model.load() == 0, "model: no charge left under the lock");
+    check(!irq, "o_irq low while locked");
+
+    // Controller 2 reports its aborted run, the interconnect engine no done
+    rd(ra(BLOCK_GLOBAL, GLB_BIST_PASS), v);
+    bs = bist_status_t'(v[BIST_STATUS_W-1:0]);
+    check(bs.mbist_done[2] && !bs.mbist_pass[2] && !bs.ict_done,
+          $sformatf("BIST_PASS 0x%04h after the lock", v[15:0]));
+
     por_cycle(1'b1);
     rd(sr(SR_STATUS), v);
     check_eq(v, 0, "STATUS after power-on reset");
+    rd(sr(SR_STATES_LO), v);
+    check_eq(v, 0, "STATES_LO after power-on reset");
+    rd(sr(SR_COUNT_B), v);
+    check_eq(v, 0, "COUNT_B after power-on reset");
   endtask
 
   // Power-on reset pulse, then the first access right after it ends
@@ -803,7 +828,8 @@
     set_limits(45, 0);
     run_batch();
     wait_cycles(150 + $urandom % 400);
-    check(model.batch_state == BS_RUNNING, "batch runs when the reset comes");
+    rd(sr(SR_STATUS), v);
+    check_eq(v[1:0], BS_RUNNING, "batch state before the reset");
     case (kind)
       0: begin
         @(negedge clk);
@@ -1025,12 +1051,15 @@
     write_job(0, job(KIND_LBIST, 0, m_lost, 40), 1'b1);
     run_batch();
     wait_cycles(300);
-    check(model.jobs[0].held, "charge still held in the next batch");
-    check(model.code_of(2) == JS_PENDING, "second job waits for the charge");
+    job_state(0, v);
+    check(v[4], "job 0 charge still held in the next batch");
+    rd(sr(SR_STATES_LO), v);
+    check_eq(v[11:8], JS_PENDING, "job 2 waits for the charge");
     ring_hold(1'b0);
     wait_batch(50_000);
     compare_model("late-report");
-    check(!model.jobs[0].held, "late answer released the charge");
+    job_state(0, v);
+    check(!v[4], "late answer released the charge");
     expect_state(0, JS_LOST, "late-report");
     expect_state(1, JS_PASSED, "late-report");
     expect_state(2, JS_PASSED, "late-report");
@@ -1271,15 +1300,16 @@
     set_limits(100, 0);
     run_batch();
     t0 = cycle;
-    while (model.code_of(0) != JS_RUNNING) begin
-      wait_cycles(1);
+    do begin
+      rd(sr(SR_STATES_LO), v);
       if (cycle - t0 > 2000) begin
         check(1'b0, "interconnect job never starts");
         finish_test();
       end
-    end
+    end while (v[3:0] != 4'(JS_RUNNING));
     wait_cycles(50 + $urandom % 300);
-    check(model.code_of(0) == JS_RUNNING, "interconnect job still runs at the ABORT");
+    rd(sr(SR_STATES_LO), v);
+    check_eq(v[3:0], JS_RUNNING, "interconnect job state just before the ABORT");
     wr(sr(SR_CTRL), 32'h2);
     wait_batch(20_000);
     compare_model("abort-ict");
@@ -1337,7 +1367,8 @@
           if ($urandom % 12 == 0) c.weight = 200;
           total += c.weight;
         end
-        if (model.jobs[j].held) continue;
+        job_state(j, v);
+        if (v[4]) continue;
         write_job(j, c);
       end
       set_limits(30 + $urandom % 120, ($urandom % 8 == 0) ? 1023 : ($urandom % 4 == 0) ? 0 : $urandom % 60);
@@ -1350,7 +1381,8 @@
       compare_model($sformatf("batch %0d", b));
       drain_answers();
       answers.delete();
-      if (model.any_held()) begin
+      rd(sr(SR_STATUS), v);
+      if (v[4]) begin
         wait_cycles(500);
         wr(sr(SR_CTRL), 32'h4);
       end
