@@ -68,7 +68,8 @@
                                                         input int unsigned len,
                                                         input logic [31:0] lb_seed,
                                                         input int unsigned count,
-                                                        input logic [63:0] chain_mask);
+                                                        input logic [63:0] chain_mask,
+                                                        input int unsigned dead = 0);
     kd_scan_ref_pkg::word_q_t q;
     q.push_back(32'(EP_REG_CHAINS));
     q.push_back(32'(chains));
@@ -77,7 +78,7 @@
     q.push_back(32'(EP_REG_CAPMODE));
     q.push_back(32'h0);
     q.push_back(32'(EP_REG_DEAD));
-    q.push_back(32'h0);
+    q.push_back(32'(dead));
     q.push_back(32'(EP_REG_LB_SEED));
     q.push_back(lb_seed);
     q.push_back(32'(EP_REG_LB_COUNT));
@@ -1252,7 +1253,10 @@
     write_job(0, job(KIND_ICT, 0, 0, 10 + $urandom % 20));
     write_job(1, job(KIND_MARCH, 0, sel, 10 + $urandom % 20));
     write_job(2, job(KIND_MARCH, 1, '1, 10 + $urandom % 20));
-    set_limits(100, kd_sched_pkg::SCH_STAGGER_MAX);
+    set_limits(100, 1023);
+    wr(sr(SR_STAGGER), 1024, 1'b1);
+    rd(sr(SR_STAGGER), v);
+    check_eq(v, 1023, "STAGGER after a write of 1,024");
     spacing_before = spacing_seen;
     run_batch();
     wait_batch(20_000);
@@ -1390,6 +1394,462 @@
   endtask
 
   // ===========================================================================
+  // Events in one cycle
+  // ===========================================================================
+  // An end report or a table write under the lock cannot be reached here.
+  // The register bus refuses the scheduler while locked and only a bus
+  // write sets the lock after the boot, so no table write reaches the block
+  // with the lock high, and the outcome of a report under the lock is lost
+  // to the power-on reset that unlocks the quadrant.
+
+  // The endpoints of mask run segments of count patterns of len shifts
+  task automatic lb_setup(input int unsigned g, input logic [31:0] mask, input int unsigned len,
+                          input int unsigned count, input int unsigned dead = 0,
+                          output logic [31:0] sig);
+    logic [31:0] v;
+    kd_scan_ref_pkg::word_q_t p;
+    set_group(g, mask);
+    p   = lb_pairs(8, len, $urandom | 1, count, '0, dead);
+    sig = lb_prepare(mask, p);
+    asm_start();
+    p_send_config(g, p);
+    void'(a_halt(HALT_GOOD));
+    run_program(20_000, v);
+    check_eq(v[31:16], HALT_GOOD, "endpoint setup program");
+  endtask
+
+  task automatic job_times(input int j, output logic [31:0] start_bc, output logic [31:0] end_bc);
+    wr(sr(SR_JOB_SEL), j);
+    rd(sr(SR_JOB_START), start_bc);
+    rd(sr(SR_JOB_END), end_bc);
+  endtask
+
+  // Cycle of the last RUN that the scheduler took; a batch cycle b is then
+  // in cycle run + 1 + b
+  function automatic longint last_run();
+    return (run_writes.size() != 0) ? run_writes[run_writes.size() - 1] : -1;
+  endfunction
+
+  // Scheduler READs of job j in batch b seen at the root's output: 1 for a
+  // stop READ, 0 for a start READ, in the order sent
+  function automatic void sched_reads_of(input int j, input logic [7:0] b, output int kinds [$],
+                                         output longint at [$]);
+    kinds.delete();
+    at.delete();
+    foreach (sched_reads[i]) begin
+      if (sched_reads[i].tag[3:0] != 4'(j) || sched_reads[i].tag[15:8] != b) continue;
+      kinds.push_back(int'(sched_reads[i].tag[TAG_STOP_BIT]));
+      at.push_back(sched_reads[i].at);
+    end
+  endfunction
+
+  // Answer cycle of the last answer that job j of batch b counts: the
+  // first answer of every endpoint of mask, one cycle after its pulse
+  function automatic longint last_answer(input int j, input logic [7:0] b, input logic [31:0] mask);
+    logic [31:0] seen;
+    longint      last;
+    seen = '0;
+    last = -1;
+    foreach (ans_events[i]) begin
+      if (ans_events[i].tag[3:0] != 4'(j) || ans_events[i].tag[15:8] != b) continue;
+      if (!mask[ans_events[i].ep] || seen[ans_events[i].ep]) continue;
+      seen[ans_events[i].ep] = 1'b1;
+      last = ans_events[i].at + 1;
+    end
+    return (seen == mask) ? last : -1;
+  endfunction
+
+  // A CTRL write that the scheduler sees in cycle target, or as close as
+  // the register path allows; the path latency is learned from each write
+  int unsigned ctrl_lat     = 6;
+  longint      ring_open_at = -1;
+
+  task automatic ctrl_at(input longint target, input logic [31:0] cmd, output longint seen,
+                         output logic err);
+    longint t0;
+    int     n;
+    while (longint'(cycle) + longint'(ctrl_lat) < target) @(negedge clk);
+    t0 = longint'(cycle);
+    n  = ctrl_writes.size();
+    u_apb.write(sr(SR_CTRL), cmd, err);
+    seen = (ctrl_writes.size() > n) ? ctrl_writes[n].at : -1;
+    if (seen >= t0) ctrl_lat = int'(seen - t0);
+  endtask
+
+  task automatic t_meet();
+    logic [31:0] v;
+    logic [31:0] st [3];
+    logic [31:0] en [3];
+    logic [31:0] m_a;
+    logic [31:0] m_b;
+    logic [31:0] m_c;
+    logic [31:0] m_d;
+    logic [31:0] sig_b;
+    logic [31:0] unused;
+    logic [7:0]  b;
+    int          kinds [$];
+    longint      at [$];
+    int unsigned d0;
+    int unsigned d_end;
+    set_cores(20);
+    m_a = 32'h0000_0003;
+    m_b = 32'h0000_0300;
+    m_c = 32'h0003_0000;
+    m_d = 32'h0300_0000;
+    lb_setup(10, m_a, 20, 40, 0, unused);
+    lb_setup(11, m_b, 20, 8, 0, sig_b);
+    lb_setup(12, m_c, 20, 6, 0, unused);
+    lb_setup(13, m_d, 20, 40, 0, unused);
+
+    // A start taken in the end cycle of a failing stop-on-fail job. The
+    // first batch measures that job, the second sets STAGGER to its length.
+    march_setup(0, 64);
+    march_setup(1, 64);
+    ict_setup(16);
+    void'(march_faults(0, '1));
+    march_clear_faults(1);
+    clear_table();
+    write_job(0, job(KIND_MARCH, 0, '1, 10, 0, 1'b1, 1'b0, 1'b1));
+    set_limits(100, 0);
+    run_batch();
+    wait_batch(20_000);
+    job_times(0, st[0], en[0]);
+    d0 = en[0] - st[0];
+    check(d0 >= 3 && d0 <= 1023, $sformatf("failing March job of %0d cycles, no STAGGER reaches its end", d0));
+    write_job(1, job(KIND_MARCH, 1, '1, 10));
+    write_job(2, job(KIND_ICT, 0, 0, 10));
+    set_limits(100, d0);
+    run_batch();
+    wait_batch(20_000);
+    compare_model("start-at-fail");
+    for (int j = 0; j < 3; j++) job_times(j, st[j], en[j]);
+    check(st[1] == en[0], $sformatf("job 1 taken at batch cycle %0d, the stop-on-fail job ends at %0d",
+                                    st[1], en[0]));
+    expect_state(0, JS_FAILED, "start-at-fail");
+    expect_state(1, JS_PASSED, "start-at-fail");
+    expect_state(2, JS_SKIPPED, "start-at-fail");
+    rd(sr(SR_STATUS), v);
+    check(v[1:0] == BS_DONE && v[2], $sformatf("STATUS 0x%0h after the stop on fail", v));
+    march_clear_faults(0);
+
+    // Three timeouts in one cycle: two logic BIST jobs and a March job taken
+    // 40 cycles apart. The stop packets go in job order.
+    march_setup(2, 128);
+    clear_table();
+    write_job(0, job(KIND_LBIST, 0, m_a, 10, 300, 1'b0));
+    write_job(1, job(KIND_MARCH, 2, '1, 10, 260));
+    write_job(2, job(KIND_LBIST, 0, m_d, 10, 220, 1'b0));
+    set_limits(100, 40);
+    run_batch();
+    wait_batch(20_000);
+    compare_model("timeouts-one-cycle");
+    for (int j = 0; j < 3; j++) begin
+      job_times(j, st[j], en[j]);
+      expect_state(j, JS_TIMED_OUT, "timeouts-one-cycle");
+    end
+    check(st[0] + 300 == st[1] + 260 && st[1] + 260 == st[2] + 220,
+          $sformatf("timeouts in batch cycles %0d, %0d and %0d", st[0] + 300, st[1] + 260, st[2] + 220));
+    rd(sr(SR_STATUS), v);
+    b = v[15:8];
+    sched_reads_of(0, b, kinds, at);
+    begin
+      longint stop0;
+      stop0 = (kinds.size() == 2 && kinds[1] == 1) ? at[1] : -1;
+      sched_reads_of(2, b, kinds, at);
+      check(stop0 >= 0 && kinds.size() == 2 && kinds[1] == 1 && at[1] > stop0,
+            "stop READ of job 0 ahead of the stop READ of job 2");
+    end
+
+    // A logic BIST start issued while the stop of another waits: job 0 times
+    // out two cycles before job 1's start request is offered
+    clear_table();
+    write_job(0, job(KIND_LBIST, 0, m_a, 10, 38, 1'b0));
+    write_job(1, job(KIND_LBIST, 0, m_b, 10));
+    set_limits(100, 40);
+    run_batch();
+    wait_batch(20_000);
+    compare_model("start-while-stop-waits");
+    job_times(0, st[0], en[0]);
+    job_times(1, st[1], en[1]);
+    check(st[1] - st[0] == 40, $sformatf("job 1 taken %0d cycles after job 0, STAGGER 40", st[1] - st[0]));
+    expect_state(0, JS_TIMED_OUT, "start-while-stop-waits");
+    expect_state(1, JS_PASSED, "start-while-stop-waits");
+    rd(sr(SR_STATUS), v);
+    b = v[15:8];
+    sched_reads_of(0, b, kinds, at);
+    begin
+      longint stop0;
+      stop0 = (kinds.size() == 2 && kinds[1] == 1) ? at[1] : -1;
+      sched_reads_of(1, b, kinds, at);
+      check(stop0 >= 0 && kinds.size() >= 1 && kinds[0] == 0 && at[0] < stop0,
+            "start READ of job 1 ahead of the stop READ of job 0");
+    end
+    drain_answers();
+    check_lb_answers(1, m_b, LB_DONE_PASS, LB_CARE, 1'b1, sig_b, "start-while-stop-waits");
+    answers.delete();
+
+    // The last answer in the cycle of the job's own timeout: the first batch
+    // measures the job, the second gives it that timeout
+    clear_table();
+    write_job(0, job(KIND_LBIST, 0, m_c, 10, 0, 1'b0));
+    set_limits(100, 0);
+    run_batch();
+    wait_batch(20_000);
+    job_times(0, st[0], en[0]);
+    expect_state(0, JS_PASSED, "answer measure");
+    d_end = en[0];
+    write_job(0, job(KIND_LBIST, 0, m_c, 10, en[0] - st[0], 1'b0));
+    run_batch();
+    wait_batch(20_000);
+    compare_model("answer-at-timeout");
+    job_times(0, st[0], en[0]);
+    check(en[0] - st[0] == tbl[0].timeout, $sformatf("job ends %0d cycles after its take, timeout %0d",
+                                                     en[0] - st[0], tbl[0].timeout));
+    expect_state(0, JS_PASSED, "answer-at-timeout");
+    rd(sr(SR_STATUS), v);
+    sched_reads_of(0, v[15:8], kinds, at);
+    check(kinds.size() == 1 && kinds[0] == 0, "no stop READ for a job ended by its answer");
+
+    // The last answer in the cycle of an ABORT, placed by measuring. A try
+    // whose job ends by its answer gives the answer's distance from RUN.
+    write_job(0, job(KIND_LBIST, 0, m_c, 10, 0, 1'b0));
+    begin
+      bit     met;
+      longint off;
+      met = 1'b0;
+      off = 1 + longint'(d_end);
+      for (int attempt = 0; attempt < 4 && !met; attempt++) begin
+        longint seen;
+        longint r;
+        longint last;
+        logic   err;
+        run_batch();
+        r = last_run();
+        ctrl_at(r + off, 32'h2, seen, err);
+        wait_batch(20_000);
+        compare_model($sformatf("answer-at-abort try %0d", attempt));
+        rd(sr(SR_STATUS), v);
+        b    = v[15:8];
+        last = last_answer(0, b, m_c);
+        job_state(0, v);
+        $display("INFO sched-top-%s.%0d: ABORT %0d cycles before the last answer", test_name, seed,
+                 last - seen);
+        if (seen == last) begin
+          met = 1'b1;
+          check_eq(v[3:0], JS_PASSED, "job ended by its answer in the ABORT cycle");
+          rd(sr(SR_STATUS), v);
+          check_eq(v[1:0], BS_ABORTED, "batch state after the ABORT");
+          sched_reads_of(0, b, kinds, at);
+          check(kinds.size() == 1, "no stop READ for a job ended by its answer in the ABORT cycle");
+        end else if (v[3:0] == 4'(JS_PASSED) && last >= 0) off = last - r;
+      end
+      check(met, "no ABORT met the last answer");
+    end
+
+    // RELEASE in the answer cycle of the late last answer of a lost job.
+    // The ring is opened a measured distance before the RELEASE.
+    begin
+      bit     met;
+      longint lead;
+      met  = 1'b0;
+      lead = 60;
+      for (int attempt = 0; attempt < 4 && !met; attempt++) begin
+        longint seen;
+        longint target;
+        longint opened;
+        longint last;
+        logic   err;
+        @(negedge clk);
+        ring_gate[NUM_EPS-1] = 1'b1;
+        write_job(0, job(KIND_LBIST, 0, m_c, 40, 60, 1'b0));
+        run_batch();
+        wait_batch(20_000);
+        expect_state(0, JS_LOST, "release-at-answer");
+        rd(sr(SR_STATUS), v);
+        b      = v[15:8];
+        target       = longint'(cycle) + lead + 40;
+        opened       = target - lead;
+        ring_open_at = opened;
+        fork
+          begin
+            while (longint'(cycle) < ring_open_at) @(negedge clk);
+            ring_gate[NUM_EPS-1] = 1'b0;
+          end
+        join_none
+        ctrl_at(target, 32'h4, seen, err);
+        wait_cycles(400);
+        compare_model($sformatf("release-at-answer try %0d", attempt));
+        last = last_answer(0, b, m_c);
+        $display("INFO sched-top-%s.%0d: RELEASE %0d cycles before the late answer", test_name, seed,
+                 last - seen);
+        if (seen == last) begin
+          met = 1'b1;
+          rd(sr(SR_LOAD), v);
+          check_eq(v, 0, "LOAD after RELEASE in the cycle of the late answer");
+          rd(sr(SR_STATUS), v);
+          check(!v[4], $sformatf("STATUS 0x%0h: charge held after RELEASE and the late answer", v));
+          expect_state(0, JS_LOST, "release-at-answer");
+          rd(sr(SR_COUNT_B), v);
+          check_eq(v[12:8], 1, "COUNT_B lost count");
+        end
+        if (last >= 0) lead = last - opened;
+      end
+      check(met, "no RELEASE met the late answer");
+    end
+  endtask
+
+  // A lost logic BIST job's charge released by RELEASE while the next batch
+  // runs. Job 0 needs the lost job's endpoints and fits beside the March
+  // job only once that ends; STAGGER is at its largest.
+  task automatic t_release_next();
+    logic [31:0] v;
+    logic [31:0] st [4];
+    logic [31:0] en [4];
+    logic [31:0] m_lost;
+    logic [31:0] unused;
+    set_cores(40);
+    m_lost = 32'h0000_0F00;
+    lb_setup(9, m_lost, 40, 40, 0, unused);
+    march_setup(0, 128);
+    ict_setup(64);
+
+    // Batch 1: job 1 is lost, its stop answers held on the ring
+    @(negedge clk);
+    ring_gate[NUM_EPS-1] = 1'b1;
+    clear_table();
+    write_job(1, job(KIND_LBIST, 0, m_lost, 40, 120));
+    set_limits(100, 0);
+    run_batch();
+    wait_batch(20_000);
+    compare_model("lost");
+    expect_state(1, JS_LOST, "lost");
+
+    // Batch 2
+    write_job(0, job(KIND_LBIST, 0, m_lost, 60, 0, 1'b0));
+    write_job(2, job(KIND_MARCH, 0, '1, 50));
+    write_job(3, job(KIND_ICT, 0, 0, 10));
+    set_limits(100, 1023);
+    run_batch();
+    wait_cycles(300);
+    rd(sr(SR_STATES_LO), v);
+    check_eq(v[15:0], {4'(JS_PENDING), 4'(JS_RUNNING), 4'(JS_LOST), 4'(JS_PENDING)},
+             "STATES_LO before RELEASE");
+    rd(sr(SR_LOAD), v);
+    check_eq(v, 90, "LOAD with the held charge");
+    wr(sr(SR_CTRL), 32'h4);
+    rd(sr(SR_LOAD), v);
+    check_eq(v, 50, "LOAD after RELEASE");
+    job_state(1, v);
+    check(v[3:0] == 4'(JS_LOST) && !v[4], $sformatf("job 1 JOB_STATE 0x%0h after RELEASE", v));
+    rd(sr(SR_STATES_LO), v);
+    check_eq(v[3:0], JS_PENDING, "job 0 still waits beside the March job");
+    @(negedge clk);
+    ring_gate[NUM_EPS-1] = 1'b0;
+    wait_batch(50_000);
+    compare_model("release-next");
+    for (int j = 0; j < 4; j++) job_times(j, st[j], en[j]);
+    expect_state(0, JS_PASSED, "release-next");
+    expect_state(1, JS_LOST, "release-next");
+    expect_state(2, JS_PASSED, "release-next");
+    expect_state(3, JS_PASSED, "release-next");
+    check(st[3] - st[2] == 1023, $sformatf("job 3 taken %0d cycles after job 2, STAGGER 1,023", st[3] - st[2]));
+    check(st[0] > en[2] && st[0] - st[3] >= 1023,
+          $sformatf("job 0 taken at batch cycle %0d, job 2 ends at %0d, job 3 taken at %0d", st[0],
+                    en[2], st[3]));
+    rd(sr(SR_LOAD), v);
+    check_eq(v, 0, "LOAD after the batch");
+  endtask
+
+  // ===========================================================================
+  // Stopped logic BIST jobs and the second timeout
+  // ===========================================================================
+  localparam logic [7:0]  SR_STOP_TIMEOUT    = 8'h50;
+  localparam int unsigned STOP_TIMEOUT_RESET = 4096;
+
+  // A logic BIST job with timeout zero whose endpoint 0 never answers,
+  // stopped by ABORT: it is lost STOP_TIMEOUT cycles after its stop reaches
+  // the root, and the batch ends. The reference model has no STOP_TIMEOUT,
+  // so the case checks the specification's numbers directly.
+  task automatic t_no_hang();
+    logic [31:0] v;
+    logic [31:0] st;
+    logic [31:0] en;
+    logic [31:0] mask;
+    logic [31:0] unused;
+    longint      r;
+    longint      a;
+    set_cores(20);
+    mask = 32'h0000_000F;
+    lb_setup(12, mask, 20, 200, 0, unused);
+    rd(sr(SR_STOP_TIMEOUT), v);
+    check_eq(v, STOP_TIMEOUT_RESET, "STOP_TIMEOUT after reset");
+    wr(sr(SR_STOP_TIMEOUT), 0, 1'b1);
+    rd(sr(SR_STOP_TIMEOUT), v);
+    check_eq(v, STOP_TIMEOUT_RESET, "STOP_TIMEOUT after a write of zero");
+
+    @(negedge clk);
+    ring_gate[0] = 1'b1;
+    clear_table();
+    write_job(0, job(KIND_LBIST, 0, mask, 30, 0, 1'b0));
+    set_limits(100, 0);
+    run_batch();
+    wait_cycles(300);
+    rd(sr(SR_STATES_LO), v);
+    check_eq(v[3:0], JS_RUNNING, "job 0 state before the ABORT");
+    wr(sr(SR_CTRL), 32'h2);
+    wait_batch(STOP_TIMEOUT_RESET + 4000);
+    r = last_run();
+    a = (stop_takes.size() != 0) ? stop_takes[stop_takes.size() - 1] : -1;
+    check(a > r, "stop CONFIG request taken by the root after the ABORT");
+    job_times(0, st, en);
+    expect_state(0, JS_LOST, "no-hang");
+    check_eq(en, 32'(a - r - 1) + STOP_TIMEOUT_RESET, "JOB_END: the stop's take plus STOP_TIMEOUT");
+    rd(sr(SR_STATUS), v);
+    check(v[1:0] == BS_ABORTED && v[4], $sformatf("STATUS 0x%0h after the lost job", v));
+    rd(sr(SR_LOAD), v);
+    check_eq(v, 30, "LOAD held by the lost job");
+
+    // The silent endpoint speaks: its late answer releases the charge
+    @(negedge clk);
+    ring_gate[0] = 1'b0;
+    wait_cycles(500);
+    rd(sr(SR_LOAD), v);
+    check_eq(v, 0, "LOAD after the late answer");
+    rd(sr(SR_STATUS), v);
+    check(!v[4], $sformatf("STATUS 0x%0h after the late answer", v));
+    expect_state(0, JS_LOST, "no-hang late answer");
+  endtask
+
+  // A logic BIST job on every endpoint stopped by a timeout of exactly the
+  // specified stop time, C + 85 + 24N cycles, ends TIMED_OUT
+  localparam int unsigned STOP_DEAD = 20;
+
+  task automatic t_stop_time();
+    logic [31:0] v;
+    logic [31:0] unused;
+    int unsigned t_min;
+    longint      a;
+    longint      last;
+    t_min = (2 * STOP_DEAD + 1) + 85 + 24 * NUM_EPS;
+    set_cores(16);
+    lb_setup(13, '1, 16, 60, STOP_DEAD, unused);
+    clear_table();
+    write_job(0, job(KIND_LBIST, 0, '1, 10, t_min, 1'b0));
+    set_limits(100, 0);
+    run_batch();
+    wait_batch(20_000);
+    compare_model("stop-time");
+    expect_state(0, JS_TIMED_OUT, "stop-time");
+    rd(sr(SR_STATUS), v);
+    a    = (stop_takes.size() != 0) ? stop_takes[stop_takes.size() - 1] : -1;
+    last = last_answer(0, v[15:8], '1);
+    check(a > last_run() && last > a, "stop take and last answer seen at the ports");
+    check(last - a <= longint'(t_min), $sformatf("stop time %0d cycles, specified at most %0d",
+                                                last - a, t_min));
+    $display("INFO sched-top-%s.%0d: stop time %0d of %0d cycles", test_name, seed, last - a, t_min);
+  endtask
+
+  // ===========================================================================
   // Concurrency target
   // ===========================================================================
   localparam int unsigned SCH_PICK_DELAY_T = 2;
@@ -1511,6 +1971,10 @@
       "failures":     t_failures();
       "schedule":     t_schedule(batches);
       "perf":         t_perf();
+      "meet":         t_meet();
+      "release_next": t_release_next();
+      "no_hang":      t_no_hang();
+      "stop_time":    t_stop_time();
       default: begin
         check(1'b0, $sformatf("unknown test %s", test_name));
       end

@@ -37,7 +37,7 @@ SCHED_TOP_FLAGS := --binary --timing --assert -j 3 --timescale 1ns/1ps -Wno-fata
 # Name and seed pairs of the CI subset, each a few tens of thousands of cycles
 SCHED_TOP_TESTS ?= mixed_proc:1 config_fetch:2 timeout:3 refuse_busy:4 own_block:5 abort:6 \
                    lock:7 reset_func:8 reset_por:9 reset_tap:10 mem_sel:11 lost:12 \
-                   schedule:13 failures:14
+                   schedule:13 failures:14 meet:15 release_next:16 no_hang:17 stop_time:18
 SCHED_TOP_BATCHES ?= 4
 
 # Longer random runs outside CI
