@@ -114,40 +114,57 @@ values. The buffer depth must be a power of two of at least 16 entries.
 --------
 
 The runs of ``make formal`` on this revision are listed in the following
-table. Times are wall-clock on the shared 8-core machine while other builds
-were running.
+table. ``make formal`` prints the CPU time of each proof, the user and
+system time of sby and every process it started. The run was pinned to two
+cores of the shared 8-core machine while other builds were running.
 
-==================  =======  ====================  ==============  ========
-Proof               Mode     Depth                 Engine          Time (s)
-==================  =======  ====================  ==============  ========
-fifo-d1             prove    induction             abc pdr         1
-fifo-d3             prove    induction             abc pdr         1
-skid                prove    induction             abc pdr         1
-net-router          prove    k-induction, depth 3  smtbmc yices    30
-net-router-bound    prove    k-induction, depth 3  smtbmc yices    33
-net-router-gap3     prove    k-induction, depth 3  smtbmc yices    57
-net-router-cover    cover    30 cycles             smtbmc yices    7
-regbus              prove    induction             abc pdr         5
-regacc              prove    induction             abc pdr         20
-rsp-sink            prove    k-induction, depth 3  smtbmc yices    1
-pfetch              prove    k-induction, depth 4  smtbmc yices    3
-pfetch-cover        cover    24 cycles             smtbmc yices    8
-pfetch-small        prove    k-induction, depth 4  smtbmc yices    2
-pfetch-small-cover  cover    45 cycles             smtbmc yices    14
-collar-repair       prove    induction             abc pdr         1
-ict-clear           prove    induction             abc pdr         12
-sched-pkt           prove    induction             smtbmc yices    1
-sched-sum           prove    induction             smtbmc yices    76
-sched-sum-small     prove    induction             smtbmc yices    3
-sched-budget        prove    induction             smtbmc yices    10
-==================  =======  ====================  ==============  ========
+==================  =======  ====================  =================  =======
+Proof               Mode     Depth                 Engine             CPU (s)
+==================  =======  ====================  =================  =======
+fifo-d1             prove    induction             abc pdr            1
+fifo-d3             prove    induction             abc pdr            2
+skid                prove    induction             abc pdr            1
+net-router          prove    k-induction, depth 3  smtbmc bitwuzla    16
+net-router-bound    prove    k-induction, depth 3  smtbmc bitwuzla    15
+net-router-gap3     prove    k-induction, depth 3  smtbmc bitwuzla    14
+net-router-cover    cover    30 cycles             smtbmc yices       14
+regbus              prove    induction             abc pdr            11
+regacc              prove    induction             abc pdr            39
+rsp-sink            prove    k-induction, depth 3  smtbmc yices       3
+pfetch              prove    k-induction, depth 4  smtbmc yices       4
+pfetch-cover        cover    24 cycles             smtbmc yices       15
+pfetch-small        prove    k-induction, depth 4  smtbmc yices       2
+pfetch-small-cover  cover    45 cycles             smtbmc yices       32
+collar-repair       prove    induction             abc pdr            1
+ict-clear           prove    induction             abc pdr            34
+sched-pkt           prove    induction             smtbmc yices       1
+sched-sum           prove    induction             smtbmc boolector   13
+sched-sum-small     prove    induction             smtbmc boolector   5
+sched-budget        prove    induction             smtbmc yices       32
+==================  =======  ====================  =================  =======
 
-The whole run took 3 minutes 17 seconds before the four scheduler proofs
-were added. The scheduler times are from a run of all 20 proofs on this
-revision, which passed every proof in 6 minutes 24 seconds on a busier
-machine. The rsp-sink proof was later extended to the scheduler answer tap.
-Run alone with the regbus proof on a loaded machine, both passed, in 8 s and
-22 s.
+The whole run took 257 CPU-seconds. Each SMT proof uses the solver that was
+fastest on it among yices, Boolector and Bitwuzla, each run on the same
+harness, depth and task. The solver decides the same queries, so the choice
+changes the run time only. The alternatives measured in the same conditions
+are given in the following table in CPU-seconds.
+
+==================  =====  =========  ========
+Proof               yices  Boolector  Bitwuzla
+==================  =====  =========  ========
+net-router          88     50         11
+net-router-bound    78     74         20
+net-router-gap3     132    73         19
+net-router-cover    15     22         70
+pfetch              5      16         4
+pfetch-cover        14     24         88
+pfetch-small-cover  26     94         173
+sched-sum           137    7          94
+sched-sum-small     5      3          11
+sched-budget        17     20         28
+==================  =====  =========  ========
+
+With yices for every SMT proof the same run took 624 CPU-seconds.
 
 2.3 Assumptions
 ---------------
@@ -325,20 +342,8 @@ result after 10 minutes. Earlier harnesses on the whole ``kd_bist_sched``,
 at 16 and 4 jobs, had no result either with ``abc pdr`` (20 minutes) or
 with k-induction (10 to 15 minutes).
 
-The runs of the four proofs in the ``make formal`` run of 2.2 are given in
-the following table.
-
-==================  =======  ==========  ============  ========
-Proof               Mode     Depth       Engine        Time (s)
-==================  =======  ==========  ============  ========
-sched-pkt           prove    induction   smtbmc yices  1
-sched-sum           prove    induction   smtbmc yices  76
-sched-sum-small     prove    induction   smtbmc yices  3
-sched-budget        prove    induction   smtbmc yices  10
-==================  =======  ==========  ============  ========
-
-Each is a one-step induction (``depth 1``). sched-sum took 37 s when run on
-its own.
+The four proofs are one-step inductions (``depth 1``), and their runs are
+given in 2.2.
 
 The properties are also concurrent assertions of ``kd_bist_sched`` and
 ``kd_bist_sched_admit`` (``a_load_is_sum``, ``a_load_le_budget``,

@@ -15,7 +15,10 @@ cover: mode cover
 cover: depth 30
 
 [engines]
-smtbmc yices
+order: smtbmc bitwuzla
+bound: smtbmc bitwuzla
+bound_gap3: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 order: read_slang -D FORMAL -D SYNTHESIS -f rtl/kd_net_router.f formal/kd_net_router_formal.sv --top kd_net_router_formal

@@ -8,8 +8,10 @@ A proof passes only when sby finishes with PASS. A failure, an undecided
 induction, an error, a missing tool or a time-out is a FAIL, and so is a
 cover run in which any cover statement of the design is not reached."""
 import argparse
+import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -72,6 +74,25 @@ def cover_result(workdir, out):
     return total, len(reached), len(unreached)
 
 
+def run_counted(cmd, log, timeout):
+    """Runs sby with its output in a log, as (exit code, CPU seconds of sby
+    and every process it waited for). The exit code is None after a
+    time-out, which stops the whole process group."""
+    with open(log, "w") as out:
+        proc = subprocess.Popen(cmd, cwd=HERE, stdout=out, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+    deadline = time.time() + timeout
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            return os.waitstatus_to_exitcode(status), usage.ru_utime + usage.ru_stime
+        if time.time() > deadline:
+            os.killpg(proc.pid, signal.SIGKILL)
+            _, _, usage = os.wait4(proc.pid, 0)
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.2)
+
+
 def run(name, sby, task, build, timeout):
     mode, depth, engine = sby_settings(HERE / sby, task)
     workdir = build / name
@@ -79,14 +100,10 @@ def run(name, sby, task, build, timeout):
     if task:
         cmd.append(task)
     start = time.time()
-    try:
-        proc = subprocess.run(cmd, cwd=HERE, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, timeout=timeout)
-        out, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired:
-        out, code = "", None
+    log = build / f"{name}.log"
+    code, cpu = run_counted(cmd, log, timeout)
+    out = log.read_text(errors="replace")
     seconds = time.time() - start
-    (build / f"{name}.log").write_text(out)
     done = re.search(r"DONE \((\w+), rc=(\d+)\)", out)
     status = done.group(1) if done else ("TIMEOUT" if code is None else "ERROR")
     ok = code == 0 and status == "PASS"
@@ -98,7 +115,8 @@ def run(name, sby, task, build, timeout):
         ok = ok and total > 0 and reached == total and unreached == 0
     else:
         scope = "induction" if depth is None else f"induction, depth {depth}"
-    print(f"  {name}: mode {mode}, {scope}, engine {engine}, {seconds:.0f} s, {status}")
+    print(f"  {name}: mode {mode}, {scope}, engine {engine}, {seconds:.0f} s, {cpu:.0f} s CPU, "
+          f"{status}")
     print(f"{'PASS' if ok else 'FAIL'} {name}")
     sys.stdout.flush()
     return ok

@@ -7,7 +7,7 @@ mode prove
 depth 1
 
 [engines]
-smtbmc yices
+smtbmc boolector
 
 [script]
 full: read_slang -D FORMAL -D SYNTHESIS -f rtl/kd_top.f formal/kd_sched_sum_formal.sv --top kd_sched_sum_formal -G JOBS=16

@@ -673,32 +673,33 @@ after 335 s with no result. The changed netlist is not kept.
 
 ### Formal proofs
 
-`make formal` (`doc/formal.rst`, run by `make ci`) gave the following on the
-shared machine while other builds ran. An undecided or failing proof, and a
+`make formal` (`doc/formal.rst`, run by `make ci`) gave the following on two
+cores of the shared machine while other builds ran, in 257 CPU-seconds
+(624 with yices for every SMT proof). An undecided or failing proof, and a
 cover run with a cover statement not reached, is a FAIL line, and each proof
 stops at 600 s.
 
-| Proof | Mode | Depth | Engine | Time (s) | Result |
+| Proof | Mode | Depth | Engine | CPU (s) | Result |
 |---|---|---|---|---|---|
-| fifo-d1, fifo-d3 | prove | induction | abc pdr | 1, 1 | PASS |
+| fifo-d1, fifo-d3 | prove | induction | abc pdr | 1, 2 | PASS |
 | skid | prove | induction | abc pdr | 1 | PASS |
-| net-router, order and framing (2 of 8 outputs selectable, two tracked flits) | prove | k-induction, depth 3 | smtbmc yices | 30 | PASS |
-| net-router-bound, delivery within 31 cycles, ready gaps of one cycle | prove | k-induction, depth 3 | smtbmc yices | 33 | PASS |
-| net-router-gap3, delivery within 57 cycles, ready gaps of three cycles | prove | k-induction, depth 3 | smtbmc yices | 57 | PASS |
-| net-router-cover, shared output, full input and output buffers | cover | 30 cycles | smtbmc yices | 7 | PASS |
-| regbus | prove | induction | abc pdr | 5 | PASS |
-| regacc (kd_tap and kd_tap_bridge, two free clocks) | prove | induction | abc pdr | 20 | PASS |
-| rsp-sink | prove | k-induction, depth 3 | smtbmc yices | 1 | PASS |
-| pfetch, burst limit and credit bound at 16 bursts and 256 entries | prove | k-induction, depth 4 | smtbmc yices | 3 | PASS |
-| pfetch-cover, 16 bursts in flight, credit limit, no free entry | cover | 24 cycles | smtbmc yices | 8 | PASS |
+| net-router, order and framing (2 of 8 outputs selectable, two tracked flits) | prove | k-induction, depth 3 | smtbmc bitwuzla | 16 | PASS |
+| net-router-bound, delivery within 31 cycles, ready gaps of one cycle | prove | k-induction, depth 3 | smtbmc bitwuzla | 15 | PASS |
+| net-router-gap3, delivery within 57 cycles, ready gaps of three cycles | prove | k-induction, depth 3 | smtbmc bitwuzla | 14 | PASS |
+| net-router-cover, shared output, full input and output buffers | cover | 30 cycles | smtbmc yices | 14 | PASS |
+| regbus | prove | induction | abc pdr | 11 | PASS |
+| regacc (kd_tap and kd_tap_bridge, two free clocks) | prove | induction | abc pdr | 39 | PASS |
+| rsp-sink | prove | k-induction, depth 3 | smtbmc yices | 3 | PASS |
+| pfetch, burst limit and credit bound at 16 bursts and 256 entries | prove | k-induction, depth 4 | smtbmc yices | 4 | PASS |
+| pfetch-cover, 16 bursts in flight, credit limit, no free entry | cover | 24 cycles | smtbmc yices | 15 | PASS |
 | pfetch-small, the same at 4 bursts and 32 entries | prove | k-induction, depth 4 | smtbmc yices | 2 | PASS |
-| pfetch-small-cover, every entry written and unread | cover | 45 cycles | smtbmc yices | 14 | PASS |
+| pfetch-small-cover, every entry written and unread | cover | 45 cycles | smtbmc yices | 32 | PASS |
 | collar-repair | prove | induction | abc pdr | 1 | PASS |
-| ict-clear (kd_ict at package sizes) | prove | induction | abc pdr | 12 | PASS |
+| ict-clear (kd_ict at package sizes) | prove | induction | abc pdr | 34 | PASS |
 | sched-pkt, the scheduler packet builder's start offer | prove | induction | smtbmc yices | 1 | PASS |
-| sched-sum, load sum bound at 16 jobs | prove | induction | smtbmc yices | 76 | PASS |
-| sched-sum-small, the same at 4 jobs | prove | induction | smtbmc yices | 3 | PASS |
-| sched-budget, fit at every start and LOAD as the sum of charged weights, 4 jobs | prove | induction | smtbmc yices | 10 | PASS |
+| sched-sum, load sum bound at 16 jobs | prove | induction | smtbmc boolector | 13 | PASS |
+| sched-sum-small, the same at 4 jobs | prove | induction | smtbmc boolector | 5 | PASS |
+| sched-budget, fit at every start and LOAD as the sum of charged weights, 4 jobs | prove | induction | smtbmc yices | 32 | PASS |
 
 The reduced fetch sizes are the parameters `MAX_OUTSTANDING` and
 `BUFFER_DEPTH` of `kd_pfetch`, whose defaults are the shipped 16 bursts and
@@ -706,11 +707,9 @@ The reduced fetch sizes are the parameters `MAX_OUTSTANDING` and
 280 cycles from reset, beyond a cover search, so that state is covered at
 the reduced sizes.
 
-The four scheduler rows come from a run of all 20 proofs on the scheduler's
-revision, which passed every proof in 6 minutes 24 seconds. The budget
-proof runs at 4 jobs on the scheduler's register, job and admission blocks,
-with the packet builder's guarantees and the load sum bound (at 16 jobs
-too) proved on their own (`doc/formal.rst`, section 2.6).
+The budget proof runs at 4 jobs on the scheduler's register, job and
+admission blocks, with the packet builder's guarantees and the load sum
+bound (at 16 jobs too) proved on their own (`doc/formal.rst`, section 2.6).
 
 `make equiv-mbist` (outside CI) proved the March controller, split into
 `kd_mbist_ctrl` with its register, verdict, fail log and read-back blocks,
