@@ -13,7 +13,12 @@ grouped source includes generated ones), so any change to what the compiler
 reads misses. The two precompiled headers of a bench are cached the same
 way, because GCC takes a precompiled header built in another folder. Dependency
 files and sources other than the generated ones and Verilator's own are not
-cached."""
+cached.
+
+Verilator joins the generated sources of a bench into a few group files
+that only include them, so one changed source would miss the whole group.
+A group is therefore compiled one source at a time, each through the cache,
+and the objects are joined into the group's object by a partial link."""
 import hashlib
 import os
 import re
@@ -25,6 +30,8 @@ CACHE = Path(os.environ.get("KD_OBJCACHE_DIR", "objcache"))
 
 
 INCLUDE = re.compile(rb'^\s*#\s*include\s+"([^"]+)"', re.M)
+# A group file: comment lines and includes of generated sources only
+GROUP = re.compile(rb'(?:[ \t]*(?://[^\n]*)?\n|[ \t]*#[ \t]*include[ \t]+"[^"/]+\.cpp"[ \t]*\n)+')
 
 
 def digest(path):
@@ -43,6 +50,32 @@ def local_includes(source):
     return sorted(found)
 
 
+def group_members(source):
+    """The sources that a Verilator group file includes, or None for any
+    other file."""
+    text = Path(source).read_bytes()
+    if not GROUP.fullmatch(text):
+        return None
+    members = [name.decode() for name in INCLUDE.findall(text)]
+    if not members or not all(Path(name).is_file() for name in members):
+        return None
+    return members
+
+
+def compile_group(command, source, output, members):
+    """Each member compiled on its own, through the cache, then joined."""
+    objects = []
+    for member in members:
+        part = f"{Path(output).stem}.{Path(member).stem}.o"
+        part_command = [member if arg == source else arg for arg in command]
+        part_command[part_command.index("-o") + 1] = part
+        status = compile_cached(part_command, member, part)
+        if status != 0:
+            return status
+        objects.append(part)
+    return subprocess.call([command[0], "-r", "-nostdlib", "-o", output] + objects)
+
+
 def main(argv):
     command = argv[1:]
     if "-c" not in command:
@@ -58,11 +91,16 @@ def main(argv):
                                  or "/verilator/include/" in os.path.abspath(sources[0])):
         return subprocess.call(command)
     source = sources[0]
-    if "-o" in command:
-        output = command[command.index("-o") + 1]
-    else:
-        output = Path(source).with_suffix(".o").name
+    if "-o" not in command:
+        command = command + ["-o", Path(source).with_suffix(".o").name]
+    output = command[command.index("-o") + 1]
+    members = group_members(source) if "c++-header" not in command else None
+    if members:
+        return compile_group(command, source, output, members)
+    return compile_cached(command, source, output)
 
+
+def compile_cached(command, source, output):
     key = hashlib.sha256()
     for arg in command:
         key.update((digest(arg) if arg == source else arg).encode() + b"\0")

@@ -3,24 +3,26 @@
 # run_mutants.py : applies each deliberate test bug to a copy and runs its test
 # =============================================================================
 """Every row of mutants.tsv is a deliberate test bug. Each is applied to a copy
-of the repository under build/mutants/<id>/ and the row's suite, the one
-bench that targets it, is run there with the row's make variables and an
-unoptimized C++ build. The make variables of a CI row select the test that
-kills it where the suite can select one. The C++ objects that do not change
-with the mutation are compiled once per bench and shared through
-objcache.py, and the first row of every bench is started first. A FAIL line from the tests (a check or the
-cycle watchdog) kills the mutant. A build error is no kill: such a row is
-reported as not built. A wall-clock time-out is no kill either. A survivor is
-then checked for equivalence: the mutated module and the original are
-elaborated by Yosys (read_slang) and compared with equiv_make, equiv_simple
-and equiv_induct over four cycles. When that does not close, a miter of the
-two, both starting from the all-zero state, goes to ABC's dprove (latch
-correspondence with two-frame induction). A row listed in proofs.tsv is
-proved instead against its driver: a SymbiYosys proof that the design keeps
-an assumption on the module's inputs, on the original and on the copy, and
-dprove of a miter harness that compares the module with the mutant under that
-assumption. Only a complete proof counts. Rows listed in waivers.tsv are
-reported as waived survivors with their reason."""
+of the repository under build/mutants/<id>/ (or the folder given by --build)
+and the row's suite, the one bench that targets it, is run there with the
+row's make variables and an unoptimized C++ build. The make variables of a
+CI row select the test that kills it where the suite can select one. The C++
+objects that do not change with the mutation are compiled once per bench and
+shared through objcache.py, and the first row of every bench is started
+first. A FAIL line from the tests (a check or the cycle watchdog) kills the
+mutant. A build error is no kill: such a row is reported as not built, and so
+is a suite that reports its own build as failed. A build whose compiler the
+kernel stopped runs once more. A wall-clock time-out is no kill either. A
+survivor is then checked for equivalence: the mutated module and the
+original are elaborated by Yosys (read_slang) and compared with equiv_make,
+equiv_simple and equiv_induct over four cycles. When that does not close, a
+miter of the two, both starting from the all-zero state, goes to ABC's
+dprove (latch correspondence with two-frame induction). A row listed in
+proofs.tsv is proved instead against its driver: a SymbiYosys proof that the
+design keeps an assumption on the module's inputs, on the original and on
+the copy, and dprove of a miter harness that compares the module with the
+mutant under that assumption. Only a complete proof counts. Rows listed in
+waivers.tsv are reported as waived survivors with their reason."""
 import concurrent.futures
 import os
 import re
@@ -37,8 +39,8 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 PROOFS = ROOT / "dv" / "mutants" / "proofs.tsv"
+# Copies, logs and the object cache; --build moves them
 WORK = ROOT / "build" / "mutants"
-CACHE = WORK / "objcache"
 OBJCACHE = ROOT / "dv" / "mutants" / "objcache.py"
 PROOF_ROWS = {}
 # CPU seconds of the row that the thread runs, proofs included
@@ -48,6 +50,14 @@ TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "1800"))
 # MUTANT_SPLIT=1 runs every row's suite a second time in its copy, where the
 # bench is already built, to give the CPU time of the tests apart from the build
 SPLIT = os.environ.get("MUTANT_SPLIT", "0") == "1"
+
+# Verilator flags of every mutant build, in place of the Makefile's light
+# build. Verilator's DFG pass numbers its temporaries across the whole model,
+# so a one-line mutation renames members of the model class and every object
+# of the bench misses the cache. Without it the class headers of a copy match
+# those of the unmutated bench, and only the sources of the mutated logic
+# are compiled again.
+LIGHT_VFLAGS = '-fno-dfg -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"'
 
 # Rows that CI runs beside each unit's first four. The far unit's four rows
 # in the compressed-mode generator and compactor, the March row in the
@@ -63,6 +73,12 @@ REGRESS_ROWS = ("M025", "M026", "M030", "M057", "M065", "M066", "M067", "M068", 
 # The CI subset must keep this many rows, half of them in control logic,
 # and a row of every unit
 CI_MIN_ROWS = 37
+
+
+RESULT = re.compile(r"^\s*(PASS|FAIL)\b", re.M)
+KILLED_BUILD = re.compile(r"Verilator threw signal|Killed signal terminated program")
+# A suite's own report of a failed build, such as "FAIL sched-top-build"
+FAILED_BUILD = re.compile(r"^\s*FAIL\s+\S*build\b", re.M)
 
 
 def load_rows():
@@ -321,17 +337,25 @@ def run_row(row):
     # Unoptimized C++: the build, not the short targeted test, is the cost.
     # Objects whose inputs another copy has compiled come from the cache.
     args = ["make", "--no-print-directory", "-C", str(copy), row["suite"], "BUILD=build", "JOBS=1",
-            "LIGHT=1", "COVERAGE=0"]
+            "LIGHT=1", "COVERAGE=0", f"KD_BUILD_FLAGS={LIGHT_VFLAGS}"]
     args += shlex.split(row["target_args"])
-    env = dict(os.environ, OBJCACHE=f"{sys.executable} {OBJCACHE}", KD_OBJCACHE_DIR=str(CACHE))
+    env = dict(os.environ, OBJCACHE=f"{sys.executable} {OBJCACHE}",
+               KD_OBJCACHE_DIR=str(WORK / "objcache"))
     returncode, out = run_tool(args, WORK / f"{row['id']}.log", TIMEOUT, env)
+    built = RESULT.search(out) and not FAILED_BUILD.search(out)
+    if returncode is not None and not built and KILLED_BUILD.search(out):
+        # A compiler stopped by the kernel, as when a shared machine runs out
+        # of memory, says nothing about the mutant, so the row runs once more
+        returncode, out = run_tool(args, WORK / f"{row['id']}.log", TIMEOUT, env)
     if returncode is None:
         return row, "timeout", ""
     if SPLIT:
         # The bench is built now, so a second run costs the tests alone
         _, row["cpu_run"] = run_counted(args, WORK / f"{row['id']}.rerun.log", TIMEOUT, env)
-    results = re.findall(r"^\s*(PASS|FAIL)\b", out, re.M)
-    if "FAIL" in results:
+    results = RESULT.findall(out)
+    if FAILED_BUILD.search(out):
+        verdict = "not-built"
+    elif "FAIL" in results:
         verdict = "killed"
     elif returncode != 0 or not results:
         # The suite stopped before any test ran: a build error is no kill
@@ -347,8 +371,13 @@ def run_row(row):
 
 
 def main(argv):
+    global WORK
     rows = load_rows()
     args = argv[1:]
+    if "--build" in args:
+        at = args.index("--build")
+        WORK = Path(args[at + 1]).resolve()
+        args = args[:at] + args[at + 2:]
     if args and args[0] in ("--ci", "--regress"):
         # CI runs each unit's first two control rows and first two data rows
         # and the extra rows above, less the regression rows
@@ -364,7 +393,7 @@ def main(argv):
     waived = load_waivers()
     PROOF_ROWS.update(load_proofs())
     WORK.mkdir(parents=True, exist_ok=True)
-    shutil.rmtree(CACHE, ignore_errors=True)
+    shutil.rmtree(WORK / "objcache", ignore_errors=True)
     # Two rows side by side even on two cores, because a row's bench build
     # is mostly one compiler process
     jobs = int(os.environ.get("MUTANT_JOBS", max(2, cores() // 2)))

@@ -12,9 +12,11 @@ SCHED_RTL   := rtl/pkg/kd_pkg.sv rtl/pkg/kd_sched_pkg.sv $(sort $(wildcard rtl/c
 SCHED_TB    := dv/ref/kd_sched_ref_pkg.sv dv/unit/sched/kd_sched_eng_model.sv \
                dv/unit/sched/kd_sched_net_model.sv dv/unit/sched/kd_sched_reg_bfm.sv \
                dv/unit/sched/kd_sched_tb.sv
+# Mutant runs (LIGHT=1) keep the unoptimized build of KD_VFLAGS, because
+# their single cases cost less than the optimizer
 SCHED_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
                --x-assign unique --x-initial unique -Idv/unit/sched $(KD_VFLAGS) \
-               -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+               $(if $(filter 1,$(LIGHT)),,-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 
 # Test name and seed pairs of the CI subset; random runs SCHED_CI_BATCHES
 SCHED_TESTS      ?= basic:1 results:2 refuse:3 stagger:4 barrier:5 stop_on_fail:6 lost:7 \
@@ -37,7 +39,8 @@ $(SCHED_BIN): $(SCHED_RTL) $(SCHED_TB) dv/unit/sched/kd_sched_tests.svh
 	  $(SCHED_RTL) $(SCHED_TB) > $(SCHED_BUILD)/build.log 2>&1 \
 	  || (tail -40 $(SCHED_BUILD)/build.log; false)
 
-# One process per case, each with its own seed. The bench prints a result
+# A build error prints no result line, so that it counts as a build failure
+# and never as a failing case. One process per case, each with its own seed. The bench prints a result
 # line per check; a case that stops without its main line fails by name.
 sched_run = \
 	  name=$${t%%:*}; seed=$${t\#\#*:}; log=$(SCHED_BUILD)/$$name.$$seed.log; \
@@ -51,14 +54,14 @@ sched_run = \
 
 test-sched:
 	@$(MAKE) --no-print-directory sched-build > /dev/null 2>&1 \
-	  || { tail -20 $(SCHED_BUILD)/build.log 2>/dev/null; echo "FAIL sched-build"; exit 1; }
+	  || { tail -20 $(SCHED_BUILD)/build.log 2>/dev/null; echo "sched-build failed"; exit 1; }
 	@fail=0; for t in $(SCHED_TESTS); do \
 	  $(call sched_run,$(SCHED_CI_BATCHES)); \
 	done; exit $$fail
 
 sched-schedule:
 	@$(MAKE) --no-print-directory sched-build > /dev/null 2>&1 \
-	  || { tail -20 $(SCHED_BUILD)/build.log 2>/dev/null; echo "FAIL sched-build"; exit 1; }
+	  || { tail -20 $(SCHED_BUILD)/build.log 2>/dev/null; echo "sched-build failed"; exit 1; }
 	@fail=0; for s in $(SCHED_SCHEDULE_SEEDS); do t=random:$$s; \
 	  $(call sched_run,$(SCHED_SCHEDULE_BATCHES)); \
 	done; \
