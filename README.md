@@ -176,7 +176,10 @@ as Verilator's `OBJCACHE`). A mutant is killed by a
 failing test or the cycle watchdog. The make variables of each CI row select
 the test that kills it where its suite can select one, and the C++ objects
 and precompiled headers that a mutation leaves unchanged are compiled once
-per bench and shared by the copies (`dv/mutants/objcache.py`). Each row's
+per bench and shared by the copies (`dv/mutants/objcache.py`). For that
+the cache compiles each source of Verilator's group files on its own, and
+mutant builds run without Verilator's DFG pass, whose numbered temporaries
+change the model's class headers with most mutations. Each row's
 line gives its wall time and the CPU time of its build, tests and proofs,
 and `MUTANT_SPLIT=1` runs each row's suite a second time in its built copy
 to give the tests' part. A survivor counts only if Yosys proves
