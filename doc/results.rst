@@ -980,7 +980,10 @@ revision, which differs from it only in kd_scan_ep, or the scheduler
 revision. Wall times of the scheduler runs were taken on the shared machine
 beside testbench builds and a second layout, so they are longer than the
 release runs'. The kd_scan_ep run of the logic BIST revision was made before
-the parser's kind functions were rewritten to return once (section 10.10).
+the parser's kind functions were rewritten to return once, and the run
+marked closure was made on the RTL of this revision, whose endpoint is that
+of the scheduler revision. It ran beside a two-core CI run and testbench
+builds on the other cores and peaked at 9.1 GB.
 kd_net_router was laid out before its simulation-only delivery assertions
 were added, which synthesis does not read, so its netlist is that of the
 release.
@@ -1023,6 +1026,9 @@ release.
 | mode)                      |        |            |          |         |          |         |          |            |
 +----------------------------+--------+------------+----------+---------+----------+---------+----------+------------+
 | kd_scan_ep with logic BIST | 25,669 | 3,684.2    | +711.9   | +61.6   | +1,383.7 | +28.1   | 5,178    | logic BIST |
++----------------------------+--------+------------+----------+---------+----------+---------+----------+------------+
+| kd_scan_ep with the parser | 25,684 | 3,687.4    | +697.4   | +60.3   | +1,390.4 | +26.1   | 10,160   | closure    |
+| rewritten to return once   |        |            |          |         |          |         |          |            |
 +----------------------------+--------+------------+----------+---------+----------+---------+----------+------------+
 | kd_ict (restructured, 40%  | 42,505 | 7,207.6 (4 | +602.1   | +69.6   | +1,071.0 | +3.0    | 3,598    | release    |
 | utilization)               |        | macros)    |          |         |          |         |          |            |
