@@ -1145,6 +1145,63 @@
   // ===========================================================================
   // Dispatcher
   // ===========================================================================
+  // Each case runs in an initial process of its own, started once boot has
+  // ended. Verilator inlines every task into the process that calls it, and
+  // one process holding all cases compiled to a single 68 MB coroutine that
+  // needed 10 GB in one compiler process.
+  bit test_go    = 1'b0;
+  bit test_found = 1'b0;
+  bit test_done  = 1'b0;
+
+`define KD_SCAN_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_found = 1'b1; \
+      CALL; \
+      test_done = 1'b1; \
+    end \
+  end
+
+  `KD_SCAN_TEST("matrix",           t_matrix())
+  `KD_SCAN_TEST("deliver",          t_deliver())
+  `KD_SCAN_TEST("axi_err",          t_axi_err())
+  `KD_SCAN_TEST("rsp_drop",         t_rsp_drop())
+  `KD_SCAN_TEST("bcast_read",       t_bcast_read())
+  `KD_SCAN_TEST("fetch_dest_mask",  t_fetch_dest_mask())
+  `KD_SCAN_TEST("inline_read",      t_inline_read())
+  `KD_SCAN_TEST("tlr",              t_tlr())
+  `KD_SCAN_TEST("format",           t_format())
+  `KD_SCAN_TEST("perf",             t_perf())
+  `KD_SCAN_TEST("long",             t_long())
+  `KD_SCAN_TEST("comp_bcast",       t_comp_bcast())
+  `KD_SCAN_TEST("comp_mode",        t_comp_mode())
+  `KD_SCAN_TEST("comp_mixed",       t_comp_mixed())
+  `KD_SCAN_TEST("comp_sizes",       t_comp_sizes())
+  `KD_SCAN_TEST("comp_axi_err",     t_comp_axi_err())
+  `KD_SCAN_TEST("comp_frame",       t_comp_frame())
+  `KD_SCAN_TEST("comp_lock",        t_comp_lock())
+  `KD_SCAN_TEST("comp_reset_func",  t_comp_reset(RST_FUNC))
+  `KD_SCAN_TEST("comp_reset_por",   t_comp_reset(RST_POR))
+  `KD_SCAN_TEST("comp_reset_tap",   t_comp_reset_tap())
+  `KD_SCAN_TEST("comp_encode",      t_comp_encode())
+  `KD_SCAN_TEST("perf_comp",        t_perf_comp(12))
+  `KD_SCAN_TEST("perf_comp_short",  t_perf_comp(3))
+  `KD_SCAN_TEST("lbist_bcast",      t_lbist_bcast())
+  `KD_SCAN_TEST("lbist_subset",     t_lbist_subset())
+  `KD_SCAN_TEST("lbist_stop",       t_lbist_stop())
+  `KD_SCAN_TEST("lbist_lock",       t_lbist_lock())
+  `KD_SCAN_TEST("lbist_reset",      t_lbist_reset(RST_FUNC))
+  `KD_SCAN_TEST("lbist_por",        t_lbist_reset(RST_POR))
+  `KD_SCAN_TEST("lbist_trst",       t_lbist_tap(1'b1))
+  `KD_SCAN_TEST("lbist_tlr",        t_lbist_tap(1'b0))
+  `KD_SCAN_TEST("lbist_continue",   t_lbist_continue())
+  `KD_SCAN_TEST("lbist_field",      t_lbist_field())
+  `KD_SCAN_TEST("perf_lbist",       t_perf_lbist(1000, 100))
+  `KD_SCAN_TEST("perf_lbist_short", t_perf_lbist(100, 10))
+
+`undef KD_SCAN_TEST
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "matrix";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1158,44 +1215,9 @@
     endcase
     $display("INFO test %s seed %0d watchdog %0d cycles", test_name, seed, watchdog_limit);
     boot();
-    case (test_name)
-      "matrix":      t_matrix();
-      "deliver":     t_deliver();
-      "axi_err":     t_axi_err();
-      "rsp_drop":    t_rsp_drop();
-      "bcast_read":  t_bcast_read();
-      "fetch_dest_mask": t_fetch_dest_mask();
-      "inline_read": t_inline_read();
-      "tlr":         t_tlr();
-      "format":      t_format();
-      "perf":        t_perf();
-      "long":        t_long();
-      "comp_bcast":  t_comp_bcast();
-      "comp_mode":   t_comp_mode();
-      "comp_mixed":  t_comp_mixed();
-      "comp_sizes":  t_comp_sizes();
-      "comp_axi_err": t_comp_axi_err();
-      "comp_frame":  t_comp_frame();
-      "comp_lock":   t_comp_lock();
-      "comp_reset_func": t_comp_reset(RST_FUNC);
-      "comp_reset_por": t_comp_reset(RST_POR);
-      "comp_reset_tap": t_comp_reset_tap();
-      "comp_encode": t_comp_encode();
-      "perf_comp":   t_perf_comp(12);
-      "perf_comp_short": t_perf_comp(3);
-      "lbist_bcast": t_lbist_bcast();
-      "lbist_subset": t_lbist_subset();
-      "lbist_stop":  t_lbist_stop();
-      "lbist_lock":  t_lbist_lock();
-      "lbist_reset": t_lbist_reset(RST_FUNC);
-      "lbist_por":   t_lbist_reset(RST_POR);
-      "lbist_trst":  t_lbist_tap(1'b1);
-      "lbist_tlr":   t_lbist_tap(1'b0);
-      "lbist_continue": t_lbist_continue();
-      "lbist_field": t_lbist_field();
-      "perf_lbist":  t_perf_lbist(1000, 100);
-      "perf_lbist_short": t_perf_lbist(100, 10);
-      default: fail($sformatf("unknown test %s", test_name));
-    endcase
+    test_go = 1'b1;
+    @(posedge clk);
+    if (!test_found) fail($sformatf("unknown test %s", test_name));
+    else wait (test_done);
     finish_test();
   end
