@@ -1145,62 +1145,46 @@
   // ===========================================================================
   // Dispatcher
   // ===========================================================================
-  // Each case runs in an initial process of its own, started once boot has
-  // ended. Verilator inlines every task into the process that calls it, and
-  // one process holding all cases compiled to a single 68 MB coroutine that
-  // needed 10 GB in one compiler process.
-  bit test_go    = 1'b0;
-  bit test_found = 1'b0;
-  bit test_done  = 1'b0;
+  `include "kd_test_case.svh"
 
-`define KD_SCAN_TEST(NAME, CALL) \
-  initial begin \
-    wait (test_go); \
-    if (test_name == NAME) begin \
-      test_found = 1'b1; \
-      CALL; \
-      test_done = 1'b1; \
-    end \
-  end
+  `KD_TEST_CASE("matrix",           t_matrix())
+  `KD_TEST_CASE("deliver",          t_deliver())
+  `KD_TEST_CASE("axi_err",          t_axi_err())
+  `KD_TEST_CASE("rsp_drop",         t_rsp_drop())
+  `KD_TEST_CASE("bcast_read",       t_bcast_read())
+  `KD_TEST_CASE("fetch_dest_mask",  t_fetch_dest_mask())
+  `KD_TEST_CASE("inline_read",      t_inline_read())
+  `KD_TEST_CASE("tlr",              t_tlr())
+  `KD_TEST_CASE("format",           t_format())
+  `KD_TEST_CASE("perf",             t_perf())
+  `KD_TEST_CASE("long",             t_long())
+  `KD_TEST_CASE("comp_bcast",       t_comp_bcast())
+  `KD_TEST_CASE("comp_mode",        t_comp_mode())
+  `KD_TEST_CASE("comp_mixed",       t_comp_mixed())
+  `KD_TEST_CASE("comp_sizes",       t_comp_sizes())
+  `KD_TEST_CASE("comp_axi_err",     t_comp_axi_err())
+  `KD_TEST_CASE("comp_frame",       t_comp_frame())
+  `KD_TEST_CASE("comp_lock",        t_comp_lock())
+  `KD_TEST_CASE("comp_reset_func",  t_comp_reset(RST_FUNC))
+  `KD_TEST_CASE("comp_reset_por",   t_comp_reset(RST_POR))
+  `KD_TEST_CASE("comp_reset_tap",   t_comp_reset_tap())
+  `KD_TEST_CASE("comp_encode",      t_comp_encode())
+  `KD_TEST_CASE("perf_comp",        t_perf_comp(12))
+  `KD_TEST_CASE("perf_comp_short",  t_perf_comp(3))
+  `KD_TEST_CASE("lbist_bcast",      t_lbist_bcast())
+  `KD_TEST_CASE("lbist_subset",     t_lbist_subset())
+  `KD_TEST_CASE("lbist_stop",       t_lbist_stop())
+  `KD_TEST_CASE("lbist_lock",       t_lbist_lock())
+  `KD_TEST_CASE("lbist_reset",      t_lbist_reset(RST_FUNC))
+  `KD_TEST_CASE("lbist_por",        t_lbist_reset(RST_POR))
+  `KD_TEST_CASE("lbist_trst",       t_lbist_tap(1'b1))
+  `KD_TEST_CASE("lbist_tlr",        t_lbist_tap(1'b0))
+  `KD_TEST_CASE("lbist_continue",   t_lbist_continue())
+  `KD_TEST_CASE("lbist_field",      t_lbist_field())
+  `KD_TEST_CASE("perf_lbist",       t_perf_lbist(1000, 100))
+  `KD_TEST_CASE("perf_lbist_short", t_perf_lbist(100, 10))
 
-  `KD_SCAN_TEST("matrix",           t_matrix())
-  `KD_SCAN_TEST("deliver",          t_deliver())
-  `KD_SCAN_TEST("axi_err",          t_axi_err())
-  `KD_SCAN_TEST("rsp_drop",         t_rsp_drop())
-  `KD_SCAN_TEST("bcast_read",       t_bcast_read())
-  `KD_SCAN_TEST("fetch_dest_mask",  t_fetch_dest_mask())
-  `KD_SCAN_TEST("inline_read",      t_inline_read())
-  `KD_SCAN_TEST("tlr",              t_tlr())
-  `KD_SCAN_TEST("format",           t_format())
-  `KD_SCAN_TEST("perf",             t_perf())
-  `KD_SCAN_TEST("long",             t_long())
-  `KD_SCAN_TEST("comp_bcast",       t_comp_bcast())
-  `KD_SCAN_TEST("comp_mode",        t_comp_mode())
-  `KD_SCAN_TEST("comp_mixed",       t_comp_mixed())
-  `KD_SCAN_TEST("comp_sizes",       t_comp_sizes())
-  `KD_SCAN_TEST("comp_axi_err",     t_comp_axi_err())
-  `KD_SCAN_TEST("comp_frame",       t_comp_frame())
-  `KD_SCAN_TEST("comp_lock",        t_comp_lock())
-  `KD_SCAN_TEST("comp_reset_func",  t_comp_reset(RST_FUNC))
-  `KD_SCAN_TEST("comp_reset_por",   t_comp_reset(RST_POR))
-  `KD_SCAN_TEST("comp_reset_tap",   t_comp_reset_tap())
-  `KD_SCAN_TEST("comp_encode",      t_comp_encode())
-  `KD_SCAN_TEST("perf_comp",        t_perf_comp(12))
-  `KD_SCAN_TEST("perf_comp_short",  t_perf_comp(3))
-  `KD_SCAN_TEST("lbist_bcast",      t_lbist_bcast())
-  `KD_SCAN_TEST("lbist_subset",     t_lbist_subset())
-  `KD_SCAN_TEST("lbist_stop",       t_lbist_stop())
-  `KD_SCAN_TEST("lbist_lock",       t_lbist_lock())
-  `KD_SCAN_TEST("lbist_reset",      t_lbist_reset(RST_FUNC))
-  `KD_SCAN_TEST("lbist_por",        t_lbist_reset(RST_POR))
-  `KD_SCAN_TEST("lbist_trst",       t_lbist_tap(1'b1))
-  `KD_SCAN_TEST("lbist_tlr",        t_lbist_tap(1'b0))
-  `KD_SCAN_TEST("lbist_continue",   t_lbist_continue())
-  `KD_SCAN_TEST("lbist_field",      t_lbist_field())
-  `KD_SCAN_TEST("perf_lbist",       t_perf_lbist(1000, 100))
-  `KD_SCAN_TEST("perf_lbist_short", t_perf_lbist(100, 10))
-
-`undef KD_SCAN_TEST
+`undef KD_TEST_CASE
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "matrix";

@@ -40,11 +40,11 @@ SCAN_DV    := dv/ref/kd_ref_pkg.sv dv/ref/kd_comp_ref_pkg.sv dv/ref/kd_lbist_ref
 SCAN_FLAGS := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -Wno-lint \
               -Wno-style -Wno-MULTIDRIVEN -O2 --x-assign unique --x-initial unique \
               -MAKEFLAGS "OPT_SLOW=-O0 OPT_GLOBAL=-O0 OPT_FAST=-O0" --output-groups 8 \
-              -Irtl/top -Idv/tb_scan --top-module kd_scan_tb $(KD_VFLAGS) \
+              -Irtl/top -Idv/tb -Idv/tb_scan --top-module kd_scan_tb $(KD_VFLAGS) \
               $(addprefix -y ,$(sort $(dir $(wildcard rtl/*/*.sv))))
 
 $(SCAN_BIN): $(SCAN_RTL) $(SCAN_DV) dv/tb_scan/kd_scan_tests.svh dv/tb_scan/kd_scan_comp_tests.svh \
-            dv/tb_scan/kd_scan_lbist_tests.svh
+            dv/tb_scan/kd_scan_lbist_tests.svh dv/tb/kd_test_case.svh
 	@mkdir -p $(SCAN_DIR)
 	$(BIG_BUILD_PREFIX) $(VERILATOR) $(SCAN_FLAGS) -Mdir $(SCAN_DIR)/obj $(SCAN_RTL) $(SCAN_DV) \
 	  > $(SCAN_DIR)/build.log 2>&1 || (tail -40 $(SCAN_DIR)/build.log; exit 1)
