@@ -1561,17 +1561,19 @@
     end
 
     // A logic BIST start issued while the stop of another waits: job 0 times
-    // out two cycles before job 1's start request is offered
+    // out two cycles before job 1's start request is offered. Its timeout is
+    // also its second timeout, so it must cover the stop time of two
+    // endpoints, 1 + 85 + 48 cycles, for the job to end TIMED_OUT.
     clear_table();
-    write_job(0, job(KIND_LBIST, 0, m_a, 10, 38, 1'b0));
+    write_job(0, job(KIND_LBIST, 0, m_a, 10, 158, 1'b0));
     write_job(1, job(KIND_LBIST, 0, m_b, 10));
-    set_limits(100, 40);
+    set_limits(100, 160);
     run_batch();
     wait_batch(20_000);
     compare_model("start-while-stop-waits");
     job_times(0, st[0], en[0]);
     job_times(1, st[1], en[1]);
-    check(st[1] - st[0] == 40, $sformatf("job 1 taken %0d cycles after job 0, STAGGER 40", st[1] - st[0]));
+    check(st[1] - st[0] == 160, $sformatf("job 1 taken %0d cycles after job 0, STAGGER 160", st[1] - st[0]));
     expect_state(0, JS_TIMED_OUT, "start-while-stop-waits");
     expect_state(1, JS_PASSED, "start-while-stop-waits");
     rd(sr(SR_STATUS), v);
