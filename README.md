@@ -812,6 +812,21 @@ every case it ran before.
 | `test-proc`, `ctl-test`, `test-ra`, `test-fuse` builds at `-O0` | 725 | 315 |
 | The 30 older rows of the mutant subset, one killing test per row and shared objects | 1,819 | 1,510 |
 
+The mutant subset and the proofs were measured again on this revision, each
+alone on two cores (`taskset -c 4,5`) of the loaded machine, and are given
+in the following table in CPU-seconds. The mutant figures are the sums of
+the rows' own figures, two rows at a time. In the first run the kernel
+stopped the builds of M042 and M087 for want of memory, so the before figure
+counts little for either. M042 was reported not built, and M087 was counted
+killed by the scheduler bench's FAIL line for its own failed build, which
+the runner now takes as no kill. Every other row was killed or proved
+equivalent in both runs, and all 37 in the second.
+
+| Build or run | Before | After |
+|---|---|---|
+| The 37 rows of `mutants-ci`, group sources compiled one by one, no DFG pass, seven cheaper killing cases | 2,199 | 1,578 |
+| `make formal`, the fastest SMT solver for each proof | 624 | 257 |
+
 `make regress` was last run on the revision that fitted CI to two cores,
 before the BIST scheduler, on cores 2 to 7 with `JOBS=3`, one suite at a
 time. It ran every suite but `test-mem-full` and the scan bench group
