@@ -180,8 +180,8 @@ mutants:
 
 # Two control and two data rows of every unit's share, the four rows of the
 # compressed-mode generator and compactor, the March scheduler start row, a
-# network root row and the sink's tap row, less the ten slow rows that run in
-# `make regress`: 37 rows, 20 in control logic
+# network root row, the root's scheduler source row and the sink's tap row, less the ten slow rows that run in
+# `make regress`: 38 rows, 21 in control logic
 mutants-ci:
 	@$(PYTHON) dv/mutants/run_mutants.py --ci
 

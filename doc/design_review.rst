@@ -243,4 +243,4 @@ The findings are listed in the following table.
      - Serious
      - A scheduled March start met a controller busy with a read-back, a fuse injection or a direct run, was dropped, and the job passed on the previous run's done or was lost.
      - Starts use a handshake taken only when the engine is ready. During a batch, direct CTRL start, abort, apply, clear soft repair and RB_SEL of a named engine answer error, and so does the fuse program command while a batch with a March job runs.
-     - ``make test-mbist`` (sched_ready, sched_own, sched_collide), ``make test-fuse`` (prog_block), ``make test-sched`` (fuse, stagger), ``make sched-schedule`` (start spacing of every batch), ``make test-sched-top`` (failures, at STAGGER 1,023)
+     - ``make test-mbist`` (sched_ready, sched_own, sched_collide), ``make test-fuse`` (prog_block), ``make test-sched`` (fuse, stagger), ``make sched-schedule`` (start spacing of every batch), ``make test-sched-top`` (failures, and release_next with STAGGER written as 1,023)
