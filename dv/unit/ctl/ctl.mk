@@ -8,9 +8,11 @@ SEED       ?= 1
 CTL_BUILD  ?= $(BUILD)/ctl
 VERILATOR  ?= verilator
 # Both benches run for seconds, so their C++ is compiled unoptimized. The
-# two builds take about 230 CPU-seconds at -Os and 100 at -O0.
+# two builds take about 230 CPU-seconds at -Os and 100 at -O0. Verilator's
+# gate wire elimination is left out, because it took most of the 41 s of the
+# TAP bench's verilation and the C++ it writes without it is no larger.
 CTL_VFLAGS  = --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
-              --top-module $(1) -Mdir $(CTL_BUILD)/$(1) -o $(1) $(KD_VFLAGS) -CFLAGS -O0
+              --top-module $(1) -Mdir $(CTL_BUILD)/$(1) -o $(1) $(KD_VFLAGS) -fno-gate -CFLAGS -O0
 CTL_RTL    := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ctl_pkg.sv rtl/common/kd_sync.sv \
               rtl/common/kd_rst_sync.sv rtl/tap/kd_tap.sv rtl/tap/kd_tap_bridge.sv \
               rtl/regbus/kd_regbus.sv rtl/regbus/kd_apb_slave.sv rtl/regbus/kd_glb_regs.sv \

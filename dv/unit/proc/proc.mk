@@ -17,10 +17,13 @@ PROC_RTL    := rtl/pkg/kd_pkg.sv rtl/pkg/kd_proc_pkg.sv rtl/common/kd_fifo.sv \
                $(sort $(wildcard rtl/proc/*.sv))
 PROC_TB     := dv/unit/proc/kd_proc_asm_pkg.sv dv/unit/proc/kd_proc_tb_tapdev.sv \
                dv/unit/proc/kd_proc_tb_chain.sv dv/unit/proc/kd_proc_tb.sv
-# The 23 cases run for seconds in all, so the C++ is compiled unoptimized
+# The 23 cases run for seconds in all, so the C++ is compiled unoptimized.
+# Verilator's gate wire elimination is left out, because it spent 30 of the
+# 34 s of the verilation on the inlined test tasks and the C++ it writes
+# without it is no larger.
 PROC_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
                --x-assign unique --x-initial unique --top-module kd_proc_tb $(KD_VFLAGS) \
-               -CFLAGS -O0
+               -fno-gate -CFLAGS -O0
 
 .PHONY: test-proc proc-lint
 

@@ -170,7 +170,11 @@ calls them, and gcc at `-Os` spent over 11 CPU-minutes on the one 18 MB
 coroutine that held them all. Its deep build holds only the two cases that
 need its collars, and its per-cycle code is compiled at `-O1`. The TAP,
 register bus, test processor, fuse and analyser unit benches run for
-seconds and are compiled at `-O0`. Verilator's run-time library is compiled
+seconds and are compiled at `-O0`. The TAP, register bus and test processor
+benches are verilated without gate wire elimination (`-fno-gate`), which
+took 30 of the 34 s that Verilator spent on the processor bench and 37 of
+the 41 s on the TAP bench, and gives the same C++ size and the same coverage
+points hit. Verilator's run-time library is compiled
 once for each set of flags and shared by all benches (`dv/vlt_rtcache.py`,
 as Verilator's `OBJCACHE`). A mutant is killed by a
 failing test or the cycle watchdog. The make variables of each CI row select
