@@ -56,8 +56,10 @@ SPLIT = os.environ.get("MUTANT_SPLIT", "0") == "1"
 # so a one-line mutation renames members of the model class and every object
 # of the bench misses the cache. Without it the class headers of a copy match
 # those of the unmutated bench, and only the sources of the mutated logic
-# are compiled again.
-LIGHT_VFLAGS = '-fno-dfg -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"'
+# are compiled again. Gate wire elimination is left out as well, because it
+# took 30 of the 34 s that Verilator spent on the processor bench, and the
+# C++ it writes without it is no larger.
+LIGHT_VFLAGS = '-fno-dfg -fno-gate -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"'
 
 # Rows that CI runs beside each unit's first four. The far unit's four rows
 # in the compressed-mode generator and compactor, the March row in the

@@ -183,7 +183,8 @@ and precompiled headers that a mutation leaves unchanged are compiled once
 per bench and shared by the copies (`dv/mutants/objcache.py`). For that
 the cache compiles each source of Verilator's group files on its own, and
 mutant builds run without Verilator's DFG pass, whose numbered temporaries
-change the model's class headers with most mutations. Each row's
+change the model's class headers with most mutations, and without gate wire
+elimination, as the TAP and processor benches are. Each row's
 line gives its wall time and the CPU time of its build, tests and proofs,
 and `MUTANT_SPLIT=1` runs each row's suite a second time in its built copy
 to give the tests' part. A survivor counts only if Yosys proves
@@ -828,7 +829,7 @@ equivalent in both runs, and all 37 in the second.
 
 | Build or run | Before | After |
 |---|---|---|
-| The 37 rows of `mutants-ci`, group sources compiled one by one, no DFG pass, seven cheaper killing cases | 2,199 | 1,578 |
+| The 37 rows of `mutants-ci`, group sources compiled one by one, no DFG or gate pass, seven cheaper killing cases | 2,199 | 1,353 |
 | `make formal`, the fastest SMT solver for each proof | 624 | 257 |
 
 `make regress` was last run on the revision that fitted CI to two cores,
