@@ -1472,11 +1472,16 @@ reduced size of 32 entries. At the shipped 256 entries that state needs about
 10.5 Quadrant Bench Builds
 --------------------------
 
-The quadrant scan bench's testbench process compiles to one C++ coroutine of
-68 MB, because Verilator inlines every test task into the initial process.
-One compiler process builds it, which took 28 minutes and 10.1 GB at most on
-the shared machine at ``-O0``, so a CI machine must have about 10.5 GB free for
-that build. The coverage build of the current bench, as CI builds it, took 15
+Closed for the scan bench. Its testbench process compiled to one C++
+coroutine of 68 MB, because Verilator inlines every test task into the
+initial process. One compiler process built it, which took 28 minutes and
+10.1 GB at most on the shared machine at ``-O0``, so a CI machine needed
+about 10.5 GB free for that build. Each case now starts in an initial
+process of its own (``dv/tb/kd_test_case.svh``), so the bench compiles to
+one coroutine per case: its coverage build took 507 CPU-seconds with every compile
+below 1.1 GB (1,055,620 KB at most), and the suite fell from 2,544 to
+1,521 CPU-seconds in the CI runs of section 3.2. The figures below are
+those of the single-process bench. The coverage build of the current bench, as CI builds it, took 15
 minutes of wall time, 940 CPU-seconds and a peak resident set of 10,039,104
 KB (9.6 GiB). With only the logic BIST reset cases and ``long`` in the test
 dispatcher the same bench built in 2 minutes and 1.9 GB, so a build per group
@@ -1566,10 +1571,12 @@ reads the bit.
 10.10 Endpoint Netlist
 ----------------------
 
-The kd_scan_ep layout and gate-level runs used the netlist before the
-parser's kind functions were rewritten to return once. The rewritten RTL is
-proved equal (section 9.2) and was synthesized (+1,217.4 ps, section 6.1),
-but it was not laid out or simulated at gate level.
+Closed. The kd_scan_ep layout and gate-level runs of the logic BIST
+revision used the netlist before the parser's kind functions were rewritten
+to return once. The rewritten RTL, proved equal (section 9.2), was laid out
+on the closure revision (section 7.2, +697.4 ps WC setup) and its netlist
+passes the uncompressed endpoint bench and the logic BIST bench at gate
+level (section 8).
 
 10.11 Fail Count Saturation
 ---------------------------
@@ -1617,11 +1624,12 @@ jobs only. For March and interconnect jobs they are tested at unit level.
 10.17 Root Mutant Row M098
 --------------------------
 
-Mutant row M098 (the root's drain after RUN) can be killed only by the
-quadrant scheduler bench, because the hub bench ties the scheduler inputs
-low, so it runs in ``make mutants`` and not in the CI subset. The CI subset's
-root row, M096, is proved equivalent, so no CI row tests the root's third
-source. The sink's tap row M097 is in the CI subset.
+Closed. The hub bench's ``sched`` case drives the root's scheduler source
+(fetch and network specification, section 6), and kills M098 (the root's
+drain after RUN) in 81 CPU-seconds with its light build, against 913 for the
+quadrant scheduler bench. M098 is now in the CI subset beside M096, which
+stays proved equivalent with the new case too. The sink's tap row M097 is in
+the CI subset.
 
 10.18 Mutant Row M091
 ---------------------
@@ -1632,31 +1640,46 @@ Mutant row M091 is killed only by the packet builder's own assertion
 10.19 Budget Monitor
 --------------------
 
-The quadrant scheduler bench's budget monitor charges port activity only to
-jobs that the reference model holds charged, so its over-budget check cannot
-fail while the model keeps LOAD within BUDGET. Only its checks of activity
-with no charged job test the design, and in ``refuse_busy`` the monitor is
-held off for the whole batch. March operations under the lock are not
-counted, so ``lock`` would not see a controller that kept running, and it
-checks the model's state rather than the scheduler's registers. The monitor
-must be rewritten to sum the weights of the jobs whose engines are active at
-the ports, independently of the model.
+The quadrant scheduler bench's budget monitor now works from the engines'
+ports and the table that the test wrote, independently of the reference
+model. A March op bus carrying a WRITE or READ (under the lock too), the
+interconnect test drive and each endpoint's shift and capture enables are
+charged with the weight of the job whose start the monitor saw at that
+engine's port: the March handshake with its memory select, the interconnect
+handshake, or the start CONFIG packet at the root's output with the tag of
+the READ behind it. The sum is checked against BUDGET in every cycle of
+every case, ``refuse_busy`` and ``lock`` included, and ``lock`` reads the
+scheduler's own registers. What the ports cannot show is left out: among
+several table entries of one kind, target and mask the monitor charges the
+lightest, a job stays charged for 5 cycles after its engine's last
+activity, and neither a lost job whose engine has gone quiet nor a direct
+run is charged. Its sum is therefore a lower bound of what a correct
+scheduler holds.
 
 10.20 Scheduler Meetings Without a Case
 ---------------------------------------
 
-Seven meetings of the scheduler specification have no directed case: an end
-report or a table write with the lock high, a start taken while a
-stop-on-fail job fails, several timeouts in one cycle, a logic BIST start
-while a stop waits, RELEASE in the cycle of a late report, and a logic BIST
-last answer in a timeout or ABORT cycle.
+Closed. The meetings that had no directed case (an end report or a table
+write with the lock high, a start taken while a stop-on-fail job fails,
+several timeouts in one cycle, a logic BIST start while a stop waits,
+RELEASE in the cycle of a late report, and a logic BIST last answer in a
+timeout or ABORT cycle) each have a unit case (``meet_*`` in ``make
+test-sched``) that places its events in the cycle the specification names
+and prints each event's cycle, and the quadrant case ``meet`` of ``make
+test-sched-top`` reaches the ones the quadrant allows (test plan, sections 5
+and 6).
 
 10.21 Long Runs Not Repeated
 ----------------------------
 
-``make regress`` was not run again with the scheduler (section 3.3), and
-``sched-top-long`` has not been run. ``perf-sched`` was measured before the
-scheduler's last RTL fixes.
+``make regress`` was not run again with the scheduler or on the closure
+revision (section 3.3), and ``sched-top-long`` has not been run.
+``perf-sched`` was measured before the scheduler's last RTL fixes. Of the
+scheduler's long runs, only ``sched-schedule`` was run on the closure
+revision: 10 seeds of 100 batches, every start, end and result equal to the
+reference model, 5,480 starts and 6,901 job ends. A run of ``perf-sched``
+and ``sched-top-long`` was started and stopped during its build, because it
+shared the machine's memory with the CI measurement and a layout.
 
 10.22 Budget Proof Size
 -----------------------
@@ -1664,3 +1687,19 @@ scheduler's last RTL fixes.
 The scheduler's budget proof runs at 4 jobs. The sum of the weights is proved
 at 16 jobs on its own, and the harness reads the RTL's load sum, eligibility
 and request registers by name.
+
+10.23 Logic BIST Stop Time
+--------------------------
+
+The scheduler specification (section 5.4) bounds the stop time of a logic
+BIST job by ``C + 85 + 24N`` cycles, 1,620 for 32 endpoints and ``C`` =
+767. An endpoint's counted answer always comes before its answer to the
+stop READ, so the last answer that a job counts is the second last on the
+ring, and the unit bench's network model, which places answers at the worst
+case of the specification's steps, reaches at most 1,608 cycles. A timeout
+of 1,607 ends LOST and one of 1,608 or 1,620 ends TIMED_OUT (``stop_time``
+in ``make test-sched``). The bound therefore holds with 12 cycles of slack,
+and a design that took up to 12 cycles longer would not be caught there.
+A sweep of the ABORT cycle over two segments, in a bench kept outside the
+repository (scheduler, hub, four routers and 32 endpoints), gave at most
+1,528 cycles in 515 trials.

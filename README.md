@@ -81,7 +81,7 @@ make ci
 It runs lint (Verilator `-Wall`, slang, Verible), elaboration (Yosys
 `read_slang`, no latch, loop, undriven or multiply driven net), the
 SymbiYosys proofs, every test suite, the coverage report and the CI subset
-of 37 mutants, and ends with the line `N passed, N failed`. Every suite but
+of 38 mutants, and ends with the line `N passed, N failed`. Every suite but
 the quadrant memory bench is built with coverage, and those runs count as
 the test run. `.ci/run` installs what is missing and runs `make ci`. The
 tools are Verilator 5, Yosys with `read_slang`, slang, Verible, Python 3
@@ -111,7 +111,7 @@ The main make targets are listed in the following table.
 | `comp-ci`, `lbist-ci` | Seeded subsets of the compressed-mode and logic BIST endpoint targets |
 | `perf-net`, `perf-march` | Network utilization and March C- timing |
 | `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch, collar repair, the interconnect table clear and the scheduler budget (formal proofs document) |
-| `mutants-ci` | The CI subset of the planted-bug table: 37 rows, 20 in control logic, every unit |
+| `mutants-ci` | The CI subset of the planted-bug table: 38 rows, 21 in control logic, every unit |
 | `coverage`, `cov-report` | Every suite of `test` built with coverage, then the report, and the report alone on data already made |
 
 The long runs stay outside CI and are listed in the following table.
@@ -142,8 +142,10 @@ The current figure of each target is given in the following table with the
 make target that measured it and the section of the results document that
 gives its detail. The release RTL is that of revision `c5026a5`, the logic
 BIST revision is `50a8426`, and the scheduler revision's RTL is that of
-`d16fe44`. The current code differs from `d16fe44` only in one line of the
-collar (results document, section 1).
+`d16fe44`. The scheduler closure revision, the current code, differs from
+`d16fe44` in the collar's analyser finish, the eFuse strobes gated by the
+reset, and the scheduler's STOP_TIMEOUT register and clean-up (results
+document, section 1).
 
 | Figure | Target | Current figure | RTL | Make target | Results section |
 |---|---|---|---|---|---|
@@ -158,15 +160,16 @@ collar (results document, section 1).
 | Logic BIST segment time, P = 100, L = 1,000 | at most 101,964 cycles | 101,608 cycles | logic BIST | `perf-lbist` | 2 |
 | Logic BIST answers of 32 endpoints | within 512 cycles of the last end | 385 cycles | logic BIST | `perf-lbist` | 2 |
 | Logic BIST signature and detection | equal to the reference, every unload change detected | equal on seeds 1 to 6, every fault detected on seeds 1 to 4 | logic BIST | `lbist-sig`, `lbist-detect` | 2 |
-| Scheduler schedule, 1,000 seeded batches | equal to the reference model | equal, budget and spacing never broken | scheduler | `sched-schedule` | 1.3 |
+| Scheduler schedule, 1,000 seeded batches | equal to the reference model | equal, budget and spacing never broken, 5,480 starts and 6,901 ends | closure | `sched-schedule` | 1.3 |
 | Scheduler budget proof | proved | proved at 4 jobs, sum bound at 16 | scheduler | `formal` | 9.1 |
 | Concurrency, budget 475 of 950 | at most 105,274 cycles | 104,894 cycles | scheduler, before its last fixes | `perf-sched` | 1.3 |
 | Quadrant scheduler cases | pass | 14 of 14, 30 of 30 cover points | scheduler | `test-sched-top` | 1.3 |
 | Line and branch coverage | at least 90% each | 98.9% and 98.2%, 239 of 239 cover points | `d16fe44` | `ci` (`cov-report`) | 4.3 |
 | Mutants of the CI subset | killed or proved, at most two waived | 37 of 37 (35 killed, 2 proved), three in a rerun after their lines moved | `d16fe44` | `mutants-ci` | 1.3, 3.2 |
 | Synthesis of kd_top at 2,604 ps | no negative slack | +887.6 ps, 190,673 cells | scheduler | `synth` | 6.1 |
-| Layout at 2,604 ps, WC and BC | routed, no DRC, no negative slack | 22 of 22 runs pass | release, logic BIST, scheduler | `pnr` | 7.2 |
-| Gate-level simulation | pass | 17 of 17 runs pass | release, logic BIST, scheduler | `gls` | 8 |
+| Synthesis of kd_bist_sched at 2,604 ps | no negative slack | +690.2 ps, 33,470 cells | closure | `synth` (`SYNTH_RUNS=kd_bist_sched:kd_bist_sched:`) | 6.1 |
+| Layout at 2,604 ps, WC and BC | routed, no DRC, no negative slack | 23 of 23 runs pass, kd_scan_ep of this revision +697.4 ps WC | release, logic BIST, scheduler, closure | `pnr` | 7.2 |
+| Gate-level simulation | pass | 21 of 21 runs pass, both collar netlists and kd_scan_ep of this revision among them | release, logic BIST, scheduler, closure | `gls` | 8 |
 | CI time on two cores | at most 100 minutes | 55 minutes 56 s, 108.6 CPU-minutes | `d16fe44` | `ci` (`.ci/run`) | 3.2 |
 
 ## Known issues
@@ -178,25 +181,25 @@ failures.
 
 - The `lbist_stop` stop wait check holds only the bound of C + 6 cycles, because the CAPTURE behind the stop packet waits in the input FIFO (10.2).
 - The first start after a functional reset is one cycle later than into an idle endpoint, because the parser holds its first header for the settle count (10.3).
-- The quadrant scan bench build needs about 10.5 GB, because Verilator inlines every test task into one 68 MB coroutine (10.5).
 - The fetch proof reaches a full pattern buffer only at 32 entries, because at 256 the state is beyond the cover search (10.4).
 - The quadrant memory bench runs at about 700 cycles a second, because Verilator writes each collar's clocked code apart, so `mem_full_depth` runs only in `make regress` (10.5).
 - kd_top gate-level runs use Icarus and a short top-level test, because Verilator's front end does not finish on the flat netlist (10.6).
 - The router delivery bound is proved only for ready gaps of up to one or three cycles, because free stalls allow no bound (10.7).
 - The REGACC proof assumes that the lock never clears once set, because the lock clears only at power-on reset (10.8).
 - The compressed abort error bit cannot be read at quadrant level, because only power-on reset unlocks and it clears the logs (10.9).
-- The kd_scan_ep layout and gate-level figures belong to the netlist before the parser rewrite, because the rewritten RTL, proved equal, was not laid out again (10.10).
 - The fail count saturation is hit only by a 6-bit build of the endpoint bench, because the shipped count needs 2^32 failing bits (10.11).
 - Mutant rows M023 and M054 survive and are waived, with the reasons in `dv/mutants/waivers.tsv` (10.12).
 - The analyser's repair record depends on the order of the failing reads, although its verdict and spare count do not (10.13).
 - A processor abort or fetch error completes an inline SEND or NSYNC in progress, because only lock withdraws it at once (10.14).
 - The interconnect engine's unit reference model was written by its designer, so only the quadrant interconnect tests check the engine against an independent model (10.15).
 - Lost March and interconnect jobs are reached at quadrant level only with timeouts of one or two cycles, because an abort ends either run within three cycles (10.16).
-- Mutant row M098 runs only in `make mutants`, because only the quadrant scheduler bench can kill it (10.17).
 - Mutant row M091 is killed only by the packet builder's own assertion, not by the bench's reference model (10.18).
-- The quadrant scheduler bench's budget monitor cannot catch an over-budget design, because it charges activity only to jobs the reference model holds charged (10.19).
-- Seven meetings of the scheduler specification have no directed case, so no test is known to reach them (10.20).
-- `make regress` and `sched-top-long` were not run with the scheduler, so the long-run figures predate it, and `perf-sched` was measured before its last RTL fixes (10.21).
+- `make regress`, `perf-sched` and `sched-top-long` were not run on this revision, because the layouts and the CI measurement held the machine, so their figures predate it; only `sched-schedule` was run again (10.21).
+- The kd_mem_collar 16,384×144 layout was not made again with the analyser finish fix, because it takes about two hours beside the other layouts; its netlist passes at gate level (7.2, 8).
+- The kd_bist_sched and kd_fuse_ctrl layouts predate the STOP_TIMEOUT register and the gated eFuse strobes, because neither was laid out again; kd_bist_sched was synthesized (+690.2 ps) (7.2).
+- The collar gate-level runs cannot see the analyser finish in March mode, because no March unit bench case reads the analyser's done bit after a March pass; the quadrant memory bench checks it in RTL (`mem_march_analyser`) (8).
+- The logic BIST stop time of 1,620 cycles is checked only to within 12 cycles, because the last counted answer always comes before the last stop answer, so the unit bench reaches at most 1,608 (10.23).
+- The quadrant budget monitor charges the lightest of several table entries of one kind, target and mask, holds a charge 5 cycles after its engine's last activity, and charges no lost job whose engine has gone quiet and no direct run, because the ports do not show more (10.19).
 - The scheduler's budget proof runs at 4 jobs, with only the weight sum proved at 16, and its harness reads RTL registers by name (10.22).
 
 ## Layout of the repository
