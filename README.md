@@ -91,8 +91,8 @@ The runner takes the number of cores from the ones it may run on, so
 `taskset` limits it. `SUITE_JOBS`, `MUTANT_JOBS` and `JOBS` override the
 suites run side by side, the mutant rows run side by side and the compiler
 jobs. `BIG_BUILD_PREFIX` is put before every whole-quadrant bench build, so
-a shared machine can hold them to one at a time with a lock (the scan bench
-build needs about 10.5 GB). `make ci CI_COVERAGE=0` runs every suite without
+a shared machine can hold them to one at a time with a lock (the quadrant
+scheduler bench's coverage build, the largest, needs about 3.3 GB). `make ci CI_COVERAGE=0` runs every suite without
 coverage. The log gives one line per suite with its wall and CPU time, the
 proof results and the whole coverage report, and each suite's output is kept
 in `build/logs/`. The runner and the build flags are described in section 3 of the results document.
