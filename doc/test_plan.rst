@@ -917,6 +917,9 @@ Network                    Four routers, 32 endpoints and a core model of 64
 Ring relay                 One relay between the last endpoint and the hub.
                            A test can hold it, so the answers of stopped
                            endpoints stay on the ring past a second timeout
+Ring gates                 A test can close the ring output of any
+                           endpoint, which holds back its answers and those
+                           of every endpoint before it on the ring
 Memories                   128 collars with SRAM models (``kd_mem_slot``).
                            Even memories are 64×8 with two spare rows and
                            one spare column, odd ones 128×16 with four and
@@ -929,7 +932,8 @@ Hosts                      APB and JTAG masters, the AXI memory with a
 Endpoint mirrors           ``ep_ref`` of the scan reference package per
                            endpoint, which gives each segment's signature
 Scheduler model            ``kd_sched_ref`` stepped every cycle
-Budget monitor             Engine activity at the pins, charged per job
+Budget monitor             Engine activity at the ports, charged per job
+                           from the starts seen at the ports
 =========================  ==================================================
 
 Because the handshakes between the scheduler and its engines are inside
@@ -939,19 +943,64 @@ check compares the model with the scheduler's outputs. The checks compare
 the model with the registers read over APB and with the pins of the
 quadrant.
 
-The budget monitor samples every cycle at the falling edge. An engine is
-active in a cycle when its op bus carries a WRITE or READ (they reach only
-collars in test, which are the selected ones), when ``o_d2d_test_en`` is
-high, or when an endpoint's core sees its shift or capture enable. Each
-active engine is charged with the weight of the job that holds it in the
-model, and the sum must not exceed BUDGET. Activity on an engine that no
-job holds is an error, except while a test runs an engine directly. Every
-March take must put RUN_START (all collars selected) or ABORT (a partial
-selection) on its op bus two cycles later, and every interconnect take must
-raise ``o_d2d_test_en`` three cycles later. Every rise of
-``o_d2d_test_en`` must in turn follow an interconnect take by three cycles.
-The monitor also checks that consecutive takes of a batch are at least
-``max(3, STAGGER)`` cycles apart.
+The budget monitor works from the ports and from the job table that the
+test wrote, never from the model or the scheduler's registers. It samples
+every cycle at the falling edge. An engine is active in a cycle when its op
+bus carries a WRITE or READ (under the lock as well), when
+``o_d2d_test_en`` is high, or when an endpoint's core sees its shift or
+capture enable. Each active engine is charged with the weight of the job
+whose start the monitor saw at that engine's port, as given in the
+following table.
+
+===================  ===========================  ===========================
+Engine               Start seen                   Job charged until
+===================  ===========================  ===========================
+March controller     Start handshake at the       The controller's end report
+``k``                scheduler port, with
+                     ``o_mb_mem_sel``. The job
+                     is the lightest entry for
+                     ``k`` and that mask not yet
+                     started in the batch
+Interconnect engine  Start handshake, with        The engine's end report
+                     ``o_d2d_test_en`` rising
+                     three cycles later. The job
+                     is the lightest interconnect
+                     entry not yet started
+Endpoint ``e``       A start CONFIG packet to     The endpoint's answer with
+                     ``e`` at the root's output,  that tag at the hub's ring
+                     then the tag of the          input
+                     scheduler READ behind it,
+                     which names the job
+===================  ===========================  ===========================
+
+A start with no handshake, or with no scheduler READ behind it, is a direct
+run, which a test must declare and which carries no weight. Activity on an
+engine with no start seen, or after its end, is an error. A job stays
+charged for five cycles after its engines were last active, which bridges
+capture and element gaps. The hold can never reach a job admitted on the
+charge that an end released: that job is picked from the cycle after the
+end at the earliest, offered two cycles later (``SCH_PICK_DELAY``) and
+active no sooner than three cycles after its take (the first WRITE after
+RUN_START, or the test drive), while an engine ends no earlier than its last
+active cycle. So the sum never exceeds what a correct scheduler holds, and
+it must not exceed BUDGET in any cycle of any test. Activity seen before
+the tag of its start is checked when the tag arrives.
+
+The monitor cannot tell which of several entries of one kind, controller
+and mask a handshake started, and charges the lightest (the result line
+counts such ambiguous starts). It charges nothing for a lost job whose
+engine has gone quiet, although the scheduler holds its charge, for an
+engine that idles more than five cycles inside a run (between repair
+passes), or for a direct run.
+
+The monitor also checks that every March take puts RUN_START (all collars
+selected) or ABORT (a partial selection) on its op bus two cycles later and
+that the test drive rises three cycles after every interconnect take,
+unless an abort pulse comes in the take cycle or the next. Consecutive
+takes of a batch, counted from the handshakes and from the root's takes of
+the scheduler's start CONFIG requests, must be at least ``max(3,
+STAGGER)`` cycles apart, and no start request may be offered in a cycle in
+which the scheduler's ``i_lock`` is high.
 
 After each batch the testbench reads every entry's JOB_STATE, JOB_START
 and JOB_END and the registers STATUS to CYCLE, and compares them with the
@@ -994,10 +1043,18 @@ own_block      During a batch that names controller 1 and the interconnect
                PROG_ERR_BLOCKED and no fuse bit is programmed.
 abort          ABORT at a random point of a batch of five jobs. The batch
                ends ABORTED and no engine is active afterwards.
-lock           The software lock in mid-batch. The model ends the batch at
-               once, scheduler accesses and RUN answer error, no engine is
-               active, and after power-on reset the first access answers
-               error (locked until the boot) and STATUS reads zero.
+lock           The software lock in mid-batch, once STATUS, STATES_LO,
+               COUNT_A, COUNT_B and LOAD show two jobs running and one
+               pending. No master reaches the scheduler while locked, and
+               power-on reset, the only way out of the lock, also resets
+               the scheduler, so the end of the batch is checked at the
+               ports. ``o_irq_done`` pulses once, in the cycle after the
+               first locked cycle, scheduler accesses and RUN answer error,
+               no engine is active, ``o_irq`` stays low, and BIST_PASS shows
+               controller 2 done without a pass and the interconnect engine
+               not done. After power-on reset the first access answers error
+               (locked until the boot), and STATUS, STATES_LO and COUNT_B
+               read zero.
 reset_func     A functional reset in mid-batch, then an access in the first
                cycle after it. STATUS, STATES_LO and LOAD read zero, no
                batch done event is recorded, the engines stop, and a new
@@ -1028,7 +1085,8 @@ schedule       Seeded random batches of two to nine jobs of every kind, with
                random weights, timeouts, barriers, stop-on-fail flags,
                STAGGER values including 0 and 1,023, failing interconnect
                runs and random ABORTs, each compared with the model.
-failures       Three batches. The first runs at STAGGER 1,023 with an
+failures       Three batches. The first runs at STAGGER 1,023, written as
+               that number after a write of 1,024 answered error, with an
                interconnect job over a short or an open in the package
                model, a March job over stuck-at cells in some of its
                selected memories, and a clean March job. The first two end
@@ -1039,8 +1097,50 @@ failures       Three batches. The first runs at STAGGER 1,023 with an
                third, ABORT meets a running interconnect job, which ends
                ABORTED, while a second interconnect job waiting for the
                engine is skipped.
+meet           Events of the specification's table of events in one cycle,
+               each placed exactly and checked from JOB_START and JOB_END or
+               from the ports. A start taken in the end cycle of a failing
+               stop-on-fail job (STAGGER set to that job's measured length)
+               starts and passes while the pending job is skipped. Two logic
+               BIST jobs and a March job time out in one cycle, all end
+               TIMED_OUT, and the stop READs leave the root in job order. A
+               logic BIST start issued in the cycle after another job's
+               timeout goes to the root ahead of that job's stop. A last
+               answer in the cycle of the job's own timeout, measured in a
+               first batch, passes the job with no stop sent. A last answer
+               in the cycle of an ABORT passes the job in an ABORTED batch.
+               RELEASE in the answer cycle of a lost job's late answer
+               releases the charge once (LOAD zero, COUNT_B one lost). The
+               two writes are placed by measuring, up to four tries each.
+release_next   A logic BIST job is lost with its answers held on the ring.
+               In the next batch, at STAGGER 1,023 written as that number, a
+               March job runs beside the held charge, an interconnect job is
+               taken exactly 1,023 cycles after it, and RELEASE frees the
+               lost job's endpoints. Job 0, which needs them, still waits
+               until the March job has ended and the stagger allows, and
+               LOAD falls from 90 to 50 at RELEASE.
+no_hang        STOP_TIMEOUT reads 4,096 after reset and refuses zero. A
+               logic BIST job with timeout zero on endpoints 0 to 3, whose
+               endpoint 0 never answers (its ring output closed), is stopped
+               by ABORT. It ends LOST exactly 4,096 cycles after the root
+               takes its stop request, the batch ends ABORTED with the
+               charge held, and the late answer, once the ring opens,
+               releases it.
+stop_time      A logic BIST job on all 32 endpoints, with dead cycles of 20
+               (a capture sequence of 41 cycles), stopped by a timeout of
+               exactly the specified stop time of 41 + 85 + 24 × 32 = 894
+               cycles, ends TIMED_OUT, and the stop time measured at the
+               ports is within it.
 perf           The concurrency target (6.3).
 =============  ===============================================================
+
+Two events of that table cannot be reached at quadrant level. A table
+write under the lock never reaches the scheduler, because the register bus
+refuses the block while locked and after the boot only a bus write raises
+the lock. An end report under the lock can happen, but its outcome cannot
+be read, because no master reaches the scheduler while locked and the
+power-on reset that unlocks the quadrant resets the scheduler. Both are
+left to the unit bench.
 
 The abort of a March or interconnect run ends it within three cycles of the
 abort pulse, so such a job is lost only with a timeout of one cycle
@@ -1076,33 +1176,52 @@ taken from a copy of the reference model stepped at the scheduler's ports.
 -----------
 
 The latest run of each target is given in the following table. The
-``test-sched-top`` and cover rows come from one coverage build
-(``COVERAGE=1``) of this revision, with the cases run one after another on
-a shared machine. The ``perf-sched`` row was not run again on this
+``test-sched-top`` row comes from a plain build (no coverage) of this
+revision, with the cases run one after another on six cores of a shared
+machine. The bench's earlier revision, with its own 14 cases, was built and
+run the same way as a reference. The other rows were not run again on this
 revision.
 
 =====================  =====================================================
 Run                    Result
 =====================  =====================================================
-``test-sched-top``     14 of 14 cases pass, and their 13 ``-job-batch``
-                       lines pass (``lock`` prints none). The cases took
-                       410 s of simulation CPU time, ``schedule`` 82 s,
-                       ``mem_sel`` 77 s, ``lost`` 62 s and ``failures``
-                       28 s. The build took 1,795 CPU-seconds. In
-                       ``lost`` the RUN write met the late report on its
-                       second try
-Scheduler cover        30 of 30 points of ``kd_cov_sched`` hit by this
-points                 suite alone, ``c_march_failed``, ``c_ict_failed``,
-                       ``c_ict_aborted`` and ``c_stagger_max`` once each
-                       and ``c_ict_skipped`` twice (``cov_report.py
-                       --points kd_cov_sched.sv test-sched-top``)
+``test-sched-top``     18 of 18 cases pass, and their 16 ``-job-batch``
+                       lines pass (``lock`` and ``no_hang`` print none), in
+                       156,306 cycles. The cases took 359 CPU-seconds and
+                       the build 1,527, against 276 and 1,502 for the
+                       earlier 14 cases in 114,287 cycles. The build was
+                       measured one commit earlier, before the two-line
+                       change of ``meet``, because the machine ran out of
+                       memory during the last build's timed run. The four
+                       new cases run 34,774 cycles. In ``meet`` the ABORT
+                       met the last answer and RELEASE the late answer each
+                       on the second try, in ``lost`` the RUN write met the
+                       late report on its second try, and in ``stop_time``
+                       the stop time measured at the ports was 797 of 894
+                       cycles. The monitor's largest load was 106
+                       (``schedule``), and it met five ambiguous starts
+                       there
+Fit mutant             The fit compare of job 0 without the job's weight,
+                       applied to a copy of this revision and built with
+                       ``--no-assert``, so that only the testbench can see
+                       it. ``release_next`` fails in its budget monitor at
+                       cycle 3,446 (load 110 against BUDGET 100, job 0
+                       started beside the March job as soon as RELEASE freed
+                       its endpoints). Of the 17 other cases 16 pass,
+                       because job 0 starts first in each of their batches,
+                       and ``meet``, an earlier version, failed on its own
+                       expectation (below)
+Cover points           30 of 30 points of ``kd_cov_sched`` hit by the
+                       earlier 14 cases (coverage build of the earlier
+                       revision)
 ``perf-sched``         Budget 475 of 950: 104,894 cycles, bound 105,274.
-                       Budget 950: 101,625 cycles, bound 101,990. Durations
-                       1,295 (each March job), 1,983 (interconnect) and
-                       101,606 (logic BIST). 759 s, run on an earlier
-                       revision of the bench
-``schedule`` 101-103   30 batches each, run directly on the coverage build
-                       of this revision. All three pass, with 126, 148 and
-                       133 takes in 165,069, 185,396 and 182,021 cycles.
+                       Budget 950: 101,625 cycles, bound 101,990, on an
+                       earlier revision of the bench and of the monitor
+``schedule`` 101-103   Pass with 30 batches each on the earlier revision.
                        Seeds 104 and 105 were not run
 =====================  =====================================================
+
+The first version of ``meet`` gave its stopped job a timeout of 38 cycles,
+below the 134-cycle stop time of its two endpoints, so the job was lost as
+the specification requires and the case failed on its own expectation of
+TIMED_OUT. The case now uses a timeout of 158 cycles.
