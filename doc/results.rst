@@ -1314,6 +1314,54 @@ shared machine while a layout was running.
 |                | sched_port, sched_own        |                               |       |        |                   |
 +----------------+------------------------------+-------------------------------+-------+--------+-------------------+
 
+.. list-table:: Gate-level runs of the closure revision
+   :header-rows: 1
+
+   * - Target
+     - Test
+     - Netlist
+     - Seeds
+     - Result
+   * - ``gls-units`` (Verilator)
+     - tb_kd_scan_ep, every case of the uncompressed bench, and
+       tb_kd_scan_ep_lbist, its ten cases with ``+quick=1``
+     - kd_scan_ep of the closure revision, with the parser rewritten to
+       return once, synthesized by its layout run
+     - 1, 2
+     - PASS, 22 of 22
+   * - ``gls-units`` (Verilator)
+     - kd_mbist_tb, layout build: marchc, march_a, march_y, march_col,
+       march_col_runs, repair, final_pass, spare_joint, unrep_joint,
+       clear_soft_retire, verdict_late, lock, regs, reset, random, memsel,
+       memsel_sched, memsel_repair, memsel_zero, sched_end, sched_own,
+       sched_collide, full_depth, odd_depth
+     - kd_mem_collar 4,096×72 with the analyser finish fix as collar 1,
+       from the synthesis step of the layout flow alone, 28,578 cells
+     - 1, 2
+     - PASS, 48 of 48, every case ending in the same cycle as with the RTL
+       collar, up to 166 s (full_depth, 983,910 cycles) after a 19 min build
+   * - ``gls-units`` (Verilator)
+     - the same cases
+     - kd_mem_collar 16,384×144 with the fix as collar 5, from the
+       synthesis step alone, 34,170 cells
+     - 1, 2
+     - PASS, 48 of 48, every case ending in the same cycle as with the RTL
+       collar, up to 106 s after a 16 min build
+
+The collar netlists were synthesized in a build folder of their own by the
+layout flow's ``synth`` target with the configuration of ``make pnr``. A
+second synthesis of the 4,096×72 collar from a copy of the sources at
+another path gave the same netlist once the source paths written into it
+were removed. The 4,096×72 run was made once more on a copy of its netlist
+in which the XOR2 cell that compares bit 5 of the read data had been
+changed to AND2: 40 of the 48 runs failed, marchc at cycle 41,091 (log
+entry 8 at address 0, expected 5). A second copy, in which the OAI21 cell
+that gates the analyser's finish pulse with the mode had been changed to an
+inverter of the pulse alone, behaves as the collar did before the fix. It
+passed all 48 runs and memsel_zero on seeds 201 to 240, because no case of
+the March unit bench reads the analyser's done bit after a March pass.
+Neither changed netlist is kept.
+
 The scheduler bench was also run once on a copy of the kd_bist_sched netlist
 in which one AND2 cell of the LOAD adder had been changed to OR2, to show
 that its comparison sees the netlist. ``basic`` failed at cycle 2,071

@@ -163,7 +163,7 @@ document, section 1).
 | Scheduler schedule, 1,000 seeded batches | equal to the reference model | equal, budget and spacing never broken, 5,480 starts and 6,901 ends | closure | `sched-schedule` | 1.3 |
 | Scheduler budget proof | proved | proved at 4 jobs, sum bound at 16 | scheduler | `formal` | 9.1 |
 | Concurrency, budget 475 of 950 | at most 105,274 cycles | 104,894 cycles | scheduler, before its last fixes | `perf-sched` | 1.3 |
-| Quadrant scheduler cases | pass | 14 of 14, 30 of 30 cover points | scheduler | `test-sched-top` | 1.3 |
+| Quadrant scheduler cases, with the budget monitor charged from the engines' ports | pass, and a budget overrun caught | 18 of 18; the fit compare without job 0's weight (M099, assertions off) fails `release_next` at load 110 of 100 | closure | `test-sched-top` | 1.3, test plan 6.5 |
 | Line and branch coverage | at least 90% each | 98.9% and 98.2%, 239 of 239 cover points | `d16fe44` | `ci` (`cov-report`) | 4.3 |
 | Mutants of the CI subset | killed or proved, at most two waived | 37 of 37 (35 killed, 2 proved), three in a rerun after their lines moved | `d16fe44` | `mutants-ci` | 1.3, 3.2 |
 | Synthesis of kd_top at 2,604 ps | no negative slack | +887.6 ps, 190,673 cells | scheduler | `synth` | 6.1 |
