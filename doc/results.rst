@@ -592,6 +592,183 @@ run in ``make regress``. They are listed in the following table.
 |                                  | functions returned once (section 9.2)                                           |
 +----------------------------------+---------------------------------------------------------------------------------+
 
+3.5 CI Headroom Measurement
+---------------------------
+
+The CI run of revision ``c3c1246`` was measured on a fresh clone with HOME
+set to an empty folder, as ``taskset -c 0,1 bash .ci/run`` under
+``/usr/bin/time -v``, on the 8-core machine of this revision while a layout
+and several testbench builds ran on the other cores. It took 1 hour 54
+minutes 8 s of wall time and 13,471 CPU-seconds (13,132 s user and 339 s
+system), with a peak resident set of 10,096,156 KB in the scan bench build,
+and printed 693 passed, 0 failed, with the two known failures of that
+revision. This is the before figure of this section. The earlier figure of
+section 3.2 (108.6 CPU-minutes) came from another machine.
+
+The same measurement of revision ``f08481c`` (scan bench one process per
+case, mutant copies sharing objects, cheaper killing cases, faster proof
+solvers, and the scheduler closure's new cases) was made on the same
+machine as ``taskset -c 0-3 bash .ci/run``, on four cores, because a
+two-core run would not have ended before this revision was handed over.
+Its CPU time is comparable with the before figure, its wall time is not.
+Five mutant rows of that run reported their lines gone, because the
+scheduler and fuse changes had moved them; they were moved to their new
+lines in the next commits and killed there (M049 49, M087 156, M088 114,
+M089 15, M090 20 CPU-seconds). The suites are given in the following table.
+
+.. list-table:: Suites of the two CI runs, CPU-seconds
+   :header-rows: 1
+
+   * - Suite
+     - Before, cases passed
+     - Before, CPU (s)
+     - After, cases passed
+     - After, CPU (s)
+   * - `test-scan`
+     - 32 of 32
+     - 2,544
+     - 32 of 32
+     - 1,521
+   * - `mutants-ci`
+     - 38 of 38
+     - 2,251
+     - 33 of 38
+     - 1,689
+   * - `test-sched-top`
+     - 27 of 27
+     - 1,980
+     - not finished at the stop
+     - -
+   * - `test-mem`
+     - 13 of 13
+     - 1,724
+     - 14 of 14
+     - 1,926
+   * - `test-mbist`
+     - 37 of 39
+     - 640
+     - 38 of 38
+     - 649
+   * - `formal`
+     - 20 of 20
+     - 636
+     - 20 of 20
+     - 225
+   * - `test-top-ctl`
+     - 24 of 24
+     - 516
+     - 24 of 24
+     - 605
+   * - `test-ict-top`
+     - 9 of 9
+     - 511
+     - 9 of 9
+     - 518
+   * - `test-far`
+     - 30 of 30
+     - 462
+     - 30 of 30
+     - 512
+   * - `lbist-ci`
+     - 11 of 11
+     - 305
+     - 11 of 11
+     - 280
+   * - `test-lock`
+     - 14 of 14
+     - 281
+     - 14 of 14
+     - 298
+   * - `ict-ci`
+     - 16 of 16
+     - 251
+     - 16 of 16
+     - 248
+   * - `openocd`
+     - 2 of 2
+     - 213
+     - 2 of 2
+     - 185
+   * - `test-sched`
+     - 40 of 40
+     - 173
+     - 64 of 64
+     - 194
+   * - `ctl-test`
+     - 2 of 2
+     - 159
+     - 2 of 2
+     - 166
+   * - `test-ra`
+     - 3 of 3
+     - 136
+     - 3 of 3
+     - 121
+   * - `test-hub`
+     - 24 of 24
+     - 135
+     - 26 of 26
+     - 235
+   * - `perf-march`
+     - 1 of 1
+     - 112
+     - 1 of 1
+     - 99
+   * - `test-proc`
+     - 23 of 23
+     - 109
+     - 23 of 23
+     - 129
+   * - `comp-ci`
+     - 4 of 4
+     - 93
+     - 4 of 4
+     - 112
+   * - `comp-tables`
+     - 6 of 6
+     - 92
+     - 6 of 6
+     - 67
+   * - `perf-net`
+     - 1 of 1
+     - 67
+     - 1 of 1
+     - 49
+   * - `test-fuse`
+     - 18 of 18
+     - 40
+     - 18 of 18
+     - 37
+   * - `elab`
+     - 6 of 6
+     - 20
+     - 6 of 6
+     - 18
+   * - `lint`
+     - 9 of 9
+     - 14
+     - 9 of 9
+     - 7
+   * - `cov-report`
+     - 281 of 281
+     - 7
+     - not finished at the stop
+     - -
+   * - `lbist-example`
+     - 2 of 2
+     - 0
+     - 2 of 2
+     - 0
+
+The suites that ended took 9,890 CPU-seconds against 11,484 for
+the same suites before, and the run as a whole is not below two thirds of
+13,471 CPU-seconds, so the one-third cut of the CI budget is not reached by
+this revision. The scan bench fell by 40% and the proofs by 65%, while the
+memory and scheduler benches gained cases. The mutant subset ran at 1,689
+CPU-seconds for its 33 rows, about 2,080 with the five moved rows, against
+2,251. Whole-quadrant builds per case for the memory and scheduler benches
+were measured but are not on main.
+
 4. Coverage
 ===========
 
