@@ -195,7 +195,7 @@ failures.
 - Lost March and interconnect jobs are reached at quadrant level only with timeouts of one or two cycles, because an abort ends either run within three cycles (10.16).
 - Mutant row M091 is killed only by the packet builder's own assertion, not by the bench's reference model (10.18).
 - `make regress`, `perf-sched` and `sched-top-long` were not run on this revision, because the layouts and the CI measurement held the machine, so their figures predate it; only `sched-schedule` was run again (10.21).
-- The kd_mem_collar 16,384×144 layout was not made again with the analyser finish fix, because it takes about two hours beside the other layouts; its netlist passes at gate level (7.2, 8).
+- Neither kd_mem_collar layout was made again with the analyser finish fix, because one layout runs at a time and the 4,096×72 run was still in detailed routing when this revision was handed over; both netlists pass at gate level (7.2, 8).
 - The kd_bist_sched and kd_fuse_ctrl layouts predate the STOP_TIMEOUT register and the gated eFuse strobes, because neither was laid out again; kd_bist_sched was synthesized (+690.2 ps) (7.2).
 - The collar gate-level runs cannot see the analyser finish in March mode, because no March unit bench case reads the analyser's done bit after a March pass; the quadrant memory bench checks it in RTL (`mem_march_analyser`) (8).
 - The logic BIST stop time of 1,620 cycles is checked only to within 12 cycles, because the last counted answer always comes before the last stop answer, so the unit bench reaches at most 1,608 (10.23).
