@@ -9,7 +9,7 @@ Measured Results
 ============
 
 Every figure below was measured on this repository by the make target named
-with it. The figures come from three states of the RTL, and each table or
+with it. The figures come from four states of the RTL, and each table or
 row says which one it was measured on:
 
 * The release RTL is that of revision ``c5026a5`` ("Run every case of the far
@@ -26,10 +26,14 @@ row says which one it was measured on:
   the mutant subset were measured. A few scheduler figures were taken on
   earlier commits of that work, as their rows say.
 
-The current code differs from ``d16fe44`` in one line of the collar RTL, which
-now gives the analyser its finish pulse only outside March mode. No figure
-below was measured with that line, apart from the four memory select cases
-of section 10.1.
+* The closure revision, the current code, differs from ``d16fe44`` in the
+  collar, which gives the analyser its finish pulse only outside March mode,
+  the eFuse read and program strobes, which are gated by the reset, and the
+  scheduler, which gained STOP_TIMEOUT and writes its held-charge release
+  and its pick multiplexer once. Figures measured on it are marked closure:
+  the kd_scan_ep layout, the gate-level runs of section 8 so marked, the
+  synthesis of kd_bist_sched, ``sched-schedule`` and the CI runs of section
+  3.5.
 
 1.1 Release
 -----------
