@@ -641,8 +641,8 @@ M089 15, M090 20 CPU-seconds). The suites are given in the following table.
    * - `test-sched-top`
      - 27 of 27
      - 1,980
-     - not finished at the stop
-     - -
+     - 34 of 34
+     - 2,122
    * - `test-mem`
      - 13 of 13
      - 1,724
@@ -756,22 +756,25 @@ M089 15, M090 20 CPU-seconds). The suites are given in the following table.
    * - `cov-report`
      - 281 of 281
      - 7
-     - not finished at the stop
-     - -
+     - 281 of 281
+     - 6
    * - `lbist-example`
      - 2 of 2
      - 0
      - 2 of 2
      - 0
 
-The suites that ended took 9,890 CPU-seconds against 11,484 for
-the same suites before, and the run as a whole is not below two thirds of
-13,471 CPU-seconds, so the one-third cut of the CI budget is not reached by
-this revision. The scan bench fell by 40% and the proofs by 65%, while the
-memory and scheduler benches gained cases. The mutant subset ran at 1,689
-CPU-seconds for its 33 rows, about 2,080 with the five moved rows, against
-2,251. Whole-quadrant builds per case for the memory and scheduler benches
-were measured but are not on main.
+The run of ``f08481c`` took 1 hour 12 minutes 54 s of wall time on four
+cores and 12,016 CPU-seconds (11,699 s user and 318 s system), with a peak
+resident set of 2,596,804 KB, against 10,096,156 KB before, and printed 723
+passed, 5 failed: the five mutant rows above. Coverage was 98.9% of lines
+(1,293 of 1,308) and 98.3% of branches (1,702 of 1,732). With the five
+moved rows the run comes to about 12,370 CPU-seconds, 8% below the 13,471
+of ``c3c1246``, so the one-third cut of the CI budget is not reached by this
+revision. The scan bench fell by 40% and the proofs by 65%, while the
+memory, hub and scheduler benches gained cases. Whole-quadrant builds per
+case for the memory and scheduler benches were measured but are not on
+main.
 
 4. Coverage
 ===========

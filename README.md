@@ -170,7 +170,7 @@ document, section 1).
 | Synthesis of kd_bist_sched at 2,604 ps | no negative slack | +690.2 ps, 33,470 cells | closure | `synth` (`SYNTH_RUNS=kd_bist_sched:kd_bist_sched:`) | 6.1 |
 | Layout at 2,604 ps, WC and BC | routed, no DRC, no negative slack | 23 of 23 runs pass, kd_scan_ep of this revision +697.4 ps WC | release, logic BIST, scheduler, closure | `pnr` | 7.2 |
 | Gate-level simulation | pass | 21 of 21 runs pass, both collar netlists and kd_scan_ep of this revision among them | release, logic BIST, scheduler, closure | `gls` | 8 |
-| CI time on two cores | under 120 minutes, 100 with headroom | `c3c1246` on this machine: 1 hour 54 minutes, 13,471 CPU-seconds (a miss). `f08481c`, four cores: the suites that ended took 9,890 CPU-seconds against 11,484 before, so the one-third cut is not reached | `c3c1246`, `f08481c` | `ci` (`.ci/run`) | 3.2, 3.5 |
+| CI time on two cores | under 120 minutes, 100 with headroom | `c3c1246` on this machine, two cores: 1 hour 54 minutes, 13,471 CPU-seconds (a miss). `f08481c`, four cores: 1 hour 13 minutes, 12,016 CPU-seconds, about 12,370 with the five mutant rows moved after it, peak 2.6 GB against 10.1 GB | `c3c1246`, `f08481c` | `ci` (`.ci/run`) | 3.2, 3.5 |
 
 ## Known issues
 
@@ -200,7 +200,7 @@ failures.
 - The collar gate-level runs cannot see the analyser finish in March mode, because no March unit bench case reads the analyser's done bit after a March pass; the quadrant memory bench checks it in RTL (`mem_march_analyser`) (8).
 - The logic BIST stop time of 1,620 cycles is checked only to within 12 cycles, because the last counted answer always comes before the last stop answer, so the unit bench reaches at most 1,608 (10.23).
 - The quadrant budget monitor charges the lightest of several table entries of one kind, target and mask, holds a charge 5 cycles after its engine's last activity, and charges no lost job whose engine has gone quiet and no direct run, because the ports do not show more (10.19).
-- CI does not yet fit a slow two-core machine with headroom, because the clean-clone run of this machine took 1 hour 54 minutes on two cores and the cuts so far save about 14% of its CPU time (3.5).
+- CI does not yet fit a slow two-core machine with headroom, because the clean-clone run of this machine took 1 hour 54 minutes on two cores and the cuts so far save about 8% of its CPU time (3.5).
 - Mutant row M099, the fit compare without job 0's weight, has not been run by the mutant runner, because its build was stopped for memory; the quadrant budget monitor catches it on a copy built with `--no-assert` (test plan, 6.5).
 - The scheduler's budget proof runs at 4 jobs, with only the weight sum proved at 16, and its harness reads RTL registers by name (10.22).
 
