@@ -330,7 +330,8 @@ The first header flit is laid out as in the following table.
 =======  ========  ==========================================================
 Bits     Field     Meaning
 =======  ========  ==========================================================
-31:28    ptype     ``PKT_CONFIG``, ``PKT_SHIFT``, ``PKT_CAPTURE``, ``PKT_READ``
+31:28    ptype     ``PKT_CONFIG`` 1, ``PKT_SHIFT`` 2, ``PKT_CAPTURE`` 3,
+                   ``PKT_READ`` 4
 27       kind_s    SHIFT carries stimulus
 26       kind_e    SHIFT carries expected values
 25       kind_m    SHIFT carries a compare mask
@@ -387,8 +388,9 @@ section 3.
 -----------------
 
 An endpoint answers each READ addressed to it with one header flit
-(``resp_hdr_t``: type ``PKT_RESP``, endpoint id, length ``RESP_WORDS``)
-followed by the words of the following table.
+(``resp_hdr_t``: type ``PKT_RESP`` (8) in bits 31:28, endpoint id in bits
+27:23, bits 22:20 zero, length ``RESP_WORDS`` in bits 19:0) followed by the
+words of the following table.
 
 =====  ============  =========================================================
 Word   Name          Content
@@ -602,6 +604,20 @@ BIST_PASS register. ``mbist_pass[c]`` is high only when controller ``c`` has
 finished with no fail and no fuse boot error is sticky, so a boot repair
 error reads as a fail while locked.
 
+The fields of ``bist_status_t`` are given in the following table.
+
+=====  ==============  =======================================================
+Bits   Field           Meaning
+=====  ==============  =======================================================
+3:0    mbist_done      March controller ``c`` has finished a run (bit ``c``)
+7:4    mbist_pass      Controller ``c`` has passed (bit ``4+c``)
+8      ict_done        The interconnect engine has finished a run
+9      ict_pass        The interconnect run has passed
+10     fuse_boot_done  The fuse boot has ended
+11     fuse_boot_ok    The fuse boot has ended with no CRC or region error
+15:12  \-              Zero
+=====  ==============  =======================================================
+
 8. Test processor instruction set
 =================================
 
@@ -669,6 +685,29 @@ stimulus word, an expected word and a mask word, in that order. Bit ``i`` of
 chunk ``j`` is shift ``32j+i``. The first masked-in mismatch sets the
 selected flag. The unit sections give timing, error codes and registers.
 
+The target field imm16[6:4] of SHIFT and RUNCLK is a ``shift_target_e``.
+``TARGET_EXT`` (0) selects the external TAP master, and ``TARGET_CHAIN0`` to
+``TARGET_CHAIN3`` (1 to 4) select chain ports 0 to 3.
+
+The ``pkt_spec_t`` immediate of ENQ and SEND is laid out as in the following
+table.
+
+=====  =========  ============================================================
+Bits   Field      Meaning
+=====  =========  ============================================================
+15:14  dest_mode  ``dest_mode_e``: ``DEST_UNICAST`` 0, ``DEST_GROUP`` 1,
+                  ``DEST_BROADCAST`` 2, ``DEST_MASK`` 3
+13:9   dest_id    Endpoint of a unicast, or group register (bits 12:9) of a
+                  group send
+8:7    ptype_sel  ``pkt_type_sel_e``: ``PSEL_CONFIG`` 0, ``PSEL_SHIFT`` 1,
+                  ``PSEL_CAPTURE`` 2, ``PSEL_READ`` 3
+6      kind_s     Copied to header bit 27
+5      kind_e     Copied to header bit 26
+4      kind_m     Copied to header bit 25
+3      capture    Copied to header bit 24
+2:0    flags      Copied to header bits 22:20
+=====  =========  ============================================================
+
 9. March op bus
 ===============
 
@@ -676,26 +715,41 @@ Each March controller drives one ``mop_t`` op bus to its 32 collars. The bus
 is registered at the controller output and at every collar input. Commands
 (``mcmd_e``) are given in the following table.
 
-==============  ==============================================================
-Command         Meaning
-==============  ==============================================================
-NOP             None
-WRITE           Write the background pattern at ``addr``, inverted if
-                ``invert``, in every collar whose depth exceeds ``addr``
-READ            Read and compare against the same pattern
-RUN_START       Start of a pass: clear fail state; ``arg[1:0]`` is the mode
-                (``mbist_mode_e``), and ``arg[2]`` is set on every pass after
-                the first of a run
-RUN_END         End of a run: the analyser computes its final allocation
-APPLY           Merge the analyser's result into the repair register as soft
-                repair
-SET_SPARE       Set one spare of collar ``collar`` (``set_spare_arg_t`` in
-                ``arg``, row or column in ``addr``)
-READBACK        Collar ``collar`` returns read-back word ``arg[3:0]``
-                (``rb_index_e``)
-CLEAR_SOFT      Return every soft-repaired spare to free
-ABORT           End a run at once; collars return to functional
-==============  ==============================================================
+====  ==========  =============================================================
+Code  Command     Meaning
+====  ==========  =============================================================
+0     NOP         None
+1     WRITE       Write the background pattern at ``addr``, inverted if
+                  ``invert``, in every collar whose depth exceeds ``addr``
+2     READ        Read and compare against the same pattern
+3     RUN_START   Start of a pass: clear fail state; ``arg[1:0]`` is the mode
+                  (``mbist_mode_e``), and ``arg[2]`` is set on every pass after
+                  the first of a run
+4     RUN_END     End of a run: the analyser computes its final allocation
+5     APPLY       Merge the analyser's result into the repair register as soft
+                  repair
+6     SET_SPARE   Set one spare of collar ``collar`` (``set_spare_arg_t`` in
+                  ``arg``, row or column in ``addr``)
+7     READBACK    Collar ``collar`` returns read-back word ``arg[3:0]``
+                  (``rb_index_e``)
+8     CLEAR_SOFT  Return every soft-repaired spare to free
+9     ABORT       End a run at once; collars return to functional
+====  ==========  =============================================================
+
+The 43 bits of ``mop_t`` are laid out as in the following table.
+
+=====  ======  ===============================================================
+Bits   Field   Meaning
+=====  ======  ===============================================================
+42:39  cmd     ``mcmd_e``
+38     bcast   The command applies to every collar
+37:33  collar  The collar the command applies to when ``bcast`` is 0
+32:19  addr    Word address of WRITE and READ, target of SET_SPARE
+18:17  bg      ``background_e`` (March section 2.3)
+16     invert  Invert the background pattern
+15:0   arg     Argument of RUN_START, SET_SPARE and READBACK (March
+               section 2.5)
+=====  ======  ===============================================================
 
 A collar raises ``o_fail`` exactly ``MOP_FAIL_DELAY`` cycles after a READ
 arrives at its input register when any compared bit differs. The same line
