@@ -81,7 +81,9 @@ Offset  Name       Access  Reset       Fields
                                        5 read-back busy, bit 6 late (1.4),
                                        bits 11:8 current or last pass (0
                                        first), bits 21:16 log entries
-0x08    MODE       RW      0           Bits 1:0 ``mbist_mode_e``; value 3
+0x08    MODE       RW      0           Bits 1:0 ``mbist_mode_e``
+                                       (``MMODE_MARCH`` 0, ``MMODE_ANALYSE``
+                                       1, ``MMODE_REPAIR`` 2); value 3
                                        answers error (idle)
 0x0C    PASSES     RW      1           Bits 3:0 maximum passes of a repair
                                        run, 1 to 15; 0 answers error (idle)
@@ -148,6 +150,10 @@ Bits   Field     Meaning
 11:10  op3       Fourth operation
 =====  ========  ==============================================================
 
+The codes of ``march_order_e`` are ``ORDER_UP`` 0, ``ORDER_DOWN`` 1 and
+``ORDER_EITHER`` 2. The codes of ``march_op_e`` are ``MOP_W0`` 0, ``MOP_W1``
+1, ``MOP_R0`` 2 and ``MOP_R1`` 3.
+
 A run executes elements 0 to NELEM-1. Within an element the address sweeps
 0 to DEPTH-1 (up) or DEPTH-1 to 0 (down), and at each address the operations
 op0 to op\ *last_op* are issued on consecutive cycles. The next element starts
@@ -190,7 +196,9 @@ margin.
 ``MMODE_REPAIR`` runs up to PASSES passes. After a pass with no fail the run
 ends with a pass. After a failing pass that is not the last one allowed
 (fewer than PASSES passes have run) the controller issues ``APPLY``, waits
-``WAIT_APPLY`` (4) cycles and starts the next pass. A failing final pass
+``WAIT_APPLY`` (4) cycles and starts the next pass. With the last ``APPLY``
+of a pass on ``o_mop`` in cycle *t*, the first ``RUN_START`` of the next pass
+is on ``o_mop`` in cycle *t* + ``WAIT_APPLY`` + 2. A failing final pass
 issues no ``APPLY`` and the run ends with a fail. So the repair register
 holds only allocations that the following pass of the run has checked, and
 a memory whose final pass failed reports fail in RB_STATUS. A fault inside a
@@ -276,8 +284,9 @@ to the log, FAIL_MASK or LATE_MASK, and the verdict wait does not wait for
 it. Its analyser, fail state, first fail, blame bits and repair register keep
 their values. The collar commands of 2.5 are used as they are, because a
 collar acts on WRITE and READ only in test and only RUN_START puts it in
-test. A RUN_END or ABORT that reaches a collar out of test has no effect on
-it. When MEM_SEL is not all ones, the commands of a run are given in the
+test. A RUN_END that reaches a collar out of test has no effect on it. An
+ABORT that reaches it cancels what the collar still has due, as given in 2.4
+and 2.5. When MEM_SEL is not all ones, the commands of a run are given in the
 following table.
 
 =============  ===================  ==========================================
@@ -441,14 +450,14 @@ without a register, so no test write reaches the SRAM while it is high.
 Rows are word addresses and columns are data bits. Bit *b* of the pattern for
 address *a* is given in the following table, then XORed with ``invert``.
 
-==================  ===================
-Background          Bit *b* of word *a*
-==================  ===================
-BG_SOLID            0
-BG_CHECKERBOARD     a[0] XOR b[0]
-BG_ROW_STRIPE       a[0]
-BG_COL_STRIPE       b[0]
-==================  ===================
+====  ==================  ===================
+Code  Background          Bit *b* of word *a*
+====  ==================  ===================
+0     BG_SOLID            0
+1     BG_CHECKERBOARD     a[0] XOR b[0]
+2     BG_ROW_STRIPE       a[0]
+3     BG_COL_STRIPE       b[0]
+====  ==================  ===================
 
 A WRITE or READ whose ``addr`` is ``DEPTH`` or more does nothing and never
 fails. A WRITE or READ out of test does nothing.
@@ -481,6 +490,11 @@ verdict is ready (``MOP_FAIL_DELAY`` + ``RA_LATENCY`` + 1). ``o_fail`` is low
 in every other cycle. A collar that is not in test when ``RUN_END`` arrives,
 because it was reset or locked during the run, gives no report.
 
+An ``ABORT`` on ``i_mop`` in cycle *a* cancels every fail, start acknowledge
+and report that earlier commands would put on ``o_fail`` in cycle *a* + 3
+or later. Events due in cycle *a* + 2 or earlier are still sent. This holds
+in every mode and whether or not the collar is in test.
+
 2.5 Commands
 ------------
 
@@ -498,8 +512,9 @@ A command applies to this collar when ``bcast`` is 1 or ``collar`` equals
   ``RUN_START`` failed in this collar, every used spare of origin soft
   becomes dirty (checked). A pass in any mode counts, whatever its
   algorithm and DEPTH.
-* ``ABORT`` leaves test and discards every compare in flight. The analyser
-  gets no finish.
+* ``ABORT`` leaves test and discards every compare in flight (2.4). With
+  ``ABORT`` on ``i_mop`` in cycle *a*, a ``RUN_END`` on ``i_mop`` in cycles
+  *a* - 5 to *a* - 1 gives no analyser finish and no pass check.
 * ``APPLY`` merges repair (2.7).
 * ``SET_SPARE`` writes spare ``index`` (``set_spare_arg_t``) with state,
   origin and target ``addr``. The dirty bit becomes 1 for state retired with
@@ -510,13 +525,28 @@ A command applies to this collar when ``bcast`` is 1 or ``collar`` equals
   so CLEAR_SOFT never returns a faulty spare to use.
 * ``READBACK`` returns word ``arg[3:0]`` (2.8). An index not in
   ``rb_index_e`` returns zero. A second READBACK before the first has ended
-  restarts the answer.
+  restarts the answer. With the second READBACK on ``i_mop`` in cycle *t'*,
+  no byte is sent in cycle *t'* + 2 and its four bytes follow in cycles
+  *t'* + 3 to *t'* + 6.
 
 Commands meet the collar one per cycle, in order, so no two commands meet on
 one spare in one cycle. ``SET_SPARE`` does not check that two spares name
 distinct targets. When two used spare rows name one row, both are blamed for
 its fails. A ``RUN_START`` while ``i_lock`` is high clears the collar state
 but leaves it functional, so the run finds no fail in it.
+
+The ``set_spare_arg_t`` argument of ``SET_SPARE`` is laid out as in the
+following table.
+
+=====  ======  ================================================================
+Bits   Field   Meaning
+=====  ======  ================================================================
+0      is_col  1 for a spare column, 0 for a spare row
+3:1    index   Spare index
+5:4    state   ``spare_state_e``
+6      origin  ``spare_origin_e``
+15:7   \-      Ignored
+=====  ======  ================================================================
 
 2.6 Spares and blame
 --------------------
@@ -538,6 +568,10 @@ Used     Soft    1      Soft repair checked by a pass, not yet programmed
 Retired  Soft    1      Retired, not yet programmed
 Retired  Fuse    0      Retired and programmed
 =======  ======  =====  ======================================================
+
+The state codes (``spare_state_e``) are ``SPARE_FREE`` 0, ``SPARE_USED`` 1
+and ``SPARE_RETIRED`` 2. The origin codes (``spare_origin_e``) are
+``ORIGIN_FUSE`` 0 and ``ORIGIN_SOFT`` 1.
 
 The fuse program command programs the spares that read back dirty and not
 free, so it never programs an unchecked allocation.
@@ -578,7 +612,8 @@ chosen in this run. When it is done and unrepairable, the unrepairable flag
 is set and nothing is merged. When it is not done, nothing changes.
 
 A spare is chosen in this run from its merge until the next ``RUN_START``
-with ``arg[2]`` clear, a ``CLEAR_SOFT`` or a reset. A CTRL apply after an
+with ``arg[2]`` clear, a ``CLEAR_SOFT``, a reset, an ``APPLY`` that retires
+a blamed spare, or a ``SET_SPARE`` of that spare. A CTRL apply after an
 ``MMODE_ANALYSE`` run or a failed repair run merges an allocation that no
 pass has checked. It stays unchecked (RB_STATUS bit 5) until a later pass of
 the memory ends with no fail, and the fuse program command does not program
@@ -588,27 +623,43 @@ with origin fuse start as used and clean.
 2.8 Read-back words
 -------------------
 
-Read-back words are given in the following table.
+Read-back words and their indices (``rb_index_e``) are given in the following
+table.
 
-================  ============================================================
-Word              Contents
-================  ============================================================
-RB_STATUS         Bit 0 fail since RUN_START, bit 1 analyser done, bit 2
-                  unrepairable (flag, or analyser done and unrepairable), bit
-                  3 in test, bit 4 any blame, bit 5 unchecked (a used spare
-                  of origin soft is not dirty), bits 10:8 free spare rows, bits
-                  14:12 used spare rows, bits 18:16 retired spare rows, bits
-                  21:20 free spare columns, bits 25:24 used, bits 29:28
-                  retired
-RB_SPARE_ROWn     ``rb_spare_t`` of spare row *n*
-RB_SPARE_COLn     ``rb_spare_t`` of spare column *n* (target is the bit)
-RB_FIRST_ADDR     Bit 31 valid, bits 13:0 address of the first failing READ
-                  since RUN_START
-RB_FIRST_BITS     Bit 31 valid, bits 7:0 lowest and bits 15:8 highest failing
-                  bit of that READ
-RB_GEOMETRY       Bits 15:0 DEPTH, bits 23:16 WIDTH, bits 25:24 RD_LAT, bits
-                  28:26 SPARE_ROWS, bits 30:29 SPARE_COLS
-================  ============================================================
+=====  =============  ========================================================
+Index  Word           Contents
+=====  =============  ========================================================
+0      RB_STATUS      Bit 0 fail since RUN_START, bit 1 analyser done, bit 2
+                      unrepairable (flag, or analyser done and unrepairable),
+                      bit 3 in test, bit 4 any blame, bit 5 unchecked (a used
+                      spare of origin soft is not dirty), bits 10:8 free spare
+                      rows, bits 14:12 used spare rows, bits 18:16 retired
+                      spare rows, bits 21:20 free spare columns, bits 25:24
+                      used, bits 29:28 retired
+1+n    RB_SPARE_ROWn  ``rb_spare_t`` of spare row *n*
+5+n    RB_SPARE_COLn  ``rb_spare_t`` of spare column *n* (target is the bit)
+7      RB_FIRST_ADDR  Bit 31 valid, bits 13:0 address of the first failing
+                      READ since RUN_START
+8      RB_FIRST_BITS  Bit 31 valid, bits 7:0 lowest and bits 15:8 highest
+                      failing bit of that READ
+15     RB_GEOMETRY    Bits 15:0 DEPTH, bits 23:16 WIDTH, bits 25:24 RD_LAT,
+                      bits 28:26 SPARE_ROWS, bits 30:29 SPARE_COLS
+=====  =============  ========================================================
+
+While bit 31 is 0, the other bits of RB_FIRST_ADDR and RB_FIRST_BITS are
+undefined. The ``rb_spare_t`` word of a spare is laid out as in the following
+table.
+
+=====  ======  ================================================================
+Bits   Field   Meaning
+=====  ======  ================================================================
+13:0   target  Row of a spare row, data bit of a spare column
+15:14  \-      Zero
+17:16  state   ``spare_state_e``
+18     origin  ``spare_origin_e``
+19     dirty   Dirty bit (2.6)
+31:20  \-      Zero
+=====  ======  ================================================================
 
 2.9 Reset
 ---------
