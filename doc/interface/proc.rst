@@ -95,9 +95,11 @@ Offset  Name       Access  Reset        Fields
 0x00    CTRL       RW      0            Bit 0 START (write 1, reads 0), bit 1
                                         ABORT (write 1, reads 0), bits 28:16
                                         START_PC
-0x04    STATUS     RO      0            Bits 2:0 state (``proc_status_e``),
-                                        bits 7:4 error code (``proc_error_e``),
-                                        bits 31:16 halt code
+0x04    STATUS     RO      0            Bits 2:0 state (``proc_status_e``:
+                                        IDLE 0, RUNNING 1, HALTED 2, ERROR
+                                        3), bits 7:4 error code
+                                        (``proc_error_e``, 3.4), bits 31:16
+                                        halt code
 0x08    ERR_PC     RO      0            Bits 13:0 address of the failing
                                         instruction
 0x0C    PC         RO      0            Bits 13:0 address of the current
@@ -223,20 +225,21 @@ and pulses ``o_irq_error`` for one cycle. ``o_running`` falls and the pulse
 is high in the first cycle in which STATUS reads the new state. ERR_PC keeps
 its value until the next error; HALT and START leave it unchanged. The error codes are given in the following table.
 
-==================  ==========================================================
-Code                Cause
-==================  ==========================================================
-PERR_ILLEGAL        Undefined opcode or target
-PERR_STACK_OVER     CALL with a full stack
-PERR_STACK_UNDER    RET with an empty stack
-PERR_LOOP_OVER      LOOPI or LOOPR with four loops open
-PERR_LOOP_UNDER     ENDL with no loop open
-PERR_REGBUS         RWR, RRD or RWAIT answered with error
-PERR_FETCH          ``i_fetch_error`` high while running
-PERR_LOCK           ``i_lock`` high while running
-PERR_PC_OVERFLOW    Fetch or data words past address 8191
-PERR_ABORT          CTRL ABORT while running
-==================  ==========================================================
+====  ==================  ====================================================
+Code  Name                Cause
+====  ==================  ====================================================
+0     PERR_NONE           No error
+1     PERR_ILLEGAL        Undefined opcode or target
+2     PERR_STACK_OVER     CALL with a full stack
+3     PERR_STACK_UNDER    RET with an empty stack
+4     PERR_LOOP_OVER      LOOPI or LOOPR with four loops open
+5     PERR_LOOP_UNDER     ENDL with no loop open
+6     PERR_REGBUS         RWR, RRD or RWAIT answered with error
+7     PERR_FETCH          ``i_fetch_error`` high while running
+8     PERR_LOCK           ``i_lock`` high while running
+9     PERR_PC_OVERFLOW    Fetch or data words past address 8191
+10    PERR_ABORT          CTRL ABORT while running
+====  ==================  ====================================================
 
 3.5 Waits and timeouts
 ----------------------
@@ -386,17 +389,19 @@ RUNCLK                              2 cycles
 XTRST                               ``o_xtrst_n`` falls 1 cycle after
 ==================================  ========================================
 
-On a chain port the next instruction is fetched 5 cycles after the last
+On a chain port the next instruction is fetched 4 cycles after the last
 shift cycle of a SHIFT and 2 cycles after the last capture-enable cycle of a
 RUNCLK. A chain SHIFT of n bits therefore takes n + 14 cycles from fetch to
 the next fetch with compare and n + 12 without, and RUNCLK takes N + 5. On
-the external target the next instruction is fetched 2 to 4 cycles after the
-last cycle of the last TCK period (4 when the sample cycle S is D - 1, the
-default). An XTRST ends with the D cycles of 5.3 and is followed by the next
+the external target the next instruction is fetched 2 cycles after the last
+cycle of the last TCK period of an XTMS or RUNCLK, and 2 to 4 cycles after
+that of a SHIFT (4 when the sample cycle S is D - 1, the default, 3 when S
+is D - 2, and 2 otherwise). An XTRST ends with the D
+cycles of 5.3 and is followed by the next
 fetch 2 cycles later. The chain figures, the first XTMS period and the
 wait times of 3.1 are measured by ``make test-proc`` (tests
-``chain_rate``, ``ext_ops`` and ``sync_wait``); the external end-of-shift
-figure is derived from the design, not measured.
+``chain_rate``, ``ext_ops`` and ``sync_wait``); the external end figures
+are derived from the design, not measured.
 
 7. Network instructions
 =======================
@@ -453,7 +458,10 @@ follows:
   because lock aborts the root as well.
 
 An abort is seen in the cycle after its cause. An instruction that has not
-reached its execute cycle by then is not executed. STATUS then becomes
+reached its execute cycle by then is not executed. An instruction whose
+execute cycle is the cycle in which the abort is seen is not executed. A
+chain shift or TCK period under way in that cycle still completes. STATUS
+then becomes
 ERROR, with ERR_PC the address of the instruction in progress (the one
 about to be fetched when none is). Pins return to their idle values of 5.2
 and 6.3. An abort while STATUS is not RUNNING has no effect.
