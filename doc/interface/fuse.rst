@@ -35,6 +35,10 @@ Words 0 to 3 hold four copies of the lifecycle word. A consistent blank
 lifecycle (all four copies ``LC_BLANK``, 0) reads as unlocked. Any other value,
 or copies that differ, reads as locked. The lifecycle lock command programs
 every copy to ``LC_LOCKED`` (all ones).
+It then reads the four copies back and reports the result to the lock logic
+as the boot does. LIFECYCLE bit 2 takes the new result, and bits 0 and 1
+keep those of the boot. A die whose copies now read as locked is therefore
+locked when the command ends.
 
 Words 4 to 511 hold the repair region, a sequence of blocks starting at
 word 4. A block is a header word, ``ceil(bits/32)`` payload words and a CRC
@@ -74,11 +78,12 @@ with origin ``ORIGIN_FUSE`` and state ``SPARE_USED`` or ``SPARE_RETIRED``.
 Blocks are applied in order, so a later entry for a spare overrides an
 earlier one.
 
-A block that fails its CRC is skipped. It sets the sticky CRC error and pulses
-``o_irq_crc``, and the walk continues with the next block. A header with a
-wrong marker, or a length that runs past the end of the region, also sets the
-sticky error and the interrupt, and ends the walk with the region closed: no
-block can be appended after it.
+A block that fails its CRC is skipped. It sets the sticky CRC error (STATUS
+bit 2) and pulses ``o_irq_crc``, and the walk continues with the next block.
+A header with a wrong marker, or a length that runs past the end of the
+region, sets the sticky region error (STATUS bit 3) instead, pulses
+``o_irq_crc`` and ends the walk with the region closed: no block can be
+appended after it. BLOCKS does not count that header as found.
 
 When the walk ends, ``o_boot_done`` rises, and ``o_func_rst_n`` is released
 one cycle later. The op-bus commands wait for each controller's injection
@@ -131,9 +136,9 @@ Offset  Name         Access  Reset     Fields
 0x08    BOOT_CYCLES  RO      0         Cycles from reset release to boot done
 0x0C    BLOCKS       RO      0         7:0 found, 15:8 applied, 23:16 failed
 0x10    NEXT_FREE    RO      4         Word where the next block goes
-0x14    T_READ       RW      4         7:0 read cycles
-0x18    T_PULSE      RW      64        15:0 program pulse cycles
-0x1C    T_RECOVER    RW      8         15:0 recovery cycles
+0x14    T_READ       RW      4         7:0 read cycles (0 acts as 1)
+0x18    T_PULSE      RW      64        15:0 program pulse cycles (0 acts as 1)
+0x1C    T_RECOVER    RW      8         15:0 recovery cycles (0 acts as 1)
 0x20    ARRAY_ADDR   RW      0         8:0 window address, one per master
 0x24    ARRAY_DATA   RO      \-        Reads the addressed word, then
                                        increments that master's address
