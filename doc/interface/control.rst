@@ -209,7 +209,8 @@ i_mbist_fail        in    logic [3:0]
 i_ict_done          in    logic                         Interconnect engine
 i_ict_fail          in    logic
 i_fuse_boot_done    in    logic                         Fuse boot
-i_fuse_boot_error   in    logic                         Sticky boot CRC error
+i_fuse_boot_error   in    logic                         Sticky boot CRC or region
+                                                        error
 o_bist_status       out   bist_status_t                 Flop outputs, to ``kd_tap``
 ==================  ====  ============================  =============================
 
@@ -734,8 +735,9 @@ the inputs as follows:
 * ``reserved`` zero.
 
 A pass bit is computed in one i_clk flop, so the TAP never sees a pass built
-from separately synchronized done and fail. A fuse boot CRC error forces
-every March pass bit low, readable while locked.
+from separately synchronized done and fail.
+The sticky boot CRC or region error forces every March pass bit low.
+The pass bits are readable while locked.
 
 8. Lock
 =======
@@ -760,6 +762,10 @@ software lock     0      Set by a write to LOCK with ``wdata[1]`` and
 
 Only the first lifecycle result after power-on reset can clear the fuse
 lock. A result after a functional reset can set it but never clears it.
+The fuse controller gives a lifecycle result at boot and at the end of each
+lifecycle lock command, which reads the copies back and reports them like
+the boot, so a die whose copies now read as locked is locked when the
+command ends.
 
 8.2 Effective lock
 ------------------
