@@ -169,8 +169,8 @@ Code  Name      Meaning
 STATUS bit 2 is set when a stop-on-fail job ended with a result other than
 passed (6.2). Bit 3 is set by every job error event (8). Bit 4 is set while
 any job holds a lost charge (5.3). RUN clears bits 2 and 3. The batch number
-counts accepted RUN writes, wraps at 255, and is the one in the READ tags of
-section 4.2.
+counts accepted RUN writes, goes from 255 to 0, and is the one in the READ
+tags of section 4.2.
 
 2.2 CTRL
 --------
@@ -284,6 +284,8 @@ the cycle in which the job ended, and zero when it has not ended (codes 0 to
 job was last started, and zero when it has not been started since reset.
 Unlike the start and end cycles, they are not cleared by a table write or a
 RUN. A lost job keeps these values from its own batch.
+Because the batch number goes from 255 to 0, a job started in batch 0 reads
+zero in bits 15:8, as if it had not been started.
 
 A write to any of JOB_CTRL, JOB_MASK, JOB_WEIGHT and JOB_TIMEOUT sets the
 state of the entry to IDLE and clears its start and end cycles, whatever
@@ -706,10 +708,11 @@ stopped job ends or is lost in a bounded time and a batch always ends after
 ABORT. A write while a batch runs answers error, so every stop of a batch
 uses the same value. The second timeout applies to March and interconnect
 jobs with timeout zero as well, because an engine that fails to report its
-abort would otherwise hold the batch open. Their engines report an abort
-three cycles after the abort pulse (March controller and interconnect
-engine specifications, scheduled runs), so any STOP_TIMEOUT of 3 or more
-lets them end ABORTED.
+abort would otherwise hold the batch open. The March controller reports an
+abort three cycles after the abort pulse, and the interconnect engine two
+cycles after it, or three when the abort meets the cycle in which its start
+is taken (March controller and interconnect engine specifications,
+scheduled runs), so any STOP_TIMEOUT of 3 or more lets them end ABORTED.
 
 5.3 Held charges
 ----------------
