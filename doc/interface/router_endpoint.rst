@@ -458,7 +458,8 @@ are fed zeros. Without E nothing is compared and the SHIFT is not counted as
 a pattern. Without M every compacted bit is compared. A SHIFT with no kinds
 has a slice width of zero and a length of ``2*CMASK``. It takes one empty
 slice per cycle, so it runs ``W`` warm-up cycles and then ``L`` shifts of
-zeros, and compares nothing.
+zeros, and compares nothing. Its empty slices need no payload word, so with
+``CMASK`` set they may start before its chain-mask words arrive.
 
 3.4 Generator
 -------------
