@@ -488,14 +488,26 @@ module kd_proc_tb;
     trst_low_cycles  = 0;
     nsync_req_seen   = 0;
     for (int i = 0; i < 64; i++) slave_mem[i] = '0;
-    for (int p = 0; p < NUM_CHAIN_PORTS; p++) begin
-      chain_run[p]        = 0;
-      chain_cap_cycles[p] = 0;
-    end
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+
+    // The chain pins hold random values up to the first reset edge, so the
+    // chain counts start here
+    for (int p = 0; p < NUM_CHAIN_PORTS; p++) begin
+      chain_run[p]        = 0;
+      chain_cap_cycles[p] = 0;
+      chain_runs[p].delete();
+    end
+    g_chain[0].u_chain.shifts   = 0;
+    g_chain[1].u_chain.shifts   = 0;
+    g_chain[2].u_chain.shifts   = 0;
+    g_chain[3].u_chain.shifts   = 0;
+    g_chain[0].u_chain.captures = 0;
+    g_chain[1].u_chain.captures = 0;
+    g_chain[2].u_chain.captures = 0;
+    g_chain[3].u_chain.captures = 0;
 
     case (test_name)
       "flow":         t_flow();
