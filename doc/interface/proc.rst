@@ -519,6 +519,8 @@ random_flow  20 random programs of register, flag, loop, call and
              model, with the cycle count of 3.1 checked exactly
 abort_more   Aborts in SYNCW, RWAIT (transaction completes), XTRST and the
              NSYNC wait, fetch error in SEND (packet completes)
+abort_send   Abort, fetch error and lock seen in the execute cycle of a SEND
+             and in the two cycles after it, pattern fetch idle and busy
 ===========  =================================================================
 
 All 22 tests pass at seeds 1 to 7 and 11 to 13.

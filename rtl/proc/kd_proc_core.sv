@@ -413,7 +413,8 @@ module kd_proc_core
         next_pc_nxt = end_addr[PC_W-1:0];
         o_st_mode   = (op == OP_SEND) ? STREAM_PAYLOAD :
                       (((op == OP_SHIFT) && opt_compare) ? STREAM_COMPARE : STREAM_PLAIN);
-        if (abort_pend_r) begin
+        // SEND has executed, so only a lock withdraws it here
+        if (abort_pend_r && ((op != OP_SEND) || (abort_code_r == PERR_LOCK))) begin
           state_nxt = CS_IDLE;
         end else if ((end_addr > PROG_END) || (words_r[DATA_W-1:PC_W] != '0)) begin
           state_nxt    = CS_IDLE;

@@ -533,6 +533,7 @@ module kd_proc_tb;
       "reset":        t_reset();
       "random_flow":  t_random_flow();
       "abort_more":   t_abort_more();
+      "abort_send":   t_abort_send();
       default: begin
         $display("FAIL %s (unknown test)", test_name);
         $fatal(1, "unknown test");

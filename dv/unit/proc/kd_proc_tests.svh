@@ -1366,3 +1366,137 @@
     ready_pct = 100;
     check(irq_error_count == 5, $sformatf("%0d error events", irq_error_count));
   endtask
+
+  // ===========================================================================
+  // Abort timing helpers
+  // ===========================================================================
+  // Raise a CTRL ABORT request in the current cycle; called at a falling edge
+  task automatic abort_request_now();
+    reg_valid      <= 1'b1;
+    reg_req.master <= MASTER_APB;
+    reg_req.write  <= 1'b1;
+    reg_req.addr   <= preg(PROC_CTRL);
+    reg_req.wdata  <= 1 << CTRL_ABORT_BIT;
+    reg_req.wstrb  <= '1;
+    @(negedge clk);
+    reg_valid <= 1'b0;
+    check(reg_rsp_valid && !reg_rsp.error, "CTRL ABORT not answered one cycle after it");
+  endtask
+
+  // Leave the caller at the falling edge of the first cycle that shows
+  // marker o_sync[0] high, after it has been seen low
+  task automatic wait_marker_rise();
+    @(negedge clk);
+    while (sync_out[0]) @(negedge clk);
+    while (!sync_out[0]) @(negedge clk);
+  endtask
+
+  // ===========================================================================
+  // abort_send: abort, fetch error or lock seen in the execute cycle of a SEND
+  // and in the two cycles after it, with pattern fetch idle and busy
+  // ===========================================================================
+  task automatic t_abort_send();
+    localparam int unsigned SEND_PC  = 8;
+    localparam int unsigned SEND_LEN = 12;
+    pkt_spec_t   spec;
+    logic [31:0] payload[$];
+    int unsigned n_req;
+    int unsigned n_data;
+    int unsigned n_desc;
+    int unsigned n_err;
+    int unsigned n_halt;
+    int unsigned waited;
+    bit          req_seen;
+    proc_error_e code;
+
+    spec           = '0;
+    spec.dest_mode = DEST_BROADCAST;
+    spec.ptype_sel = PSEL_SHIFT;
+    prog.delete();
+    emit(a_enq(1, 1, 1, 16'h0001));  // 0, run only with fetch busy
+    emit(a_synco(4'h1, 4'h0));       // 1
+    emit(a_waiti(20));               // 2
+    emit(a_synco(4'h1, 4'h1));       // 3 marker
+    emit(a_ldi(4, SEND_LEN));        // 4
+    emit(a_lui(4, 0));               // 5
+    emit(a_ldi(5, 0));               // 6
+    emit(a_lui(5, 0));               // 7
+    emit(a_send(4, 5, spec));        // 8
+    for (int i = 0; i < SEND_LEN; i++) begin
+      payload.push_back(rnd32());
+      emit(payload[$]);
+    end
+    emit(a_halt(16'hBAD5));
+    load_prog(0);
+    wr(preg(PROC_GPR0 + 8'd4), 64);
+
+    // Cause 0 is CTRL ABORT, 1 a fetch error and 2 a lock
+    for (int busy = 0; busy < 2; busy++) begin
+      for (int cause = 0; cause < 3; cause++) begin
+        for (int unsigned late = 0; late < 3; late++) begin
+          n_req  = req_log.size();
+          n_data = data_log.size();
+          n_desc = desc_log.size();
+          n_err  = irq_error_count;
+          n_halt = irq_halt_count;
+          code   = (cause == 2) ? PERR_LOCK : ((cause == 1) ? PERR_FETCH : PERR_ABORT);
+          fetch_idle = (busy == 0);
+          ready_pct  = (busy != 0) ? 30 : 100;
+          start((busy != 0) ? 0 : 1);
+
+          // The marker shows from the fetch of instruction 4, so the SEND is
+          // fetched 12 cycles later and executes 14 cycles later. A cause
+          // raised in cycle c is seen in cycle c + 1.
+          wait_marker_rise();
+          repeat (13 + late) @(negedge clk);
+          case (cause)
+            0: abort_request_now();
+            1: fetch_error <= 1'b1;
+            default: lock <= 1'b1;
+          endcase
+          req_seen = 1'b0;
+          waited   = 0;
+          while (running && (waited < 2000)) begin
+            @(negedge clk);
+            req_seen |= inl_req_valid;
+            waited++;
+          end
+          wait_stop(10);
+          fetch_error <= 1'b0;
+          lock        <= 1'b0;
+
+          expect_status(PROC_ERROR, code, 0);
+          expect_reg(PROC_ERR_PC, SEND_PC, $sformatf("ERR_PC (busy %0d cause %0d late %0d)",
+                                                    busy, cause, late));
+          check(irq_error_count == n_err + 1 && irq_halt_count == n_halt,
+                "one error event and no halt");
+          check(desc_log.size() == n_desc + busy, "descriptors taken");
+          if ((late == 0) || (cause == 2)) begin
+            check(req_log.size() == n_req && data_log.size() == n_data && !req_seen,
+                  $sformatf("busy %0d cause %0d late %0d: SEND raised a request", busy, cause,
+                            late));
+          end else begin
+            check(req_log.size() == n_req + 1,
+                  $sformatf("busy %0d cause %0d late %0d: %0d requests, expected 1", busy, cause,
+                            late, req_log.size() - n_req));
+            if (req_log.size() == n_req + 1) begin
+              check(req_log[n_req].spec == spec && req_log[n_req].length == SEND_LEN &&
+                    req_log[n_req].mask == '0, "SEND request fields");
+            end
+            check(data_log.size() == n_data + SEND_LEN,
+                  $sformatf("busy %0d cause %0d late %0d: %0d payload words, expected %0d",
+                            busy, cause, late, data_log.size() - n_data, SEND_LEN));
+            if (data_log.size() == n_data + SEND_LEN) begin
+              for (int i = 0; i < SEND_LEN; i++) begin
+                check(data_log[n_data + i] == payload[i] &&
+                      last_log[n_data + i] == (i == SEND_LEN - 1),
+                      $sformatf("payload word %0d", i));
+              end
+            end
+          end
+        end
+      end
+    end
+    fetch_idle = 1'b1;
+    ready_pct  = 100;
+  endtask
