@@ -446,7 +446,9 @@ follows:
   discarded.
 * SHIFT, XTMS and RUNCLK on the external target end at the end of the
   current TCK period; on a chain port at once. XTRST raises ``o_xtrst_n`` at
-  once. Unsent bits and partial capture words are discarded.
+  once. Unsent bits and partial capture words are discarded. Every bit that
+  has shifted is still compared, and a chunk whose bits have all shifted
+  writes its capture word.
 * ENQ withdraws ``o_desc_valid``.
 * SEND and NSYNC complete their request and payload on ABORT and FETCH.
   Under LOCK they withdraw ``o_inl_req_valid`` and ``o_inl_valid`` at once,
@@ -521,6 +523,9 @@ abort_more   Aborts in SYNCW, RWAIT (transaction completes), XTRST and the
              NSYNC wait, fetch error in SEND (packet completes)
 abort_send   Abort, fetch error and lock seen in the execute cycle of a SEND
              and in the two cycles after it, pattern fetch idle and busy
+abort_chunk  Abort seen as bit 31 of a 64-bit compare and capture SHIFT
+             shifts and one cycle later on a chain port, and in every cycle
+             of TCK period 31 and the first of period 32 at D = 8
 ===========  =================================================================
 
 All 22 tests pass at seeds 1 to 7 and 11 to 13.

@@ -104,6 +104,7 @@ module kd_proc_shift
   logic                     s_chunk_end;
   logic                     s_load;
   logic                     s_miss;
+  logic                     s_stop;
 
   // Outputs
   logic                     miss_r;
@@ -222,7 +223,7 @@ module kd_proc_shift
   ) u_em_fifo (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
-    .i_flush (i_abort),
+    .i_flush (s_stop),
     .i_valid (em_push),
     .o_ready (em_ready),
     .i_data  ({i_chunk.expect_w, i_chunk.mask}),
@@ -237,13 +238,16 @@ module kd_proc_shift
   // ---------------------------------------------------------------------------
   // Sample side
   // ---------------------------------------------------------------------------
+  // An abort stops only the launch side. Samples of bits already sent are
+  // still compared and can complete a chunk, and the sample side stops once
+  // both targets are idle, dropping a partial chunk.
   assign s_smp_valid = ext_r ? i_xsmp_valid : i_csmp_valid;
   assign s_smp_data  = ext_r ? i_xsmp_data : i_csmp_data;
-  assign s_fire      = s_active_r && s_have_r && s_smp_valid && !i_abort;
+  assign s_stop      = i_abort && i_xidle && i_cidle;
+  assign s_fire      = s_active_r && s_have_r && s_smp_valid;
   assign s_last_bit  = (s_left_r == DATA_W'(1));
   assign s_chunk_end = (s_idx_r == IDX_LAST) || s_last_bit;
-  assign s_load      = s_active_r && !i_abort &&
-                       (!s_have_r || (s_fire && s_chunk_end && !s_last_bit));
+  assign s_load      = s_active_r && (!s_have_r || (s_fire && s_chunk_end && !s_last_bit));
   assign em_pop      = s_load && em_valid;
   assign s_miss      = s_fire && compare_r && s_mask_r[0] && (s_smp_data != s_expect_r[0]);
 
@@ -259,7 +263,7 @@ module kd_proc_shift
       s_idx_r    <= '0;
       s_have_r   <= 1'b0;
       s_cap_r    <= '0;
-    end else if (i_abort) begin
+    end else if (s_stop) begin
       s_active_r <= 1'b0;
       s_have_r   <= 1'b0;
       s_cap_r    <= '0;
@@ -341,7 +345,7 @@ module kd_proc_shift
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_no_lost_sample : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+  a_no_lost_sample : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (s_active_r && s_smp_valid) |-> s_have_r);
   a_start_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start |-> !(l_active_r || s_active_r));

@@ -534,6 +534,7 @@ module kd_proc_tb;
       "random_flow":  t_random_flow();
       "abort_more":   t_abort_more();
       "abort_send":   t_abort_send();
+      "abort_chunk":  t_abort_chunk();
       default: begin
         $display("FAIL %s (unknown test)", test_name);
         $fatal(1, "unknown test");

@@ -1391,6 +1391,16 @@
     while (!sync_out[0]) @(negedge clk);
   endtask
 
+  task automatic set_chain(input int unsigned port, input int unsigned len,
+                           input logic [CHAIN_MAX-1:0] init);
+    case (port)
+      0: begin g_chain[0].u_chain.len = len; g_chain[0].u_chain.flops = init; end
+      1: begin g_chain[1].u_chain.len = len; g_chain[1].u_chain.flops = init; end
+      2: begin g_chain[2].u_chain.len = len; g_chain[2].u_chain.flops = init; end
+      default: begin g_chain[3].u_chain.len = len; g_chain[3].u_chain.flops = init; end
+    endcase
+  endtask
+
   // ===========================================================================
   // abort_send: abort, fetch error or lock seen in the execute cycle of a SEND
   // and in the two cycles after it, with pattern fetch idle and busy
@@ -1499,4 +1509,152 @@
     end
     fetch_idle = 1'b1;
     ready_pct  = 100;
+  endtask
+
+  // ===========================================================================
+  // abort_chunk: an abort as the last bit of a chunk shifts keeps that
+  // chunk's capture word and compare, on a chain port and the external target
+  // ===========================================================================
+  // Chain: the abort is seen in the cycle bit 31 shifts (late 0) or the next
+  task automatic chunk_abort_chain(input int unsigned port, input int unsigned late,
+                                   input int unsigned miss_bit);
+    logic [CHAIN_MAX-1:0] init;
+    logic [CHAIN_MAX-1:0] mask;
+    logic [31:0]          q;
+    logic [31:0]          next_word;
+    int unsigned          wptr;
+    int unsigned          shifts;
+    bit                   flag_exp;
+
+    init           = rnd_bits(64);
+    mask           = '0;
+    mask[miss_bit] = 1'b1;
+    set_chain(port, 64, init);
+    prog.delete();
+    emit(a_fsel(2));                 // 0
+    emit(a_ldi(1, 64));              // 1
+    emit(a_shift(1, TARGET_CHAIN0 + port, 1'b1, 1'b1, 1'b0));  // 2
+    emit_shift_data(64, rnd_bits(64), ~init & bits_mask(64), mask, 1'b1);
+    emit(a_halt(16'hBAD6));
+    load_prog(0);
+    reset_flags();
+    rd(preg(PROC_CAP_WPTR), q);
+    wptr = q;
+    wr(preg(PROC_CAP_ADDR), (wptr + 1) % 256);
+    rd(preg(PROC_CAP_DATA), next_word);
+    chain_runs[port].delete();
+
+    start(0);
+    shifts = 0;
+    while (shifts < 31 + late) begin
+      @(negedge clk);
+      if (chain_ce[port] && chain_se[port]) shifts++;
+    end
+    abort_request_now();
+    wait_stop(200);
+
+    flag_exp = (miss_bit < 32 + late);
+    expect_status(PROC_ERROR, PERR_ABORT, 0);
+    expect_reg(PROC_ERR_PC, 2, "ERR_PC");
+    check(chain_runs[port].size() == 1 && chain_runs[port][0] == 32 + late,
+          $sformatf("port %0d late %0d: shift cycles %p, expected %0d", port, late,
+                    chain_runs[port], 32 + late));
+    rd(preg(PROC_FLAGS), q);
+    check(q == (flag_exp ? 32'h4 : 32'h0),
+          $sformatf("port %0d late %0d miss bit %0d: FLAGS 0x%04h", port, late, miss_bit, q));
+    expect_reg(PROC_CAP_WPTR, (wptr + 1) % 256,
+               $sformatf("CAP_WPTR (port %0d late %0d miss bit %0d)", port, late, miss_bit));
+    expect_capture(wptr, 32, init);
+    rd(preg(PROC_CAP_DATA), q);
+    check(q == next_word, "partial chunk wrote a capture word");
+  endtask
+
+  // External target at D = 8: the abort is seen in cycle c of TCK period 31,
+  // c = 8 being cycle 0 of period 32
+  task automatic chunk_abort_ext(input int unsigned c, input int unsigned miss_bit);
+    logic [CHAIN_MAX-1:0] capture;
+    logic [CHAIN_MAX-1:0] mask;
+    logic [31:0]          q;
+    int unsigned          wptr;
+    int unsigned          rises;
+    int unsigned          rises0;
+    int unsigned          periods_exp;
+    logic                 tck_seen;
+    bit                   flag_exp;
+
+    capture            = rnd_bits(LONG_W);
+    u_dev.long_capture = capture[LONG_W-1:0];
+    mask               = '0;
+    mask[miss_bit]     = 1'b1;
+    prog.delete();
+    emit(a_synco(4'h1, 4'h0));                          // 0
+    li32(0, 8);                                         // 1,2
+    emit(a_xcfg(0));                                    // 3
+    emit(a_xtrst(2));                                   // 4
+    emit(a_xtms(5));                                    // 5 TLR to Shift-IR
+    emit(32'b00110);
+    emit(a_ldi(1, 4));
+    emit(a_shift(1, TARGET_EXT, 1'b0, 1'b0, 1'b1));
+    emit(32'h2);
+    emit(a_xtms(4));                                    // Exit1-IR to Shift-DR
+    emit(32'b0011);
+    emit(a_ldi(2, 64));
+    emit(a_fsel(2));
+    emit(a_synco(4'h1, 4'h1));                          // marker
+    emit(a_shift(2, TARGET_EXT, 1'b1, 1'b1, 1'b0));     // 15
+    emit_shift_data(64, rnd_bits(64), ~capture & bits_mask(64), mask, 1'b1);
+    emit(a_halt(16'hBAD7));
+    load_prog(0);
+    reset_flags();
+    rd(preg(PROC_CAP_WPTR), q);
+    wptr = q;
+
+    // Rise k after the marker is period k of the shift, in its cycle 4.
+    // Periods follow without gaps, so cycle c of period 31 is c + 4 cycles
+    // after the rise of period 30.
+    start(0);
+    wait_marker_rise();
+    rises0   = tck_rises;
+    rises    = 0;
+    tck_seen = xtck;
+    while (rises < 31) begin
+      @(negedge clk);
+      if (xtck && !tck_seen) rises++;
+      tck_seen = xtck;
+    end
+    repeat (c + 3) @(negedge clk);
+    abort_request_now();
+    wait_stop(100);
+    rises = tck_rises - rises0;
+
+    periods_exp = (c < 8) ? 32 : 33;
+    flag_exp    = (miss_bit < periods_exp);
+    expect_status(PROC_ERROR, PERR_ABORT, 0);
+    expect_reg(PROC_ERR_PC, 15, "ERR_PC");
+    check(rises == periods_exp, $sformatf("cycle %0d: %0d TCK periods, expected %0d", c, rises,
+                                          periods_exp));
+    check(!xtck, "TCK low after the abort");
+    rd(preg(PROC_FLAGS), q);
+    check(q == (flag_exp ? 32'h4 : 32'h0),
+          $sformatf("cycle %0d miss bit %0d: FLAGS 0x%04h", c, miss_bit, q));
+    expect_reg(PROC_CAP_WPTR, (wptr + 1) % 256,
+               $sformatf("CAP_WPTR (cycle %0d miss bit %0d)", c, miss_bit));
+    expect_capture(wptr, 32, capture);
+  endtask
+
+  task automatic t_abort_chunk();
+    int unsigned port;
+    port = $urandom_range(NUM_CHAIN_PORTS - 1, 0);
+    for (int unsigned late = 0; late < 2; late++) begin
+      chunk_abort_chain(port, late, 31);
+      chunk_abort_chain(port, late, 32);
+    end
+
+    u_dev.tdo_delay = 5;
+    tck_div_expect  = 8;
+    tck_check_en    = 1'b1;
+    for (int unsigned c = 0; c <= 8; c++) chunk_abort_ext(c, 31);
+    chunk_abort_ext(7, 32);
+    chunk_abort_ext(8, 32);
+    tck_check_en = 1'b0;
   endtask

@@ -11,13 +11,13 @@ PROC_BUILD  := $(BUILD)/proc
 PROC_BIN    := $(PROC_BUILD)/obj/Vkd_proc_tb
 PROC_TESTS  := flow loops calls illegal pc_overflow regbus sync_wait ext_default ext_div8 ext_div10 \
                ext_div256 ext_early ext_ops chain chain_rate net nsync abort lock regs reset \
-               random_flow abort_more abort_send
+               random_flow abort_more abort_send abort_chunk
 PROC_RTL    := rtl/pkg/kd_pkg.sv rtl/pkg/kd_proc_pkg.sv rtl/common/kd_fifo.sv \
                rtl/common/kd_ram_1p.sv rtl/common/kd_ram_1r1w.sv rtl/common/kd_sync.sv \
                $(sort $(wildcard rtl/proc/*.sv))
 PROC_TB     := dv/unit/proc/kd_proc_asm_pkg.sv dv/unit/proc/kd_proc_tb_tapdev.sv \
                dv/unit/proc/kd_proc_tb_chain.sv dv/unit/proc/kd_proc_tb.sv
-# The 24 cases run for seconds in all, so the C++ is compiled unoptimized.
+# The 25 cases run for seconds in all, so the C++ is compiled unoptimized.
 # Verilator's gate wire elimination is left out, because it spent 30 of the
 # 34 s of the verilation on the inlined test tasks and the C++ it writes
 # without it is no larger.
