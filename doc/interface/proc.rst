@@ -502,6 +502,7 @@ ext_div8     IR and 77-bit DR shift-compare at D = 8, TDO delay 5 cycles,
              capture buffer, mismatch only under mask, XTRST, RUNCLK
 ext_div10    The same at D = 10, TDO delay 7 cycles
 ext_div256   The same at D = 256, TDO delay 250 cycles
+ext_default  XTMS at the reset divider, XCFG reset value
 ext_early    S = 3 with a 5-cycle delay miscompares, S = 7 does not
 ext_ops      XCFG clamping, XTRST 0, 32-bit XTMS, RUNCLK 0, period spacing
 chain        Chain shift-compare, capture, RUNCLK captures, lengths 1, 32,
@@ -528,4 +529,4 @@ abort_chunk  Abort seen as bit 31 of a 64-bit compare and capture SHIFT
              of TCK period 31 and the first of period 32 at D = 8
 ===========  =================================================================
 
-All 22 tests pass at seeds 1 to 7 and 11 to 13.
+All 25 tests pass at seeds 1 to 7 and 11 to 13.
