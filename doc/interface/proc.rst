@@ -451,7 +451,9 @@ follows:
   discarded.
 * SHIFT, XTMS and RUNCLK on the external target end at the end of the
   current TCK period; on a chain port at once. XTRST raises ``o_xtrst_n`` at
-  once. Unsent bits and partial capture words are discarded.
+  once. Unsent bits and partial capture words are discarded. Every bit that
+  has shifted is still compared, and a chunk whose bits have all shifted
+  writes its capture word.
 * ENQ withdraws ``o_desc_valid``.
 * SEND and NSYNC complete their request and payload on ABORT and FETCH.
   Under LOCK they withdraw ``o_inl_req_valid`` and ``o_inl_valid`` at once,
@@ -508,6 +510,7 @@ ext_div8     IR and 77-bit DR shift-compare at D = 8, TDO delay 5 cycles,
              capture buffer, mismatch only under mask, XTRST, RUNCLK
 ext_div10    The same at D = 10, TDO delay 7 cycles
 ext_div256   The same at D = 256, TDO delay 250 cycles
+ext_default  XTMS at the reset divider, XCFG reset value
 ext_early    S = 3 with a 5-cycle delay miscompares, S = 7 does not
 ext_ops      XCFG clamping, XTRST 0, 32-bit XTMS, RUNCLK 0, period spacing
 chain        Chain shift-compare, capture, RUNCLK captures, lengths 1, 32,
@@ -527,6 +530,11 @@ random_flow  20 random programs of register, flag, loop, call and
              model, with the cycle count of 3.1 checked exactly
 abort_more   Aborts in SYNCW, RWAIT (transaction completes), XTRST and the
              NSYNC wait, fetch error in SEND (packet completes)
+abort_send   Abort, fetch error and lock seen in the execute cycle of a SEND
+             and in the two cycles after it, pattern fetch idle and busy
+abort_chunk  Abort seen as bit 31 of a 64-bit compare and capture SHIFT
+             shifts and one cycle later on a chain port, and in every cycle
+             of TCK period 31 and the first of period 32 at D = 8
 ===========  =================================================================
 
-All 22 tests pass at seeds 1 to 7 and 11 to 13.
+All 25 tests pass at seeds 1 to 7 and 11 to 13.

@@ -1366,3 +1366,295 @@
     ready_pct = 100;
     check(irq_error_count == 5, $sformatf("%0d error events", irq_error_count));
   endtask
+
+  // ===========================================================================
+  // Abort timing helpers
+  // ===========================================================================
+  // Raise a CTRL ABORT request in the current cycle; called at a falling edge
+  task automatic abort_request_now();
+    reg_valid      <= 1'b1;
+    reg_req.master <= MASTER_APB;
+    reg_req.write  <= 1'b1;
+    reg_req.addr   <= preg(PROC_CTRL);
+    reg_req.wdata  <= 1 << CTRL_ABORT_BIT;
+    reg_req.wstrb  <= '1;
+    @(negedge clk);
+    reg_valid <= 1'b0;
+    check(reg_rsp_valid && !reg_rsp.error, "CTRL ABORT not answered one cycle after it");
+  endtask
+
+  // Leave the caller at the falling edge of the first cycle that shows
+  // marker o_sync[0] high, after it has been seen low
+  task automatic wait_marker_rise();
+    @(negedge clk);
+    while (sync_out[0]) @(negedge clk);
+    while (!sync_out[0]) @(negedge clk);
+  endtask
+
+  task automatic set_chain(input int unsigned port, input int unsigned len,
+                           input logic [CHAIN_MAX-1:0] init);
+    case (port)
+      0: begin g_chain[0].u_chain.len = len; g_chain[0].u_chain.flops = init; end
+      1: begin g_chain[1].u_chain.len = len; g_chain[1].u_chain.flops = init; end
+      2: begin g_chain[2].u_chain.len = len; g_chain[2].u_chain.flops = init; end
+      default: begin g_chain[3].u_chain.len = len; g_chain[3].u_chain.flops = init; end
+    endcase
+  endtask
+
+  // ===========================================================================
+  // abort_send: abort, fetch error or lock seen in the execute cycle of a SEND
+  // and in the two cycles after it, with pattern fetch idle and busy
+  // ===========================================================================
+  task automatic t_abort_send();
+    localparam int unsigned SEND_PC  = 8;
+    localparam int unsigned SEND_LEN = 12;
+    pkt_spec_t   spec;
+    logic [31:0] payload[$];
+    int unsigned n_req;
+    int unsigned n_data;
+    int unsigned n_desc;
+    int unsigned n_err;
+    int unsigned n_halt;
+    int unsigned waited;
+    bit          req_seen;
+    proc_error_e code;
+
+    spec           = '0;
+    spec.dest_mode = DEST_BROADCAST;
+    spec.ptype_sel = PSEL_SHIFT;
+    prog.delete();
+    emit(a_enq(1, 1, 1, 16'h0001));  // 0, run only with fetch busy
+    emit(a_synco(4'h1, 4'h0));       // 1
+    emit(a_waiti(20));               // 2
+    emit(a_synco(4'h1, 4'h1));       // 3 marker
+    emit(a_ldi(4, SEND_LEN));        // 4
+    emit(a_lui(4, 0));               // 5
+    emit(a_ldi(5, 0));               // 6
+    emit(a_lui(5, 0));               // 7
+    emit(a_send(4, 5, spec));        // 8
+    for (int i = 0; i < SEND_LEN; i++) begin
+      payload.push_back(rnd32());
+      emit(payload[$]);
+    end
+    emit(a_halt(16'hBAD5));
+    load_prog(0);
+    wr(preg(PROC_GPR0 + 8'd4), 64);
+
+    // Cause 0 is CTRL ABORT, 1 a fetch error and 2 a lock
+    for (int busy = 0; busy < 2; busy++) begin
+      for (int cause = 0; cause < 3; cause++) begin
+        for (int unsigned late = 0; late < 3; late++) begin
+          n_req  = req_log.size();
+          n_data = data_log.size();
+          n_desc = desc_log.size();
+          n_err  = irq_error_count;
+          n_halt = irq_halt_count;
+          code   = (cause == 2) ? PERR_LOCK : ((cause == 1) ? PERR_FETCH : PERR_ABORT);
+          fetch_idle = (busy == 0);
+          ready_pct  = (busy != 0) ? 30 : 100;
+          start((busy != 0) ? 0 : 1);
+
+          // The marker shows from the fetch of instruction 4, so the SEND is
+          // fetched 12 cycles later and executes 14 cycles later. A cause
+          // raised in cycle c is seen in cycle c + 1.
+          wait_marker_rise();
+          repeat (13 + late) @(negedge clk);
+          case (cause)
+            0: abort_request_now();
+            1: fetch_error <= 1'b1;
+            default: lock <= 1'b1;
+          endcase
+          req_seen = 1'b0;
+          waited   = 0;
+          while (running && (waited < 2000)) begin
+            @(negedge clk);
+            req_seen |= inl_req_valid;
+            waited++;
+          end
+          wait_stop(10);
+          fetch_error <= 1'b0;
+          lock        <= 1'b0;
+
+          expect_status(PROC_ERROR, code, 0);
+          expect_reg(PROC_ERR_PC, SEND_PC, $sformatf("ERR_PC (busy %0d cause %0d late %0d)",
+                                                    busy, cause, late));
+          check(irq_error_count == n_err + 1 && irq_halt_count == n_halt,
+                "one error event and no halt");
+          check(desc_log.size() == n_desc + busy, "descriptors taken");
+          if ((late == 0) || (cause == 2)) begin
+            check(req_log.size() == n_req && data_log.size() == n_data && !req_seen,
+                  $sformatf("busy %0d cause %0d late %0d: SEND raised a request", busy, cause,
+                            late));
+          end else begin
+            check(req_log.size() == n_req + 1,
+                  $sformatf("busy %0d cause %0d late %0d: %0d requests, expected 1", busy, cause,
+                            late, req_log.size() - n_req));
+            if (req_log.size() == n_req + 1) begin
+              check(req_log[n_req].spec == spec && req_log[n_req].length == SEND_LEN &&
+                    req_log[n_req].mask == '0, "SEND request fields");
+            end
+            check(data_log.size() == n_data + SEND_LEN,
+                  $sformatf("busy %0d cause %0d late %0d: %0d payload words, expected %0d",
+                            busy, cause, late, data_log.size() - n_data, SEND_LEN));
+            if (data_log.size() == n_data + SEND_LEN) begin
+              for (int i = 0; i < SEND_LEN; i++) begin
+                check(data_log[n_data + i] == payload[i] &&
+                      last_log[n_data + i] == (i == SEND_LEN - 1),
+                      $sformatf("payload word %0d", i));
+              end
+            end
+          end
+        end
+      end
+    end
+    fetch_idle = 1'b1;
+    ready_pct  = 100;
+  endtask
+
+  // ===========================================================================
+  // abort_chunk: an abort as the last bit of a chunk shifts keeps that
+  // chunk's capture word and compare, on a chain port and the external target
+  // ===========================================================================
+  // Chain: the abort is seen in the cycle bit 31 shifts (late 0) or the next
+  task automatic chunk_abort_chain(input int unsigned port, input int unsigned late,
+                                   input int unsigned miss_bit);
+    logic [CHAIN_MAX-1:0] init;
+    logic [CHAIN_MAX-1:0] mask;
+    logic [31:0]          q;
+    logic [31:0]          next_word;
+    int unsigned          wptr;
+    int unsigned          shifts;
+    bit                   flag_exp;
+
+    init           = rnd_bits(64);
+    mask           = '0;
+    mask[miss_bit] = 1'b1;
+    set_chain(port, 64, init);
+    prog.delete();
+    emit(a_fsel(2));                 // 0
+    emit(a_ldi(1, 64));              // 1
+    emit(a_shift(1, TARGET_CHAIN0 + port, 1'b1, 1'b1, 1'b0));  // 2
+    emit_shift_data(64, rnd_bits(64), ~init & bits_mask(64), mask, 1'b1);
+    emit(a_halt(16'hBAD6));
+    load_prog(0);
+    reset_flags();
+    rd(preg(PROC_CAP_WPTR), q);
+    wptr = q;
+    wr(preg(PROC_CAP_ADDR), (wptr + 1) % 256);
+    rd(preg(PROC_CAP_DATA), next_word);
+    chain_runs[port].delete();
+
+    start(0);
+    shifts = 0;
+    while (shifts < 31 + late) begin
+      @(negedge clk);
+      if (chain_ce[port] && chain_se[port]) shifts++;
+    end
+    abort_request_now();
+    wait_stop(200);
+
+    flag_exp = (miss_bit < 32 + late);
+    expect_status(PROC_ERROR, PERR_ABORT, 0);
+    expect_reg(PROC_ERR_PC, 2, "ERR_PC");
+    check(chain_runs[port].size() == 1 && chain_runs[port][0] == 32 + late,
+          $sformatf("port %0d late %0d: shift cycles %p, expected %0d", port, late,
+                    chain_runs[port], 32 + late));
+    rd(preg(PROC_FLAGS), q);
+    check(q == (flag_exp ? 32'h4 : 32'h0),
+          $sformatf("port %0d late %0d miss bit %0d: FLAGS 0x%04h", port, late, miss_bit, q));
+    expect_reg(PROC_CAP_WPTR, (wptr + 1) % 256,
+               $sformatf("CAP_WPTR (port %0d late %0d miss bit %0d)", port, late, miss_bit));
+    expect_capture(wptr, 32, init);
+    rd(preg(PROC_CAP_DATA), q);
+    check(q == next_word, "partial chunk wrote a capture word");
+  endtask
+
+  // External target at D = 8: the abort is seen in cycle c of TCK period 31,
+  // c = 8 being cycle 0 of period 32
+  task automatic chunk_abort_ext(input int unsigned c, input int unsigned miss_bit);
+    logic [CHAIN_MAX-1:0] capture;
+    logic [CHAIN_MAX-1:0] mask;
+    logic [31:0]          q;
+    int unsigned          wptr;
+    int unsigned          rises;
+    int unsigned          rises0;
+    int unsigned          periods_exp;
+    logic                 tck_seen;
+    bit                   flag_exp;
+
+    capture            = rnd_bits(LONG_W);
+    u_dev.long_capture = capture[LONG_W-1:0];
+    mask               = '0;
+    mask[miss_bit]     = 1'b1;
+    prog.delete();
+    emit(a_synco(4'h1, 4'h0));                          // 0
+    li32(0, 8);                                         // 1,2
+    emit(a_xcfg(0));                                    // 3
+    emit(a_xtrst(2));                                   // 4
+    emit(a_xtms(5));                                    // 5 TLR to Shift-IR
+    emit(32'b00110);
+    emit(a_ldi(1, 4));
+    emit(a_shift(1, TARGET_EXT, 1'b0, 1'b0, 1'b1));
+    emit(32'h2);
+    emit(a_xtms(4));                                    // Exit1-IR to Shift-DR
+    emit(32'b0011);
+    emit(a_ldi(2, 64));
+    emit(a_fsel(2));
+    emit(a_synco(4'h1, 4'h1));                          // marker
+    emit(a_shift(2, TARGET_EXT, 1'b1, 1'b1, 1'b0));     // 15
+    emit_shift_data(64, rnd_bits(64), ~capture & bits_mask(64), mask, 1'b1);
+    emit(a_halt(16'hBAD7));
+    load_prog(0);
+    reset_flags();
+    rd(preg(PROC_CAP_WPTR), q);
+    wptr = q;
+
+    // Rise k after the marker is period k of the shift, in its cycle 4.
+    // Periods follow without gaps, so cycle c of period 31 is c + 4 cycles
+    // after the rise of period 30.
+    start(0);
+    wait_marker_rise();
+    rises0   = tck_rises;
+    rises    = 0;
+    tck_seen = xtck;
+    while (rises < 31) begin
+      @(negedge clk);
+      if (xtck && !tck_seen) rises++;
+      tck_seen = xtck;
+    end
+    repeat (c + 3) @(negedge clk);
+    abort_request_now();
+    wait_stop(100);
+    rises = tck_rises - rises0;
+
+    periods_exp = (c < 8) ? 32 : 33;
+    flag_exp    = (miss_bit < periods_exp);
+    expect_status(PROC_ERROR, PERR_ABORT, 0);
+    expect_reg(PROC_ERR_PC, 15, "ERR_PC");
+    check(rises == periods_exp, $sformatf("cycle %0d: %0d TCK periods, expected %0d", c, rises,
+                                          periods_exp));
+    check(!xtck, "TCK low after the abort");
+    rd(preg(PROC_FLAGS), q);
+    check(q == (flag_exp ? 32'h4 : 32'h0),
+          $sformatf("cycle %0d miss bit %0d: FLAGS 0x%04h", c, miss_bit, q));
+    expect_reg(PROC_CAP_WPTR, (wptr + 1) % 256,
+               $sformatf("CAP_WPTR (cycle %0d miss bit %0d)", c, miss_bit));
+    expect_capture(wptr, 32, capture);
+  endtask
+
+  task automatic t_abort_chunk();
+    int unsigned port;
+    port = $urandom_range(NUM_CHAIN_PORTS - 1, 0);
+    for (int unsigned late = 0; late < 2; late++) begin
+      chunk_abort_chain(port, late, 31);
+      chunk_abort_chain(port, late, 32);
+    end
+
+    u_dev.tdo_delay = 5;
+    tck_div_expect  = 8;
+    tck_check_en    = 1'b1;
+    for (int unsigned c = 0; c <= 8; c++) chunk_abort_ext(c, 31);
+    chunk_abort_ext(7, 32);
+    chunk_abort_ext(8, 32);
+    tck_check_en = 1'b0;
+  endtask
