@@ -492,10 +492,13 @@ the thesis example (12 vectors, every drive and response bit equal to the
 example), the register map and its errors, 18 corner runs (``N`` of 2 and
 512, ``S`` of 0 and 16, both dominances, both open values), a short whose
 other member is open (one unclassified net), faults on spares, unrepairable
-and too-many runs, lock and software aborts, a functional reset in mid-run,
-100 random configurations and the first 200 target cases (200 of 200
-diagnosed exactly, none above ``p+K+G``). It also runs the scheduler port
+and too-many runs, lock and software aborts, CTRL and scheduler aborts in
+the last eight cycles of a fault-free run and too-many runs whose 65th
+faulty net is lane 526, each followed by a faulted run, a functional reset
+in mid-run, 100 random configurations and the first 200 target cases (200
+of 200 diagnosed exactly, none above ``p+K+G``). It also runs the scheduler port
 (4.5) in two processes, sched_port and sched_own: start ready, end reports
 and their cycles for every end, aborts around the natural end, the lock
 before done in a direct and a scheduled run, ownership refusals and
-requests in the take cycle. The other runs hold the scheduler inputs low.
+requests in the take cycle. The other runs hold the scheduler inputs low,
+except the scheduler aborts at the end of a fault-free run.

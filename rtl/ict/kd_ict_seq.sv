@@ -432,6 +432,9 @@ module kd_ict_seq
       s1_last_r <= 1'b0;
       cmp_b_v_r <= 1'b0;
       cmp_c_v_r <= 1'b0;
+      // Written only in S_CMP: 0 in every other state, so a run's first
+      // compare cycle never sees the last lane of a stopped one
+      cmp_c_last_r <= 1'b0;
 
       if (abort_now) begin
         state_r    <= S_IDLE;

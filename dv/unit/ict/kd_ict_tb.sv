@@ -584,6 +584,12 @@ module kd_ict_tb;
       "unrep":    begin err_mark = errors; test_unrepairable();      report("ict-unrepairable", err_mark); end
       "toomany":  begin err_mark = errors; test_too_many();          report("ict-too-many", err_mark); end
       "abort":    begin err_mark = errors; test_abort(seed);         report("ict-abort", err_mark); end
+      "abort_cmp": begin
+        err_mark = errors; test_abort_compare_end(seed); report("ict-abort-compare-end", err_mark);
+      end
+      "toomany_last": begin
+        err_mark = errors; test_too_many_last(seed); report("ict-too-many-last", err_mark);
+      end
       "regs":     begin err_mark = errors; test_regs();              report("ict-regs", err_mark); end
       "reset":    begin err_mark = errors; test_reset(seed);         report("ict-reset", err_mark); end
       "reset_first": begin
@@ -608,6 +614,8 @@ module kd_ict_tb;
         err_mark = errors; test_unrepairable();      report("ict-unrepairable", err_mark);
         err_mark = errors; test_too_many();          report("ict-too-many", err_mark);
         err_mark = errors; test_abort(seed);         report("ict-abort", err_mark);
+        err_mark = errors; test_abort_compare_end(seed); report("ict-abort-compare-end", err_mark);
+        err_mark = errors; test_too_many_last(seed); report("ict-too-many-last", err_mark);
         err_mark = errors; test_reset(seed);         report("ict-reset", err_mark);
         err_mark = errors; test_random(seed, cases); report("ict-random", err_mark);
       end

@@ -1039,3 +1039,132 @@
     check(enable_rises.size() == enables, "CTRL abort in the take cycle: test enable stayed low");
     expect_aborted("CTRL abort in the take cycle");
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Stops at the end of the compare, each followed by a faulted run
+  // ---------------------------------------------------------------------------
+  // A short between two tested lanes of the configuration
+  function automatic ict_faults short_pair(int n, int s);
+    ict_faults f = new();
+    int        pool [$];
+    int        a;
+    int        b;
+    for (int l = 0; l < n; l++) pool.push_back(l);
+    for (int i = 0; i < s; i++) pool.push_back(D2D_FUNC_LANES + i);
+    a = pool[rnd_range(0, pool.size() - 1)];
+    do b = pool[rnd_range(0, pool.size() - 1)]; while (b == a);
+    f.add_short((a < b) ? '{a, b} : '{b, a});
+    return f;
+  endfunction
+
+  // A fault-free run ends with the compare. A CTRL or scheduler abort in
+  // cycle E-k of such a run, E its natural end, aborts it for k of 2 or more
+  // and is ignored for k of 1 (4.5). Whatever it met, the next run compares
+  // every tested lane with its code (4.1) and finds the short.
+  task automatic test_abort_compare_end(int unsigned seed);
+    ict_faults clean;
+    ict_faults f;
+    ict_ref    r;
+    int        cfg_n [2];
+    int        cfg_s [2];
+    int        cfg_settle [2];
+    bit        cfg_and [2];
+    longint    q0;
+    longint    len;
+    longint    c;
+    longint    e;
+    int        ends;
+    seed_rng(seed + 331);
+    reset_dut();
+    clean      = new();
+    cfg_n      = '{17, rnd_range(2, 512)};
+    cfg_s      = '{7, rnd_range(0, 16)};
+    cfg_settle = '{9, rnd_range(3, 12)};
+    cfg_and    = '{1'b0, 1'(rnd() % 2)};
+    for (int i = 0; i < 2; i++) begin
+      // Length of the fault-free run, start request to done
+      u_pkg.configure(clean, cfg_and[i], 1'b0);
+      configure(cfg_n[i], cfg_s[i], cfg_and[i], 1'b0, cfg_settle[i]);
+      start_run();
+      q0 = req_cycles[$];
+      wait_done();
+      len = done_rises[$] - q0;
+      $display("INFO: abort at the compare end: N %0d S %0d SETTLE %0d dominance %0d, fault-free run %0d cycles",
+               cfg_n[i], cfg_s[i], cfg_settle[i], cfg_and[i], len);
+      for (int sched = 0; sched < 2; sched++) begin
+        for (int k = 1; k <= 8; k++) begin
+          string what;
+          what = $sformatf("%s abort in E-%0d (N %0d S %0d SETTLE %0d)", sched ? "scheduler" : "CTRL",
+                           k, cfg_n[i], cfg_s[i], cfg_settle[i]);
+          u_pkg.configure(clean, cfg_and[i], 1'b0);
+          clear_segments();
+          ends = end_cycles.size();
+          if (sched) begin
+            sched_start(q0);
+            pulse_abort_at(q0 + len - k);
+            c = q0 + len - k;
+          end else begin
+            u_bfm.write(ICT_CTRL, 32'h1);
+            q0 = req_cycles[$];
+            while (cycle < q0 + len - k - 1) tick();
+            u_bfm.write(ICT_CTRL, 32'h2);
+            c = req_cycles[$];
+            check(c == q0 + len - k, $sformatf("%s: abort request in cycle %0d, meant for %0d", what, c,
+                  q0 + len - k));
+          end
+          what = $sformatf("%s, cycle %0d", what, c);
+          tick(8);
+          if (k >= 2) begin
+            expect_aborted(what);
+            if (sched) expect_report(ends, c + 2, ENG_ABORTED, what);
+          end else begin
+            logic [DATA_W-1:0] d;
+            read_status(d);
+            check(d == (32'h1 << ICT_ST_DONE_BIT), $sformatf("%s: status 0x%0h, abort ignored", what, d));
+            check(done_rises[$] == q0 + len, $sformatf("%s: done in %0d, natural end %0d", what,
+                  done_rises[$], q0 + len));
+            if (sched) expect_report(ends, q0 + len, ENG_PASS, what);
+          end
+          // The next run, a short between two tested lanes
+          f = short_pair(cfg_n[i], cfg_s[i]);
+          run_and_check(f, cfg_n[i], cfg_s[i], cfg_and[i], 1'b0, cfg_settle[i], {what, ", next run"}, r);
+          check(r.fail, {what, ": model fails the short"});
+        end
+      end
+    end
+    $display("abort at the compare end: every next run compared");
+  endtask
+
+  // A run whose 65th faulty net is lane 526, the last but one, stops too
+  // many in the cycle in which lane 527 is selected for the compare. The
+  // next run compares every tested lane (4.1, 4.2).
+  task automatic test_too_many_last(int unsigned seed);
+    ict_faults f;
+    ict_ref    r;
+    int        pool [$];
+    bit        wired_and;
+    bit        open_value;
+    seed_rng(seed + 337);
+    reset_dut();
+    for (int round = 0; round < 3; round++) begin
+      string what;
+      wired_and  = 1'(rnd() % 2);
+      open_value = 1'(rnd() % 2);
+      what       = $sformatf("too many at lane %0d, round %0d", D2D_LANES - 2, round);
+      f = new();
+      pool.delete();
+      for (int l = 0; l < D2D_LANES - 2; l++) pool.push_back(l);
+      for (int k = 0; k < TABLE; k++) begin
+        int pick = rnd_range(0, pool.size() - 1);
+        f.add_open(pool[pick]);
+        pool.delete(pick);
+      end
+      f.add_open(D2D_LANES - 2);
+      run_and_check(f, 512, 16, wired_and, open_value, 3, what, r);
+      check(r.too_many, {what, ": model stops too many"});
+      f = short_pair(512, 16);
+      run_and_check(f, 512, 16, wired_and, open_value, 3, {what, ", next run"}, r);
+      check(r.fail, {what, ": model fails the short"});
+    end
+    $display("too many at the last but one lane: next runs compared");
+  endtask
