@@ -736,9 +736,14 @@ sched_own           Refused writes while owned, accepted writes, and the
                     ownership falling in a run
 sched_collide       Register requests, aborts, an injection and the fuse hold
                     in the cycle of a take
+abort_ack           CTRL and scheduler aborts 3 to 20 cycles after the start of
+                    a run on collars 0 to 15, each followed by a run on other
+                    collars against the reference (no late pass, LATE_MASK 0),
+                    and a repair run after such an abort, with its APPLY
+                    (seeds 212 and 213)
 ==================  ===========================================================
 
-Cases memsel to sched_collide drive MEM_SEL and the scheduler port (1.10
+Cases memsel to abort_ack drive MEM_SEL and the scheduler port (1.10
 and 1.11). The cases above them run with MEM_SEL at its reset value and the
 scheduler inputs held low. A monitor records every take, end report and
 done rise, and fails a case on a report without done, or on start ready

@@ -418,6 +418,10 @@ module kd_mbist_ctrl (
       alive_r    <= 1'b1;
       irq_done_r <= 1'b0;
       irq_fail_r <= 1'b0;
+      // 1 only in the cycle after an S_START cycle that left collars to
+      // start, so the first S_START cycle of every pass clears the
+      // acknowledge set, also after an abort in a partial selection's starts
+      start_more_r <= (state_r == S_START) && !sel_all && !pending_last;
       if (log_push) begin
         pass_fail_r <= 1'b1;
       end
@@ -441,7 +445,6 @@ module kd_mbist_ctrl (
         S_START: begin
           pass_fail_r  <= 1'b0;
           pending_r    <= pending_rest;
-          start_more_r <= !sel_all && !pending_last;
           if (sel_all || pending_last) begin
             state_r <= S_MARCH;
           end

@@ -2971,6 +2971,146 @@ module kd_mbist_tb;
     hist_on = 1'b0;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Aborts while a partial selection's RUN_START commands are issued
+  // ---------------------------------------------------------------------------
+  // The aborted run selects collars 0 to 15: the bench's collars get the
+  // first RUN_START commands and acknowledge while the commands to the absent
+  // collars are still being issued. The run after it selects absent collars
+  // and some of collars 2 to NCOL-1, never collars 0 and 1, so acknowledges
+  // kept from the aborted run would name collars that it never started.
+  // Rules: 1.4, a run waits only for the collars that acknowledge its own
+  // RUN_START, and its start clears LATE_MASK and late; 1.6, an abort in
+  // cycle c ends the run aborted with done in c + 3, and fails and reports of
+  // earlier commands are ignored; 1.10, the commands of a partial selection.
+  localparam logic [31:0] ABORT_ACK_MASK = 32'h0000_FFFF;
+
+  task automatic abort_partial_start(bit scheduled, int d, string what, output longint c);
+    logic [31:0] w;
+    longint v;
+    longint e;
+    int ends;
+    ends = end_cycles.size();
+    if (scheduled) begin
+      sched_start(ABORT_ACK_MASK, v);
+      c = v + d;
+      abort_at(c);
+    end else begin
+      wr(MB_MEM_SEL, ABORT_ACK_MASK);
+      direct_start(v);
+      @(negedge clk);
+      while (cycle < v + d - 1) @(negedge clk);
+      wr(MB_CTRL, 32'(1) << CTRL_ABORT_BIT);
+      c = last_req_cycle;
+      if (c != v + d) fail_check($sformatf("%s: abort request in cycle %0d, meant for %0d", what, c, v + d));
+    end
+    wait_end(v, e);
+    expect_eq({what, ": done cycle of the aborted run"}, e, c + 3);
+    if (scheduled) expect_end(ends, e, ENG_ABORTED, {what, ": aborted run"});
+    else expect_no_end(ends, {what, ": aborted run"});
+    rd(MB_STATUS, w);
+    expect_eq({what, ": aborted run STATUS done, fail, aborted, late"},
+              {w[ST_DONE_BIT], w[ST_FAIL_BIT], w[ST_ABORTED_BIT], w[ST_LATE_BIT]}, 4'b1110);
+  endtask
+
+  task automatic test_abort_ack();
+    elem_t el[$];
+    log_t exp[$];
+    int first[$];
+    int none[$];
+    logic [31:0] mask;
+    logic [31:0] w;
+    int per_addr;
+    int ends;
+    longint v;
+    longint c;
+    longint e;
+    string what;
+    localparam int DEPTH = 64;
+
+    alg_march_c(el);
+    load_alg(el);
+    per_addr = ops_per_addr(el);
+    hist_on  = 1'b1;
+    for (int k = 2; k < NCOL; k++) add_fault(k, cell_fault(F_SA1, mk_cell(CELL_MAIN, 5 * k, k)));
+
+    // Aborts from the cycle after the opening ABORT to the first operations
+    for (int d = 3; d <= 20; d++) begin
+      for (int scheduled = 0; scheduled < 2; scheduled++) begin
+        what = $sformatf("%s abort %0d cycles after the start", scheduled ? "scheduler" : "CTRL", d);
+        setup_run(MMODE_MARCH, DEPTH, BG_SOLID, 1);
+        abort_partial_start(scheduled, d, what, c);
+
+        // The next run, on other collars, against the reference
+        mask = 32'hFFFF_0000 | ($urandom & 32'(2 ** NCOL - 4));
+        what = $sformatf("%s (cycle %0d), next run on 0x%08h", what, c, mask);
+        hist_clear();
+        ends = end_cycles.size();
+        if (scheduled) begin
+          sched_start(mask, v);
+        end else begin
+          wr(MB_MEM_SEL, mask);
+          direct_start(v);
+        end
+        wait_end(v, e);
+        exp = {};
+        ref_pass(el, DEPTH, BG_SOLID, 0, exp, first, mask);
+        check_done(exp.size() != 0, what);
+        rd(MB_STATUS, w);
+        expect_eq({what, ": late"}, w[ST_LATE_BIT], 0);
+        expect_eq({what, ": aborted"}, w[ST_ABORTED_BIT], 0);
+        rd(MB_LATE_MASK, w);
+        expect_eq({what, ": LATE_MASK"}, w, 0);
+        if (scheduled) expect_end(ends, e, (exp.size() != 0) ? ENG_FAIL : ENG_PASS, what);
+        else expect_no_end(ends, what);
+        check_log(exp, none, mask);
+        check_commands(v, e, mask, MMODE_MARCH, per_addr, DEPTH, 1, what);
+      end
+    end
+
+    // A repair run in the same position: APPLY to its collar, a clean retest.
+    // Each starts from collar 1 without soft repair.
+    add_fault(1, cell_fault(F_SA0, mk_cell(CELL_MAIN, 40, 5)));
+    for (int scheduled = 0; scheduled < 2; scheduled++) begin
+      what = $sformatf("%s abort 12 cycles after the start, next run a repair", scheduled ? "scheduler" : "CTRL");
+      wr(MB_CTRL, 32'(1) << CTRL_CLEAR_SOFT_BIT);
+      tick(4);
+      ref_rep[1] = no_repair();
+      setup_run(MMODE_REPAIR, DEPTH, BG_SOLID, 2);
+      abort_partial_start(scheduled, 12, what, c);
+      what = $sformatf("%s (abort in cycle %0d)", what, c);
+      mask = 32'hFFFF_0002;
+      hist_clear();
+      ends = end_cycles.size();
+      if (scheduled) begin
+        sched_start(mask, v);
+      end else begin
+        wr(MB_MEM_SEL, mask);
+        direct_start(v);
+      end
+      wait_end(v, e);
+      exp = {};
+      ref_pass(el, DEPTH, BG_SOLID, 0, exp, first, mask);
+      expect_eq({what, ": reference pass 0 fails"}, exp.size() != 0, 1);
+      sync_repair(1);
+      ref_pass(el, DEPTH, BG_SOLID, 1, exp, first, mask);
+      check_done(1'b0, what);
+      rd(MB_STATUS, w);
+      expect_eq({what, ": late"}, w[ST_LATE_BIT], 0);
+      expect_eq({what, ": passes"}, w[ST_PASS_LSB+:PASS_W], 1);
+      rd(MB_LATE_MASK, w);
+      expect_eq({what, ": LATE_MASK"}, w, 0);
+      if (scheduled) expect_end(ends, e, ENG_PASS, what);
+      else expect_no_end(ends, what);
+      check_log(exp, none, mask);
+      check_commands(v, e, mask, MMODE_REPAIR, per_addr, DEPTH, 2, what);
+      readback(1, RB_STATUS, w);
+      expect_eq({what, ": collar 1 clean"}, w[CST_FAIL_BIT], 0);
+      expect_eq({what, ": collar 1 repair checked"}, w[CST_UNCHECKED_BIT], 0);
+    end
+    hist_on = 1'b0;
+  endtask
+
   // ===========================================================================
   // Tests
   // ===========================================================================
@@ -3027,6 +3167,7 @@ module kd_mbist_tb;
   `KD_MBIST_TEST("sched_end",         test_sched_end())
   `KD_MBIST_TEST("sched_own",         test_sched_own())
   `KD_MBIST_TEST("sched_collide",     test_sched_collide())
+  `KD_MBIST_TEST("abort_ack",         test_abort_ack())
 `endif
 
 `undef KD_MBIST_TEST

@@ -34,7 +34,7 @@ MBIST_TESTS ?= marchc:1 march_a:2 march_y:3 march_col:16 march_col:17 march_col:
                random:101 random:102 random:103 random:104 random:105 random:106 \
                random:107 random:108 memsel:201 memsel:202 memsel_sched:203 memsel_sched:204 \
                memsel_repair:205 memsel_repair:206 memsel_zero:207 sched_ready:208 sched_end:209 \
-               sched_own:210 sched_collide:211
+               sched_own:210 sched_collide:211 abort_ack:212 abort_ack:213
 # Mutant runs (LIGHT=1) skip the deep build, which would double their build
 MBIST_DEEP_TESTS ?= $(if $(filter 1,$(LIGHT)),,full_depth:14 odd_depth:21)
 
