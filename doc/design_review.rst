@@ -12,7 +12,8 @@ cases (R-1 to R-6). A review of the memory BIST and repair RTL found four
 more (R-7 to R-10). A code review of the whole block before release found
 three (R-11 to R-13), a review of the scan compression plan five more
 (DC-1 to DC-5), a review of the logic BIST plan five (LB-1 to LB-5), and a
-review of the BIST scheduling plan five (BS-1 to BS-5). Each finding below has its failing case, its severity,
+review of the BIST scheduling plan five (BS-1 to BS-5). Tests at the
+ports of the quadrant found one more in the fuse controller (DR-3a). Each finding below has its failing case, its severity,
 the fix now in the specification and the test that covers it.
 
 2. Findings
@@ -44,6 +45,11 @@ The findings are listed in the following table.
      - A retired spare came back at the next boot. A skipped block's spare was reused.
      - Records name each spare by index with its state. Later entries override. Programming is refused while a CRC error is sticky.
      - ``make test-fuse`` (fuse_program, fuse_boot_crc)
+   * - DR-3a
+     - Serious
+     - One failed program command (a fuse bit that did not blow, or a spare that changed between the walks) left a block that failed its CRC at every boot. The sticky CRC error then refused every later program command and forced every March pass bit low.
+     - The command voids the block it abandons by raising its marker from 0xB5 to 0xFF, and the boot skips a void block without an error. A marker that gained ones is a damaged block and keeps the sticky CRC error, so DR-3 holds.
+     - ``make test-fuse`` (fuse_prog_void, fuse_boot_void)
    * - DR-4
      - Serious
      - Test-Logic-Reset flipped the TCK-side toggle and replayed the last REGACC write.

@@ -734,8 +734,10 @@ the inputs as follows:
 * ``reserved`` zero.
 
 A pass bit is computed in one i_clk flop, so the TAP never sees a pass built
-from separately synchronized done and fail. A fuse boot CRC error forces
-every March pass bit low, readable while locked.
+from separately synchronized done and fail. A sticky fuse boot error (a CRC or
+region error) forces every March pass bit low, readable while locked. A void
+block, which a failed fuse program command leaves behind, is skipped at boot
+without an error (fuse controller 10.F.3), so it does not force them.
 
 8. Lock
 =======

@@ -44,10 +44,18 @@ table.
 =======  ========  ===========================================================
 Bits     Field     Meaning
 =======  ========  ===========================================================
-31:24    marker    ``BLOCK_MARKER`` (0xB5)
+31:24    marker    ``BLOCK_MARKER`` (0xB5), or ``VOID_MARKER`` (0xFF) for a
+                   void block
 23:16    records   Number of records, for software
 15:0     bits      Payload length in bits
 =======  ========  ===========================================================
+
+A void block is a block that a program command abandoned after an error
+(10.F.4). The command raises its marker from 0xB5 to 0xFF by programming
+bits 30, 27 and 25 and leaves the records and bits fields as written, so a
+void block has the extent of the block it replaces. Its payload and CRC words
+hold whatever was programmed before the error. The controller writes no other
+marker.
 
 The CRC word is the CRC-32 of IEEE 802.3 (reflected polynomial 0xEDB88320,
 initial value all ones, final inversion) over the header and payload words,
@@ -75,10 +83,38 @@ Blocks are applied in order, so a later entry for a spare overrides an
 earlier one.
 
 A block that fails its CRC is skipped. It sets the sticky CRC error and pulses
-``o_irq_crc``, and the walk continues with the next block. A header with a
-wrong marker, or a length that runs past the end of the region, also sets the
-sticky error and the interrupt, and ends the walk with the region closed: no
-block can be appended after it.
+``o_irq_crc``, and the walk continues with the next block.
+
+Every header other than zero is classed by its marker, as given in the
+following table. A damaged block is a block whose marker has gained ones in
+the field.
+
+============  ================================  ===========================================
+Class         Marker                            Boot action
+============  ================================  ===========================================
+Block         0xB5                              CRC checked, then applied or skipped
+Void          0xFF                              Skipped by its length, with no CRC check,
+                                                no apply and no error
+Damaged       Any other value holding every     Skipped by its length with no CRC check.
+              one of 0xB5                       Sticky CRC error and ``o_irq_crc``
+Wrong marker  Any value lacking a one of 0xB5   Sticky region error and ``o_irq_crc``.
+                                                The walk ends with the region closed
+============  ================================  ===========================================
+
+A header of any class whose length runs past the end of the region, that is
+whose block would end after word 511, also sets the sticky region error and
+the interrupt and ends the walk with the region closed. The length is
+compared in full, for every value of the bits field up to 65,535 (2,048
+payload words). No block can be appended after a closed region, and
+NEXT_FREE then reads 512. Otherwise NEXT_FREE is the word after the last
+block, void or not.
+
+BLOCKS counts blocks and damaged blocks as found, blocks with a good CRC as
+applied, blocks with a bad CRC and damaged blocks as failed, and void blocks
+in a field of their own. Because the void marking programs three marker
+bits, one bit that changes in the field never turns a block into a void
+block. A block that gains a one reads as damaged and keeps the sticky CRC
+error, and a block that loses one of its marker ones reads as a wrong marker.
 
 When the walk ends, ``o_boot_done`` rises, and ``o_func_rst_n`` is released
 one cycle later. The op-bus commands wait for each controller's injection
@@ -109,9 +145,46 @@ is that of the first reason in this order. Otherwise the controller:
    ``ORIGIN_FUSE`` for each changed spare, which clears its dirty bit.
 
 A change between the walks that alters the length ends the command with
-``PROG_ERR_CHANGED``. March runs must not be started while a program command
-runs. The command ends with ``o_irq_program``. After an error the next free
-word moves past the partly written block.
+``PROG_ERR_CHANGED``. This is checked while the records are written, when
+they run past the length in the header, and again before the zero fill, when
+they fall short of it. March runs must not be started while a
+program command runs. The command ends with ``o_irq_program``.
+
+A command that ends with ``PROG_ERR_CHANGED`` or ``PROG_ERR_VERIFY`` has
+programmed part or all of its block and committed none of it. Before it ends,
+it voids the block. It programs bits 30, 27 and 25 of the header, so the
+marker reads 0xFF, and reads the header back. When the marker read back holds
+every one of 0xB5 and its bits field equals the length the command wrote,
+NEXT_FREE moves past the block's planned extent (the header,
+``ceil(bits/32)`` payload words and the CRC word). That is where the next
+boot looks for the next block. Otherwise NEXT_FREE is set to 512, so every
+later command is refused with ``PROG_ERR_FULL`` until a boot has walked the
+region again. Commands that end with any other code program nothing and
+leave NEXT_FREE unchanged.
+
+The spares named by a void block keep their dirty bits, because the third
+walk never ran, so the next command records them again, and no boot applies
+the void block. A damaged block or a block with a bad CRC may read whole at a
+later boot and be applied, so programming stays refused while the sticky CRC
+error is set, and no spare that such a block names is reused (design review
+DR-3).
+
+The void marking recovers from one fuse bit that does not blow in the payload,
+the CRC word or the records field, and from any change between the walks.
+These cases remain:
+
+* A void bit (30, 27 or 25) that does not blow leaves a damaged block. Every
+  later boot skips it by its length and sets the sticky CRC error, which
+  refuses programming and forces every March pass bit low. Blocks appended
+  after it are applied.
+* A bit of the header's bits field that does not blow sets NEXT_FREE to 512.
+  The next boot skips the void block by the shorter length it reads and takes
+  a word inside the block as the next header. A zero word ends the region
+  there, and any other word is classed by its marker as above.
+* A one of 0xB5 in the header that does not blow sets NEXT_FREE to 512, and
+  every later boot ends at the header with a region error.
+* A functional reset during a command leaves its block as far as it was
+  programmed, with marker 0xB5, and every later boot finds a bad CRC there.
 
 10.F.5 Registers
 ----------------
@@ -129,7 +202,8 @@ Offset  Name         Access  Reset     Fields
                                        5 program done, 6 program error,
                                        11:8 ``prog_code_e``
 0x08    BOOT_CYCLES  RO      0         Cycles from reset release to boot done
-0x0C    BLOCKS       RO      0         7:0 found, 15:8 applied, 23:16 failed
+0x0C    BLOCKS       RO      0         7:0 found, 15:8 applied, 23:16 failed,
+                                       31:24 void
 0x10    NEXT_FREE    RO      4         Word where the next block goes
 0x14    T_READ       RW      4         7:0 read cycles
 0x18    T_PULSE      RW      64        15:0 program pulse cycles
