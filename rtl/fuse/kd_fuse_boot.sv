@@ -98,6 +98,7 @@ module kd_fuse_boot
   logic [7:0]                   failed_r;
 
   logic [FUSE_AW:0]             hdr_words;
+  logic [FUSE_AW:0]             room_words;
   logic                         hdr_fits;
   logic [3:0]                   field_width;
   logic [ROW_TARGET_W-1:0]      acc_next;
@@ -113,9 +114,16 @@ module kd_fuse_boot
   /* verilator lint_off UNUSEDSIGNAL */
   block_hdr_t rsp_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign rsp_hdr   = block_hdr_t'(i_rsp_data);
-  assign hdr_words = (FUSE_AW + 1)'((32'(rsp_hdr.bits) + 32'd31) >> 5);
-  assign hdr_fits  = (32'(ptr_r) + 32'd2 + 32'(hdr_words)) <= FUSE_WORDS;
+  assign rsp_hdr = block_hdr_t'(i_rsp_data);
+
+  // The length is compared in bits against the payload room left behind the
+  // pointer, so every value of the bits field is checked in full and the
+  // room is formed from flops alone. The word count is used only once the
+  // header fits, when it is at most 508.
+  assign hdr_words  = (FUSE_AW + 1)'((32'(rsp_hdr.bits) + 32'd31) >> 5);
+  assign room_words = (FUSE_AW + 1)'(FUSE_WORDS - 2) - ptr_r;
+  assign hdr_fits   = (ptr_r <= (FUSE_AW + 1)'(FUSE_WORDS - 2))
+                      && (32'(rsp_hdr.bits) <= (32'(room_words) << 5));
 
   // ---------------------------------------------------------------------------
   // Record field decode

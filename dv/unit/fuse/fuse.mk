@@ -2,12 +2,13 @@
 # fuse.mk : fuse controller unit tests
 # =============================================================================
 
-FUSE_TESTS := boot_apply boot_crc lifecycle program lc_lock lc_lock_fail regs prog_block prog_block_crc
+FUSE_TESTS := boot_apply boot_crc lifecycle program lc_lock lc_lock_fail regs prog_block prog_block_crc \
+              boot_overrun
 FUSE_SEEDS := 1 7
 
 FUSE_BIN := $(BUILD)/fuse/obj/Vtb_fuse
 
-# The 18 cases run for about a second in all, so the C++ is compiled
+# The 20 runs take about two seconds in all, so the C++ is compiled
 # unoptimized
 FUSE_VFLAGS := $(SIM_FLAGS) $(KD_VFLAGS) -CFLAGS -O0
 

@@ -785,6 +785,74 @@ module tb_fuse;
     expect_refused(PROG_ERR_CRC, "CRC error unblocked");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Boot and program checks against the reference walk
+  // ---------------------------------------------------------------------------
+
+  // Reset with the collars cleared, boot, and compare every boot result with
+  // the reference walk of the fuse image
+  task automatic boot_and_check(input string where);
+    logic [31:0] image[$];
+    ref_boot_t   expected;
+    ref_entry_t  entries[$];
+    logic [31:0] value;
+    int unsigned irqs;
+    int unsigned sent;
+    for (int i = 0; i < FUSE_WORDS; i++) image.push_back(u_efuse.peek(i));
+    ref_boot(image, expected, entries);
+    clear_spares();
+    irqs = irq_crc_count;
+    sent = mop_sent;
+    do_reset();
+    wait_boot();
+    expect_clear();
+    expect_apply(entries);
+    compare_spares(where);
+    check(mop_sent - sent == entries.size(),
+          $sformatf("%s: %0d SET_SPARE commands, expected %0d", where, mop_sent - sent,
+                    entries.size()));
+    check(irq_crc_count - irqs == expected.irq_crc,
+          $sformatf("%s: %0d CRC interrupts, expected %0d", where, irq_crc_count - irqs,
+                    expected.irq_crc));
+    reg_read(FUSE_STATUS, value);
+    check(value[ST_BOOT_DONE_BIT] && value[ST_CRC_ERROR_BIT] == expected.crc_error
+          && value[ST_REGION_ERROR_BIT] == expected.region_error,
+          $sformatf("%s: STATUS 0x%08h, expected CRC error %0d region error %0d", where, value,
+                    expected.crc_error, expected.region_error));
+    check(boot_error == (expected.crc_error || expected.region_error),
+          $sformatf("%s: o_boot_error %0d", where, boot_error));
+    expect_reg(FUSE_BLOCKS, {8'(expected.voided), 8'(expected.failed), 8'(expected.applied),
+                             8'(expected.found)}, $sformatf("%s: BLOCKS", where));
+    expect_reg(FUSE_NEXT_FREE, expected.next_free, $sformatf("%s: NEXT_FREE", where));
+  endtask
+
+  // A length that runs past the region is caught for every value of the bits
+  // field, including lengths whose word count is a multiple of 1,024
+  task automatic test_boot_overrun();
+    ref_entry_t  a[$];
+    logic [31:0] block[$];
+    logic [31:0] headers[$];
+    a = '{entry(4, 0, 1, 0, 200), entry(37, 1, 0, 0, 9)};
+    build_block(a, block);
+    headers = '{32'hB501_FFFF, 32'hB500_8000, 32'hB500_7FE1, 32'hB500_BB80, 32'hB500_3F61,
+                32'hFF00_FFFF, 32'hB700_FFFF, 32'hB500_3F40};
+    foreach (headers[h]) begin
+      fuse_blank();
+      fuse_lifecycle(LC_BLANK, LC_BLANK);
+      u_efuse.preload(REPAIR_BASE, headers[h]);
+      foreach (block[i]) u_efuse.preload(REPAIR_BASE + 2 + i, block[i]);
+      boot_and_check($sformatf("header 0x%08h", headers[h]));
+    end
+
+    // The same behind a good block
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    fuse_append(a, 1'b0);
+    u_efuse.preload(next_word, 32'hB501_FFFF);
+    foreach (block[i]) u_efuse.preload(next_word + 2 + i, block[i]);
+    boot_and_check("overrun behind a block");
+  endtask
+
   initial begin
     string test;
     reg_valid = 1'b0;
@@ -810,6 +878,7 @@ module tb_fuse;
       "regs":          test_regs();
       "prog_block":    test_prog_block();
       "prog_block_crc": test_prog_block_crc();
+      "boot_overrun":  test_boot_overrun();
       default: begin
         $display("FAIL %s: unknown test", test);
         $fatal(1);
