@@ -387,6 +387,7 @@ module kd_fuse_prog
             state_r      <= PROG_FINISH;
             code_r       <= PROG_ERR_CHANGED;
             field_left_r <= '0;
+            next_free_r  <= base_r + (FUSE_AW + 1)'(2) + words_r;
           end
         end
 
@@ -400,8 +401,9 @@ module kd_fuse_prog
         PROG_PAD: begin
           if (!writer_active) begin
             if (emitted_r != total_bits_r) begin
-              state_r <= PROG_FINISH;
-              code_r  <= PROG_ERR_CHANGED;
+              state_r     <= PROG_FINISH;
+              code_r      <= PROG_ERR_CHANGED;
+              next_free_r <= base_r + (FUSE_AW + 1)'(2) + words_r;
             end else if (bitpos_r[FUSE_BIT_W-1:0] != '0) begin
               field_r      <= '0;
               field_left_r <= WORD_CNT_W'(DATA_W) - WORD_CNT_W'(bitpos_r[FUSE_BIT_W-1:0]);

@@ -322,11 +322,14 @@ module tb_fuse;
     $display("boot took %0d cycles", cycle - start);
   endtask
 
+  // The done bit and code follow the busy bit by one cycle, so the status is
+  // read again once busy reads low
   task automatic wait_program(output logic [31:0] status);
     do begin
       repeat (50) @(posedge clk);
       reg_read(FUSE_STATUS, status);
     end while (status[ST_PROG_BUSY_BIT]);
+    reg_read(FUSE_STATUS, status);
   endtask
 
   function automatic ref_entry_t entry(input int unsigned mem_id, input bit is_col,
@@ -826,6 +829,41 @@ module tb_fuse;
     expect_reg(FUSE_NEXT_FREE, expected.next_free, $sformatf("%s: NEXT_FREE", where));
   endtask
 
+  // Program command expected to end with `code`
+  task automatic program_expect(input prog_code_e code, input string where);
+    logic [31:0] value;
+    logic [31:0] status;
+    bit          error;
+    int unsigned programs;
+    programs = irq_program_count;
+    reg_access(1'b1, FUSE_CTRL, 32'h1 << CTRL_PROGRAM_BIT, value, error);
+    check(!error, $sformatf("%s: program accepted", where));
+    wait_program(status);
+    check(status[ST_PROG_DONE_BIT] && status[ST_PROG_CODE_LSB +: 4] == code,
+          $sformatf("%s: program status 0x%08h, expected code %0d", where, status, code));
+    check(irq_program_count == programs + 1, $sformatf("%s: program interrupt", where));
+  endtask
+
+  task automatic expect_words(input int unsigned base, input logic [31:0] words[$],
+                              input string where);
+    foreach (words[i]) begin
+      check(u_efuse.peek(base + i) == words[i],
+            $sformatf("%s: fuse word %0d is 0x%08h, expected 0x%08h", where, base + i,
+                      u_efuse.peek(base + i), words[i]));
+    end
+  endtask
+
+  // Change a spare once the first walk is over, at the header's first pulse
+  task automatic change_after_count(input int unsigned c, input int unsigned k, input int unsigned s,
+                                    input spare_t value);
+    fork
+      begin
+        @(posedge fuse_prog);
+        spares[c][k][s] = value;
+      end
+    join_none
+  endtask
+
   // A length that runs past the region is caught for every value of the bits
   // field, including lengths whose word count is a multiple of 1,024
   task automatic test_boot_overrun();
@@ -851,6 +889,59 @@ module tb_fuse;
     u_efuse.preload(next_word, 32'hB501_FFFF);
     foreach (block[i]) u_efuse.preload(next_word + 2 + i, block[i]);
     boot_and_check("overrun behind a block");
+  endtask
+
+  // A change between the walks moves NEXT_FREE past the planned block, and a
+  // retry programs its block there
+  task automatic test_prog_changed();
+    ref_entry_t  planned[$];
+    ref_entry_t  retry[$];
+    logic [31:0] block[$];
+    logic [31:0] value;
+    int unsigned base;
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    boot_and_check("blank boot");
+    base = REPAIR_BASE;
+
+    // A spare added in an earlier collar: the records run past the header
+    spares[1][7][0] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 1234};
+    planned = '{entry(39, 0, 0, 0, 1234)};
+    build_block(planned, block);
+    change_after_count(0, 2, 1, '{state: SPARE_RETIRED, origin: ORIGIN_SOFT, dirty: 1'b1,
+                                  target: 0});
+    program_expect(PROG_ERR_CHANGED, "records past the header");
+    reg_read(FUSE_NEXT_FREE, value);
+    check(value == base + block.size(),
+          $sformatf("records past the header: NEXT_FREE %0d, expected %0d", value,
+                    base + block.size()));
+    base += block.size();
+
+    // The retry records both spares after the abandoned block
+    retry = '{entry(2, 0, 1, 1, 0), entry(39, 0, 0, 0, 1234)};
+    build_block(retry, block);
+    program_expect(PROG_OK, "retry");
+    expect_words(base, block, "retry");
+    expect_reg(FUSE_NEXT_FREE, base + block.size(), "NEXT_FREE after the retry");
+    base += block.size();
+
+    // A spare dropped between the walks: the records fall short of the header
+    spares[0][3][2] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 77};
+    spares[2][5][4] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 201};
+    planned = '{entry(3, 0, 2, 0, 77), entry(69, 1, 0, 0, 201)};
+    build_block(planned, block);
+    change_after_count(2, 5, 4, '{state: SPARE_FREE, origin: ORIGIN_SOFT, dirty: 1'b0,
+                                  target: 0});
+    program_expect(PROG_ERR_CHANGED, "records short of the header");
+    reg_read(FUSE_NEXT_FREE, value);
+    check(value == base + block.size(),
+          $sformatf("records short of the header: NEXT_FREE %0d, expected %0d", value,
+                    base + block.size()));
+    base += block.size();
+    retry = '{entry(3, 0, 2, 0, 77)};
+    build_block(retry, block);
+    program_expect(PROG_OK, "second retry");
+    expect_words(base, block, "second retry");
   endtask
 
   initial begin
@@ -879,6 +970,7 @@ module tb_fuse;
       "prog_block":    test_prog_block();
       "prog_block_crc": test_prog_block_crc();
       "boot_overrun":  test_boot_overrun();
+      "prog_changed":  test_prog_changed();
       default: begin
         $display("FAIL %s: unknown test", test);
         $fatal(1);
