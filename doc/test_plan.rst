@@ -773,6 +773,22 @@ the lifecycle lock unaffected, and a command accepted before the block rises
 programming its block) and prog_block_crc (``PROG_ERR_BLOCKED`` ahead of a
 sticky boot CRC error, then ``PROG_ERR_CRC`` once unblocked).
 
+The boot and program results of the cases boot_overrun, prog_changed,
+prog_void and boot_void are compared with a reference walk of the fuse image
+(``ref_boot`` in ``kd_fuse_ref_pkg``). boot_overrun boots headers whose
+length runs past the region, including lengths of 1,024 and 2,048 words and
+one behind a good block, and one that ends exactly at word 511. prog_changed
+adds a spare between the program command's walks and, in a second command,
+drops one, and checks that NEXT_FREE moves past the planned block and that a
+retry programs its block there. prog_void ends one command with
+``PROG_ERR_VERIFY`` through a weak payload bit and another with
+``PROG_ERR_CHANGED``, and checks the void header, NEXT_FREE, a boot with no
+error and a later command that succeeds and is applied at the next boot. It
+also covers a weak bit in the header's bits field (NEXT_FREE 512 and
+``PROG_ERR_FULL`` until a boot) and a weak void bit (a damaged block, a boot
+CRC error and ``PROG_ERR_CRC``). boot_void boots a block, two void blocks, a
+damaged block and a block, then the same with a wrong marker after them.
+
 4.3 Running
 -----------
 

@@ -159,8 +159,8 @@ NEXT_FREE moves past the block's planned extent (the header,
 ``ceil(bits/32)`` payload words and the CRC word). That is where the next
 boot looks for the next block. Otherwise NEXT_FREE is set to 512, so every
 later command is refused with ``PROG_ERR_FULL`` until a boot has walked the
-region again. Commands that end with any other code program nothing and
-leave NEXT_FREE unchanged.
+region again. A command that ends with ``PROG_NOTHING`` or ``PROG_ERR_FULL``
+programs nothing and leaves NEXT_FREE unchanged.
 
 The spares named by a void block keep their dirty bits, because the third
 walk never ran, so the next command records them again, and no boot applies

@@ -20,6 +20,7 @@ module kd_efuse_model #(
 );
 
   logic [kd_pkg::DATA_W-1:0] array [WORDS];
+  logic [kd_pkg::DATA_W-1:0] weak_mask [WORDS];
   int unsigned               read_cycles;
   int unsigned               pulse_cycles;
   int unsigned               idle_cycles;
@@ -34,6 +35,7 @@ module kd_efuse_model #(
   initial begin
     for (int i = 0; i < WORDS; i++) begin
       array[i] = '0;
+      weak_mask[i] = '0;
     end
     read_cycles     = 0;
     pulse_cycles    = 0;
@@ -80,7 +82,7 @@ module kd_efuse_model #(
       after_prog = 1'b1;
       if (pulse_cycles < PULSE_MIN || pulse_cycles > PULSE_MAX) begin
         violation($sformatf("pulse width %0d cycles", pulse_cycles));
-      end else begin
+      end else if (!weak_mask[addr_q][bit_q]) begin
         array[addr_q][bit_q] <= 1'b1;
         bits_programmed++;
       end
@@ -93,6 +95,11 @@ module kd_efuse_model #(
 
   function automatic void preload(input int unsigned addr, input logic [31:0] value);
     array[addr] = value;
+  endfunction
+
+  // A weak fuse takes a correct pulse and stays blank
+  function automatic void set_weak(input int unsigned addr, input logic [31:0] mask);
+    weak_mask[addr] = mask;
   endfunction
 
   function automatic logic [31:0] peek(input int unsigned addr);

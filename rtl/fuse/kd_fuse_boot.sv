@@ -33,6 +33,7 @@ module kd_fuse_boot
   output logic [7:0]                          o_blocks_found,
   output logic [7:0]                          o_blocks_applied,
   output logic [7:0]                          o_blocks_failed,
+  output logic [7:0]                          o_blocks_void,
   output logic [FUSE_AW:0]                    o_next_free
 );
 
@@ -49,6 +50,7 @@ module kd_fuse_boot
     BOOT_DEC_READ,
     BOOT_DEC_WAIT,
     BOOT_DEC_SHIFT,
+    BOOT_SKIP,
     BOOT_DONE
   } boot_state_e;
 
@@ -75,6 +77,7 @@ module kd_fuse_boot
   logic [FUSE_AW:0]             word_index_r;
   logic [PAYLOAD_BITS_W-1:0]    hdr_bits_r;
   logic                         crc_word_r;
+  logic                         void_r;
 
   logic [DATA_W-1:0]            shift_r;
   logic [WORD_CNT_W-1:0]        shift_left_r;
@@ -96,10 +99,12 @@ module kd_fuse_boot
   logic [7:0]                   found_r;
   logic [7:0]                   applied_r;
   logic [7:0]                   failed_r;
+  logic [7:0]                   void_count_r;
 
   logic [FUSE_AW:0]             hdr_words;
   logic [FUSE_AW:0]             room_words;
   logic                         hdr_fits;
+  logic                         hdr_marker_ones;
   logic [3:0]                   field_width;
   logic [ROW_TARGET_W-1:0]      acc_next;
   logic                         field_complete;
@@ -124,6 +129,9 @@ module kd_fuse_boot
   assign room_words = (FUSE_AW + 1)'(FUSE_WORDS - 2) - ptr_r;
   assign hdr_fits   = (ptr_r <= (FUSE_AW + 1)'(FUSE_WORDS - 2))
                       && (32'(rsp_hdr.bits) <= (32'(room_words) << 5));
+
+  // Block, void and damaged markers hold every one of BLOCK_MARKER
+  assign hdr_marker_ones = (rsp_hdr.marker & BLOCK_MARKER) == BLOCK_MARKER;
 
   // ---------------------------------------------------------------------------
   // Record field decode
@@ -162,6 +170,7 @@ module kd_fuse_boot
       word_index_r    <= '0;
       hdr_bits_r      <= '0;
       crc_word_r      <= 1'b0;
+      void_r          <= 1'b0;
       shift_r         <= '0;
       shift_left_r    <= '0;
       crc_r           <= CRC_INIT;
@@ -171,6 +180,7 @@ module kd_fuse_boot
       found_r         <= '0;
       applied_r       <= '0;
       failed_r        <= '0;
+      void_count_r    <= '0;
     end else begin
       lc_valid_r     <= 1'b0;
       crc_error_r    <= 1'b0;
@@ -185,6 +195,7 @@ module kd_fuse_boot
             found_r         <= '0;
             applied_r       <= '0;
             failed_r        <= '0;
+            void_count_r    <= '0;
           end
         end
 
@@ -226,12 +237,18 @@ module kd_fuse_boot
             hdr_bits_r <= rsp_hdr.bits;
             if (i_rsp_data == '0) begin
               state_r <= BOOT_DONE;
-            end else if ((rsp_hdr.marker != BLOCK_MARKER) || !hdr_fits) begin
+            end else if (!hdr_marker_ones || !hdr_fits) begin
               // Without a trusted length the rest of the region cannot be
               // walked, so the region is closed as full.
               state_r        <= BOOT_DONE;
               region_error_r <= 1'b1;
               ptr_r          <= (FUSE_AW + 1)'(FUSE_WORDS);
+            end else if (rsp_hdr.marker != BLOCK_MARKER) begin
+              // A void or damaged block is skipped by its length, which fits
+              // the region here
+              state_r <= BOOT_SKIP;
+              words_r <= hdr_words;
+              void_r  <= (rsp_hdr.marker == VOID_MARKER);
             end else begin
               state_r      <= BOOT_CRC_SHIFT;
               found_r      <= found_r + 8'd1;
@@ -316,6 +333,18 @@ module kd_fuse_boot
             ptr_r     <= ptr_r + (FUSE_AW + 1)'(2) + words_r;
           end else if (!emit_r && (shift_left_r == '0)) begin
             state_r <= BOOT_DEC_READ;
+          end
+        end
+
+        BOOT_SKIP: begin
+          state_r <= BOOT_HDR_READ;
+          ptr_r   <= ptr_r + (FUSE_AW + 1)'(2) + words_r;
+          if (void_r) begin
+            void_count_r <= void_count_r + 8'd1;
+          end else begin
+            crc_error_r <= 1'b1;
+            found_r     <= found_r + 8'd1;
+            failed_r    <= failed_r + 8'd1;
           end
         end
 
@@ -448,6 +477,7 @@ module kd_fuse_boot
   assign o_blocks_found   = found_r;
   assign o_blocks_applied = applied_r;
   assign o_blocks_failed  = failed_r;
+  assign o_blocks_void    = void_count_r;
   assign o_next_free      = ptr_r;
 
   // The address is formed in the same cycle as the request from the state's

@@ -82,6 +82,7 @@ module kd_fuse_ctrl
   logic [7:0]                 blocks_found;
   logic [7:0]                 blocks_applied;
   logic [7:0]                 blocks_failed;
+  logic [7:0]                 blocks_void;
   logic [FUSE_AW:0]           boot_next_free;
 
   logic                       prog_cmd_valid;
@@ -132,6 +133,7 @@ module kd_fuse_ctrl
     .o_blocks_found   (blocks_found),
     .o_blocks_applied (blocks_applied),
     .o_blocks_failed  (blocks_failed),
+    .o_blocks_void    (blocks_void),
     .o_next_free      (boot_next_free)
   );
 
@@ -204,10 +206,12 @@ module kd_fuse_ctrl
   logic                                  busy;
   logic                                  write_ok;
   logic [DATA_W-1:0]                     status;
+  logic [DATA_W-1:0]                     blocks;
 
   assign offset   = i_reg_req.addr[REG_OFFSET_W-1:0];
   assign busy     = boot_busy || prog_busy || boot_pending_r || window_wait_r;
   assign write_ok = i_reg_req.wstrb != '0;
+  assign blocks   = {blocks_void, blocks_failed, blocks_applied, blocks_found};
 
   always_comb begin
     status                                  = '0;
@@ -332,7 +336,7 @@ module kd_fuse_ctrl
             FUSE_CTRL:        rsp_r.rdata <= '0;
             FUSE_STATUS:      rsp_r.rdata <= status;
             FUSE_BOOT_CYCLES: rsp_r.rdata <= boot_cycles_r;
-            FUSE_BLOCKS:      rsp_r.rdata <= {8'd0, blocks_failed, blocks_applied, blocks_found};
+            FUSE_BLOCKS:      rsp_r.rdata <= blocks;
             FUSE_NEXT_FREE:   rsp_r.rdata <= 32'(next_free_r);
             FUSE_T_READ:      rsp_r.rdata <= 32'(t_read_r);
             FUSE_T_PULSE:     rsp_r.rdata <= 32'(t_pulse_r);

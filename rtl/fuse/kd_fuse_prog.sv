@@ -52,6 +52,10 @@ module kd_fuse_prog
     PROG_VERIFY_SHIFT,
     PROG_VERIFY_CHECK,
     PROG_COMMIT,
+    PROG_VOID,
+    PROG_VOID_WRITE,
+    PROG_VOID_READ,
+    PROG_VOID_WAIT,
     PROG_LC_WRITE,
     PROG_LC_READ,
     PROG_LC_WAIT,
@@ -72,6 +76,9 @@ module kd_fuse_prog
   localparam int unsigned WORD_CNT_W  = $clog2(DATA_W + 1);
   localparam int unsigned FIELD_W     = DATA_W;
   localparam int unsigned BITPOS_W    = FUSE_AW + FUSE_BIT_W + 1;
+
+  // Header bits that raise BLOCK_MARKER to VOID_MARKER
+  localparam logic [DATA_W-1:0] VOID_PULSES = {VOID_MARKER & ~BLOCK_MARKER, 24'd0};
 
   prog_state_e                          state_r;
   walk_state_e                          walk_r;
@@ -195,6 +202,15 @@ module kd_fuse_prog
 
   block_hdr_t header_next;
   assign header_next = '{marker: BLOCK_MARKER, records: records_r, bits: total_bits_r};
+
+  // The records field of the void header read back is for software
+  /* verilator lint_off UNUSEDSIGNAL */
+  block_hdr_t void_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       void_skips_block;
+  assign void_header      = block_hdr_t'(i_rsp_data);
+  assign void_skips_block = ((void_header.marker & BLOCK_MARKER) == BLOCK_MARKER)
+                            && (void_header.bits == total_bits_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -384,10 +400,9 @@ module kd_fuse_prog
           // A collar that changed between the count and the emit walks would
           // overrun the length already written in the header.
           if ((state_r == PROG_EMIT) && (emitted_r > total_bits_r)) begin
-            state_r      <= PROG_FINISH;
+            state_r      <= PROG_VOID;
             code_r       <= PROG_ERR_CHANGED;
             field_left_r <= '0;
-            next_free_r  <= base_r + (FUSE_AW + 1)'(2) + words_r;
           end
         end
 
@@ -401,9 +416,8 @@ module kd_fuse_prog
         PROG_PAD: begin
           if (!writer_active) begin
             if (emitted_r != total_bits_r) begin
-              state_r     <= PROG_FINISH;
-              code_r      <= PROG_ERR_CHANGED;
-              next_free_r <= base_r + (FUSE_AW + 1)'(2) + words_r;
+              state_r <= PROG_VOID;
+              code_r  <= PROG_ERR_CHANGED;
             end else if (bitpos_r[FUSE_BIT_W-1:0] != '0) begin
               field_r      <= '0;
               field_left_r <= WORD_CNT_W'(DATA_W) - WORD_CNT_W'(bitpos_r[FUSE_BIT_W-1:0]);
@@ -453,15 +467,48 @@ module kd_fuse_prog
         end
         PROG_VERIFY_CHECK: begin
           if (!verify_ok_r || (verify_word_r != ~verify_crc_r) || (verify_word_r != ~crc_r)) begin
-            state_r     <= PROG_FINISH;
-            code_r      <= PROG_ERR_VERIFY;
-            next_free_r <= base_r + (FUSE_AW + 1)'(2) + words_r;
+            state_r <= PROG_VOID;
+            code_r  <= PROG_ERR_VERIFY;
           end else begin
             state_r  <= PROG_COMMIT;
             walk_r   <= WALK_REQUEST;
             ctrl_r   <= '0;
             collar_r <= '0;
             spare_r  <= '0;
+          end
+        end
+
+        // Void the abandoned block, then read its header back
+        PROG_VOID: begin
+          if (!writer_active) begin
+            state_r      <= PROG_VOID_WRITE;
+            bitpos_r     <= BITPOS_W'(base_r) << FUSE_BIT_W;
+            field_r      <= VOID_PULSES;
+            field_left_r <= WORD_CNT_W'(DATA_W);
+            field_crc_r  <= 1'b0;
+          end
+        end
+        PROG_VOID_WRITE: begin
+          if (!writer_active) begin
+            state_r <= PROG_VOID_READ;
+          end
+        end
+        PROG_VOID_READ: begin
+          if (i_cmd_ready) begin
+            state_r <= PROG_VOID_WAIT;
+          end
+        end
+        PROG_VOID_WAIT: begin
+          // The next block goes where the boot will look for it. A marker or
+          // length that did not read back as written would send the boot
+          // elsewhere, so the region is closed until the next boot.
+          if (i_rsp_valid) begin
+            state_r <= PROG_FINISH;
+            if (void_skips_block) begin
+              next_free_r <= base_r + (FUSE_AW + 1)'(2) + words_r;
+            end else begin
+              next_free_r <= (FUSE_AW + 1)'(FUSE_WORDS);
+            end
           end
         end
 
@@ -515,8 +562,10 @@ module kd_fuse_prog
   // Macro port and op-bus requests
   // ---------------------------------------------------------------------------
   logic verify_read;
+  logic void_read;
   logic lc_read;
   assign verify_read = (state_r == PROG_VERIFY_READ);
+  assign void_read   = (state_r == PROG_VOID_READ);
   assign lc_read     = (state_r == PROG_LC_READ);
 
   always_comb begin
@@ -530,6 +579,9 @@ module kd_fuse_prog
     end else if (verify_read) begin
       o_cmd_valid = 1'b1;
       o_cmd_addr  = FUSE_AW'(base_r + verify_index_r);
+    end else if (void_read) begin
+      o_cmd_valid = 1'b1;
+      o_cmd_addr  = FUSE_AW'(base_r);
     end else if (lc_read) begin
       o_cmd_valid = 1'b1;
       o_cmd_addr  = FUSE_AW'(LC_BASE) + FUSE_AW'(lc_index_r);

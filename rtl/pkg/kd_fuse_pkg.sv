@@ -14,8 +14,11 @@ package kd_fuse_pkg;
   localparam logic [DATA_W-1:0] LC_BLANK  = 32'h0000_0000;
   localparam logic [DATA_W-1:0] LC_LOCKED = 32'hFFFF_FFFF;
 
-  // Block header: marker, record count, payload length in bits
+  // Block header: marker, record count, payload length in bits. A void block
+  // is a block abandoned by a failed program command, its marker raised to
+  // all ones.
   localparam logic [7:0] BLOCK_MARKER   = 8'hB5;
+  localparam logic [7:0] VOID_MARKER    = 8'hFF;
   localparam int unsigned PAYLOAD_BITS_W = 16;
   typedef struct packed {
     logic [7:0]                 marker;

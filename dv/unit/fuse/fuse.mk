@@ -3,12 +3,12 @@
 # =============================================================================
 
 FUSE_TESTS := boot_apply boot_crc lifecycle program lc_lock lc_lock_fail regs prog_block prog_block_crc \
-              boot_overrun prog_changed
+              boot_overrun prog_changed prog_void boot_void
 FUSE_SEEDS := 1 7
 
 FUSE_BIN := $(BUILD)/fuse/obj/Vtb_fuse
 
-# The 22 runs take about five seconds in all, so the C++ is compiled
+# The 26 runs take about nine seconds in all, so the C++ is compiled
 # unoptimized
 FUSE_VFLAGS := $(SIM_FLAGS) $(KD_VFLAGS) -CFLAGS -O0
 

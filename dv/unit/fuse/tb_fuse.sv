@@ -248,7 +248,10 @@ module tb_fuse;
   int unsigned next_word;
 
   task automatic fuse_blank();
-    for (int i = 0; i < FUSE_WORDS; i++) u_efuse.preload(i, '0);
+    for (int i = 0; i < FUSE_WORDS; i++) begin
+      u_efuse.preload(i, '0);
+      u_efuse.set_weak(i, '0);
+    end
     next_word = REPAIR_BASE;
   endtask
 
@@ -944,6 +947,136 @@ module tb_fuse;
     expect_words(base, block, "second retry");
   endtask
 
+  // An abandoned block is voided and costs neither the boot nor later programs
+  task automatic test_prog_void();
+    ref_entry_t  planned[$];
+    ref_entry_t  later[$];
+    logic [31:0] block[$];
+    logic [31:0] value;
+    int unsigned base;
+
+    // A weak payload bit: the command ends PROG_ERR_VERIFY
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    boot_and_check("blank boot");
+    base = REPAIR_BASE;
+    spares[0][3][0] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 4321};
+    planned = '{entry(3, 0, 0, 0, 4321)};
+    build_block(planned, block);
+    check(block[1][0], "weak bit is a one of the block");
+    u_efuse.set_weak(base + 1, 32'h1);
+    program_expect(PROG_ERR_VERIFY, "weak bit");
+    check(u_efuse.peek(base) == void_header(block[0]),
+          $sformatf("weak bit: header 0x%08h, expected 0x%08h", u_efuse.peek(base),
+                    void_header(block[0])));
+    expect_reg(FUSE_NEXT_FREE, base + block.size(), "weak bit: NEXT_FREE");
+    boot_and_check("boot after a weak bit");
+    check(!boot_error, "weak bit: no boot error, pass bits not forced");
+    base += block.size();
+
+    spares[2][6][3] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 16000};
+    later = '{entry(70, 0, 3, 0, 16000)};
+    build_block(later, block);
+    program_expect(PROG_OK, "program after a weak bit");
+    expect_words(base, block, "program after a weak bit");
+    boot_and_check("boot applying the program after a weak bit");
+
+    // A change between the walks: the command ends PROG_ERR_CHANGED
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    boot_and_check("blank boot");
+    base = REPAIR_BASE;
+    spares[1][7][0] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 1234};
+    planned = '{entry(39, 0, 0, 0, 1234)};
+    build_block(planned, block);
+    change_after_count(0, 2, 1, '{state: SPARE_RETIRED, origin: ORIGIN_SOFT, dirty: 1'b1,
+                                  target: 0});
+    program_expect(PROG_ERR_CHANGED, "changed");
+    check(u_efuse.peek(base) == void_header(block[0]),
+          $sformatf("changed: header 0x%08h, expected 0x%08h", u_efuse.peek(base),
+                    void_header(block[0])));
+    expect_reg(FUSE_NEXT_FREE, base + block.size(), "changed: NEXT_FREE");
+    boot_and_check("boot after a change");
+    check(!boot_error, "changed: no boot error, pass bits not forced");
+    base += block.size();
+
+    spares[2][6][3] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 16000};
+    build_block(later, block);
+    program_expect(PROG_OK, "program after a change");
+    expect_words(base, block, "program after a change");
+    boot_and_check("boot applying the program after a change");
+
+    // A weak bit in the header's bits field: the region closes until a boot
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    boot_and_check("blank boot");
+    base = REPAIR_BASE;
+    spares[0][3][0] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 4321};
+    planned = '{entry(3, 0, 0, 0, 4321)};
+    build_block(planned, block);
+    check(block[0][4], "weak length bit is a one of the header");
+    u_efuse.set_weak(base, 32'h10);
+    program_expect(PROG_ERR_VERIFY, "weak length bit");
+    check(u_efuse.peek(base) == (void_header(block[0]) & ~32'h10),
+          $sformatf("weak length bit: header 0x%08h", u_efuse.peek(base)));
+    expect_reg(FUSE_NEXT_FREE, 32'(FUSE_WORDS), "weak length bit: NEXT_FREE");
+    expect_refused(PROG_ERR_FULL, "weak length bit");
+    boot_and_check("boot after a weak length bit");
+
+    // A weak void bit as well as a weak payload bit leaves a damaged block
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    boot_and_check("blank boot");
+    spares[0][3][0] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 4321};
+    u_efuse.set_weak(base, 32'h4000_0000);
+    u_efuse.set_weak(base + 1, 32'h1);
+    program_expect(PROG_ERR_VERIFY, "weak void bit");
+    expect_reg(FUSE_NEXT_FREE, base + block.size(), "weak void bit: NEXT_FREE");
+    boot_and_check("boot after a weak void bit");
+    check(boot_error, "weak void bit: boot error");
+    expect_refused(PROG_ERR_CRC, "weak void bit");
+  endtask
+
+  // Boot classes: block, void, damaged and wrong marker
+  task automatic test_boot_void();
+    ref_entry_t  a[$];
+    ref_entry_t  v[$];
+    ref_entry_t  d[$];
+    ref_entry_t  b[$];
+    logic [31:0] block[$];
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    a = '{entry(1, 0, 0, 0, 10), entry(1, 1, 1, 0, 3)};
+    v = '{entry(1, 0, 0, 1, 0), entry(66, 0, 2, 0, 99)};
+    d = '{entry(34, 0, 1, 0, 55)};
+    b = '{entry(7, 0, 3, 0, 700)};
+    fuse_append(a, 1'b0);
+
+    // Void: a good image with its marker raised, and one cut short
+    build_block(v, block);
+    block[0] = void_header(block[0]);
+    foreach (block[i]) u_efuse.preload(next_word + i, block[i]);
+    next_word += block.size();
+    u_efuse.preload(next_word, void_header(block[0]));
+    u_efuse.preload(next_word + 1, block[1]);
+    next_word += block.size();
+
+    // Damaged: the marker gained a one, the CRC would still match
+    build_block(d, block);
+    block[0][25] = 1'b1;
+    foreach (block[i]) u_efuse.preload(next_word + i, block[i]);
+    next_word += block.size();
+
+    fuse_append(b, 1'b0);
+    boot_and_check("block, void, damaged, block");
+
+    // A marker that lost a one closes the region
+    u_efuse.preload(next_word, 32'hB400_0010);
+    next_word += 3;
+    fuse_append(a, 1'b0);
+    boot_and_check("wrong marker");
+  endtask
+
   initial begin
     string test;
     reg_valid = 1'b0;
@@ -971,6 +1104,8 @@ module tb_fuse;
       "prog_block_crc": test_prog_block_crc();
       "boot_overrun":  test_boot_overrun();
       "prog_changed":  test_prog_changed();
+      "prog_void":     test_prog_void();
+      "boot_void":     test_boot_void();
       default: begin
         $display("FAIL %s: unknown test", test);
         $fatal(1);
