@@ -219,7 +219,8 @@ module kd_fuse_ctrl
     status[ST_BOOT_BUSY_BIT]                = boot_busy || boot_pending_r;
     status[ST_CRC_ERROR_BIT]                = crc_sticky_r;
     status[ST_REGION_ERROR_BIT]             = region_sticky_r;
-    status[ST_PROG_BUSY_BIT]                = prog_busy;
+    // Busy covers the done pulse, the cycle before the code is held
+    status[ST_PROG_BUSY_BIT]                = prog_busy || prog_done;
     status[ST_PROG_DONE_BIT]                = prog_done_r;
     status[ST_PROG_ERROR_BIT]               = prog_done_r && (prog_code_r != PROG_OK)
                                               && (prog_code_r != PROG_NOTHING);

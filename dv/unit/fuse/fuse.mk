@@ -3,7 +3,7 @@
 # =============================================================================
 
 FUSE_TESTS := boot_apply boot_crc lifecycle program lc_lock lc_lock_fail regs prog_block prog_block_crc \
-              boot_overrun prog_changed prog_void boot_void
+              boot_overrun prog_changed prog_void boot_void status_poll
 FUSE_SEEDS := 1 7
 
 FUSE_BIN := $(BUILD)/fuse/obj/Vtb_fuse

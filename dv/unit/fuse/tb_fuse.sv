@@ -869,6 +869,34 @@ module tb_fuse;
 
   // A length that runs past the region is caught for every value of the bits
   // field, including lengths whose word count is a multiple of 1,024
+  // STATUS polled back to back through a command with nothing to program,
+  // at three phases: every answer that reads not busy must carry the done
+  // bit and the code of the command just ended
+  task automatic test_status_poll();
+    logic [31:0] status;
+    logic [31:0] value;
+    bit          error;
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    do_reset();
+    wait_boot();
+    for (int phase = 0; phase < 3; phase++) begin
+      reg_access(1'b1, FUSE_CTRL, 32'h1 << CTRL_CLEAR_BIT, value, error);
+      check(!error, "clear accepted");
+      reg_access(1'b1, FUSE_CTRL, 32'h1 << CTRL_PROGRAM_BIT, value, error);
+      check(!error, "program accepted");
+      repeat (phase) @(posedge clk);
+      do begin
+        reg_read(FUSE_STATUS, status);
+        if (!status[ST_PROG_BUSY_BIT]) begin
+          check(status[ST_PROG_DONE_BIT] && status[ST_PROG_CODE_LSB +: 4] == PROG_NOTHING,
+                $sformatf("phase %0d: STATUS 0x%08h reads not busy before the result", phase,
+                          status));
+        end
+      end while (status[ST_PROG_BUSY_BIT]);
+    end
+  endtask
+
   task automatic test_boot_overrun();
     ref_entry_t  a[$];
     logic [31:0] block[$];
@@ -1106,6 +1134,7 @@ module tb_fuse;
       "prog_changed":  test_prog_changed();
       "prog_void":     test_prog_void();
       "boot_void":     test_boot_void();
+      "status_poll":   test_status_poll();
       default: begin
         $display("FAIL %s: unknown test", test);
         $fatal(1);
