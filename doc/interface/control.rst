@@ -736,7 +736,9 @@ the inputs as follows:
 
 A pass bit is computed in one i_clk flop, so the TAP never sees a pass built
 from separately synchronized done and fail.
-The sticky boot CRC or region error forces every March pass bit low.
+The sticky boot CRC or region error forces every March pass bit low. A void
+block, which a failed fuse program command leaves behind, is skipped at boot
+without an error (fuse controller 10.F.3), so it does not force them.
 The pass bits are readable while locked.
 
 8. Lock

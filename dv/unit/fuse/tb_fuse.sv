@@ -248,7 +248,10 @@ module tb_fuse;
   int unsigned next_word;
 
   task automatic fuse_blank();
-    for (int i = 0; i < FUSE_WORDS; i++) u_efuse.preload(i, '0);
+    for (int i = 0; i < FUSE_WORDS; i++) begin
+      u_efuse.preload(i, '0);
+      u_efuse.set_weak(i, '0);
+    end
     next_word = REPAIR_BASE;
   endtask
 
@@ -322,11 +325,14 @@ module tb_fuse;
     $display("boot took %0d cycles", cycle - start);
   endtask
 
+  // The done bit and code follow the busy bit by one cycle, so the status is
+  // read again once busy reads low
   task automatic wait_program(output logic [31:0] status);
     do begin
       repeat (50) @(posedge clk);
       reg_read(FUSE_STATUS, status);
     end while (status[ST_PROG_BUSY_BIT]);
+    reg_read(FUSE_STATUS, status);
   endtask
 
   function automatic ref_entry_t entry(input int unsigned mem_id, input bit is_col,
@@ -785,6 +791,320 @@ module tb_fuse;
     expect_refused(PROG_ERR_CRC, "CRC error unblocked");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Boot and program checks against the reference walk
+  // ---------------------------------------------------------------------------
+
+  // Reset with the collars cleared, boot, and compare every boot result with
+  // the reference walk of the fuse image
+  task automatic boot_and_check(input string where);
+    logic [31:0] image[$];
+    ref_boot_t   expected;
+    ref_entry_t  entries[$];
+    logic [31:0] value;
+    int unsigned irqs;
+    int unsigned sent;
+    for (int i = 0; i < FUSE_WORDS; i++) image.push_back(u_efuse.peek(i));
+    ref_boot(image, expected, entries);
+    clear_spares();
+    irqs = irq_crc_count;
+    sent = mop_sent;
+    do_reset();
+    wait_boot();
+    expect_clear();
+    expect_apply(entries);
+    compare_spares(where);
+    check(mop_sent - sent == entries.size(),
+          $sformatf("%s: %0d SET_SPARE commands, expected %0d", where, mop_sent - sent,
+                    entries.size()));
+    check(irq_crc_count - irqs == expected.irq_crc,
+          $sformatf("%s: %0d CRC interrupts, expected %0d", where, irq_crc_count - irqs,
+                    expected.irq_crc));
+    reg_read(FUSE_STATUS, value);
+    check(value[ST_BOOT_DONE_BIT] && value[ST_CRC_ERROR_BIT] == expected.crc_error
+          && value[ST_REGION_ERROR_BIT] == expected.region_error,
+          $sformatf("%s: STATUS 0x%08h, expected CRC error %0d region error %0d", where, value,
+                    expected.crc_error, expected.region_error));
+    check(boot_error == (expected.crc_error || expected.region_error),
+          $sformatf("%s: o_boot_error %0d", where, boot_error));
+    expect_reg(FUSE_BLOCKS, {8'(expected.voided), 8'(expected.failed), 8'(expected.applied),
+                             8'(expected.found)}, $sformatf("%s: BLOCKS", where));
+    expect_reg(FUSE_NEXT_FREE, expected.next_free, $sformatf("%s: NEXT_FREE", where));
+  endtask
+
+  // Program command expected to end with `code`
+  task automatic program_expect(input prog_code_e code, input string where);
+    logic [31:0] value;
+    logic [31:0] status;
+    bit          error;
+    int unsigned programs;
+    programs = irq_program_count;
+    reg_access(1'b1, FUSE_CTRL, 32'h1 << CTRL_PROGRAM_BIT, value, error);
+    check(!error, $sformatf("%s: program accepted", where));
+    wait_program(status);
+    check(status[ST_PROG_DONE_BIT] && status[ST_PROG_CODE_LSB +: 4] == code,
+          $sformatf("%s: program status 0x%08h, expected code %0d", where, status, code));
+    check(irq_program_count == programs + 1, $sformatf("%s: program interrupt", where));
+  endtask
+
+  task automatic expect_words(input int unsigned base, input logic [31:0] words[$],
+                              input string where);
+    foreach (words[i]) begin
+      check(u_efuse.peek(base + i) == words[i],
+            $sformatf("%s: fuse word %0d is 0x%08h, expected 0x%08h", where, base + i,
+                      u_efuse.peek(base + i), words[i]));
+    end
+  endtask
+
+  // Change a spare once the first walk is over, at the header's first pulse
+  task automatic change_after_count(input int unsigned c, input int unsigned k, input int unsigned s,
+                                    input spare_t value);
+    fork
+      begin
+        @(posedge fuse_prog);
+        spares[c][k][s] = value;
+      end
+    join_none
+  endtask
+
+  // A length that runs past the region is caught for every value of the bits
+  // field, including lengths whose word count is a multiple of 1,024
+  // STATUS polled back to back through a command with nothing to program,
+  // at three phases: every answer that reads not busy must carry the done
+  // bit and the code of the command just ended
+  task automatic test_status_poll();
+    logic [31:0] status;
+    logic [31:0] value;
+    bit          error;
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    do_reset();
+    wait_boot();
+    for (int phase = 0; phase < 3; phase++) begin
+      reg_access(1'b1, FUSE_CTRL, 32'h1 << CTRL_CLEAR_BIT, value, error);
+      check(!error, "clear accepted");
+      reg_access(1'b1, FUSE_CTRL, 32'h1 << CTRL_PROGRAM_BIT, value, error);
+      check(!error, "program accepted");
+      repeat (phase) @(posedge clk);
+      do begin
+        reg_read(FUSE_STATUS, status);
+        if (!status[ST_PROG_BUSY_BIT]) begin
+          check(status[ST_PROG_DONE_BIT] && status[ST_PROG_CODE_LSB +: 4] == PROG_NOTHING,
+                $sformatf("phase %0d: STATUS 0x%08h reads not busy before the result", phase,
+                          status));
+        end
+      end while (status[ST_PROG_BUSY_BIT]);
+    end
+  endtask
+
+  task automatic test_boot_overrun();
+    ref_entry_t  a[$];
+    logic [31:0] block[$];
+    logic [31:0] headers[$];
+    a = '{entry(4, 0, 1, 0, 200), entry(37, 1, 0, 0, 9)};
+    build_block(a, block);
+    headers = '{32'hB501_FFFF, 32'hB500_8000, 32'hB500_7FE1, 32'hB500_BB80, 32'hB500_3F61,
+                32'hFF00_FFFF, 32'hB700_FFFF, 32'hB500_3F40};
+    foreach (headers[h]) begin
+      fuse_blank();
+      fuse_lifecycle(LC_BLANK, LC_BLANK);
+      u_efuse.preload(REPAIR_BASE, headers[h]);
+      foreach (block[i]) u_efuse.preload(REPAIR_BASE + 2 + i, block[i]);
+      boot_and_check($sformatf("header 0x%08h", headers[h]));
+    end
+
+    // The same behind a good block
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    fuse_append(a, 1'b0);
+    u_efuse.preload(next_word, 32'hB501_FFFF);
+    foreach (block[i]) u_efuse.preload(next_word + 2 + i, block[i]);
+    boot_and_check("overrun behind a block");
+  endtask
+
+  // A change between the walks moves NEXT_FREE past the planned block, and a
+  // retry programs its block there
+  task automatic test_prog_changed();
+    ref_entry_t  planned[$];
+    ref_entry_t  retry[$];
+    logic [31:0] block[$];
+    logic [31:0] value;
+    int unsigned base;
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    boot_and_check("blank boot");
+    base = REPAIR_BASE;
+
+    // A spare added in an earlier collar: the records run past the header
+    spares[1][7][0] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 1234};
+    planned = '{entry(39, 0, 0, 0, 1234)};
+    build_block(planned, block);
+    change_after_count(0, 2, 1, '{state: SPARE_RETIRED, origin: ORIGIN_SOFT, dirty: 1'b1,
+                                  target: 0});
+    program_expect(PROG_ERR_CHANGED, "records past the header");
+    reg_read(FUSE_NEXT_FREE, value);
+    check(value == base + block.size(),
+          $sformatf("records past the header: NEXT_FREE %0d, expected %0d", value,
+                    base + block.size()));
+    base += block.size();
+
+    // The retry records both spares after the abandoned block
+    retry = '{entry(2, 0, 1, 1, 0), entry(39, 0, 0, 0, 1234)};
+    build_block(retry, block);
+    program_expect(PROG_OK, "retry");
+    expect_words(base, block, "retry");
+    expect_reg(FUSE_NEXT_FREE, base + block.size(), "NEXT_FREE after the retry");
+    base += block.size();
+
+    // A spare dropped between the walks: the records fall short of the header
+    spares[0][3][2] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 77};
+    spares[2][5][4] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 201};
+    planned = '{entry(3, 0, 2, 0, 77), entry(69, 1, 0, 0, 201)};
+    build_block(planned, block);
+    change_after_count(2, 5, 4, '{state: SPARE_FREE, origin: ORIGIN_SOFT, dirty: 1'b0,
+                                  target: 0});
+    program_expect(PROG_ERR_CHANGED, "records short of the header");
+    reg_read(FUSE_NEXT_FREE, value);
+    check(value == base + block.size(),
+          $sformatf("records short of the header: NEXT_FREE %0d, expected %0d", value,
+                    base + block.size()));
+    base += block.size();
+    retry = '{entry(3, 0, 2, 0, 77)};
+    build_block(retry, block);
+    program_expect(PROG_OK, "second retry");
+    expect_words(base, block, "second retry");
+  endtask
+
+  // An abandoned block is voided and costs neither the boot nor later programs
+  task automatic test_prog_void();
+    ref_entry_t  planned[$];
+    ref_entry_t  later[$];
+    logic [31:0] block[$];
+    logic [31:0] value;
+    int unsigned base;
+
+    // A weak payload bit: the command ends PROG_ERR_VERIFY
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    boot_and_check("blank boot");
+    base = REPAIR_BASE;
+    spares[0][3][0] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 4321};
+    planned = '{entry(3, 0, 0, 0, 4321)};
+    build_block(planned, block);
+    check(block[1][0], "weak bit is a one of the block");
+    u_efuse.set_weak(base + 1, 32'h1);
+    program_expect(PROG_ERR_VERIFY, "weak bit");
+    check(u_efuse.peek(base) == void_header(block[0]),
+          $sformatf("weak bit: header 0x%08h, expected 0x%08h", u_efuse.peek(base),
+                    void_header(block[0])));
+    expect_reg(FUSE_NEXT_FREE, base + block.size(), "weak bit: NEXT_FREE");
+    boot_and_check("boot after a weak bit");
+    check(!boot_error, "weak bit: no boot error, pass bits not forced");
+    base += block.size();
+
+    spares[2][6][3] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 16000};
+    later = '{entry(70, 0, 3, 0, 16000)};
+    build_block(later, block);
+    program_expect(PROG_OK, "program after a weak bit");
+    expect_words(base, block, "program after a weak bit");
+    boot_and_check("boot applying the program after a weak bit");
+
+    // A change between the walks: the command ends PROG_ERR_CHANGED
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    boot_and_check("blank boot");
+    base = REPAIR_BASE;
+    spares[1][7][0] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 1234};
+    planned = '{entry(39, 0, 0, 0, 1234)};
+    build_block(planned, block);
+    change_after_count(0, 2, 1, '{state: SPARE_RETIRED, origin: ORIGIN_SOFT, dirty: 1'b1,
+                                  target: 0});
+    program_expect(PROG_ERR_CHANGED, "changed");
+    check(u_efuse.peek(base) == void_header(block[0]),
+          $sformatf("changed: header 0x%08h, expected 0x%08h", u_efuse.peek(base),
+                    void_header(block[0])));
+    expect_reg(FUSE_NEXT_FREE, base + block.size(), "changed: NEXT_FREE");
+    boot_and_check("boot after a change");
+    check(!boot_error, "changed: no boot error, pass bits not forced");
+    base += block.size();
+
+    spares[2][6][3] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 16000};
+    build_block(later, block);
+    program_expect(PROG_OK, "program after a change");
+    expect_words(base, block, "program after a change");
+    boot_and_check("boot applying the program after a change");
+
+    // A weak bit in the header's bits field: the region closes until a boot
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    boot_and_check("blank boot");
+    base = REPAIR_BASE;
+    spares[0][3][0] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 4321};
+    planned = '{entry(3, 0, 0, 0, 4321)};
+    build_block(planned, block);
+    check(block[0][4], "weak length bit is a one of the header");
+    u_efuse.set_weak(base, 32'h10);
+    program_expect(PROG_ERR_VERIFY, "weak length bit");
+    check(u_efuse.peek(base) == (void_header(block[0]) & ~32'h10),
+          $sformatf("weak length bit: header 0x%08h", u_efuse.peek(base)));
+    expect_reg(FUSE_NEXT_FREE, 32'(FUSE_WORDS), "weak length bit: NEXT_FREE");
+    expect_refused(PROG_ERR_FULL, "weak length bit");
+    boot_and_check("boot after a weak length bit");
+
+    // A weak void bit as well as a weak payload bit leaves a damaged block
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    boot_and_check("blank boot");
+    spares[0][3][0] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: 4321};
+    u_efuse.set_weak(base, 32'h4000_0000);
+    u_efuse.set_weak(base + 1, 32'h1);
+    program_expect(PROG_ERR_VERIFY, "weak void bit");
+    expect_reg(FUSE_NEXT_FREE, base + block.size(), "weak void bit: NEXT_FREE");
+    boot_and_check("boot after a weak void bit");
+    check(boot_error, "weak void bit: boot error");
+    expect_refused(PROG_ERR_CRC, "weak void bit");
+  endtask
+
+  // Boot classes: block, void, damaged and wrong marker
+  task automatic test_boot_void();
+    ref_entry_t  a[$];
+    ref_entry_t  v[$];
+    ref_entry_t  d[$];
+    ref_entry_t  b[$];
+    logic [31:0] block[$];
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    a = '{entry(1, 0, 0, 0, 10), entry(1, 1, 1, 0, 3)};
+    v = '{entry(1, 0, 0, 1, 0), entry(66, 0, 2, 0, 99)};
+    d = '{entry(34, 0, 1, 0, 55)};
+    b = '{entry(7, 0, 3, 0, 700)};
+    fuse_append(a, 1'b0);
+
+    // Void: a good image with its marker raised, and one cut short
+    build_block(v, block);
+    block[0] = void_header(block[0]);
+    foreach (block[i]) u_efuse.preload(next_word + i, block[i]);
+    next_word += block.size();
+    u_efuse.preload(next_word, void_header(block[0]));
+    u_efuse.preload(next_word + 1, block[1]);
+    next_word += block.size();
+
+    // Damaged: the marker gained a one, the CRC would still match
+    build_block(d, block);
+    block[0][25] = 1'b1;
+    foreach (block[i]) u_efuse.preload(next_word + i, block[i]);
+    next_word += block.size();
+
+    fuse_append(b, 1'b0);
+    boot_and_check("block, void, damaged, block");
+
+    // A marker that lost a one closes the region
+    u_efuse.preload(next_word, 32'hB400_0010);
+    next_word += 3;
+    fuse_append(a, 1'b0);
+    boot_and_check("wrong marker");
+  endtask
+
   initial begin
     string test;
     reg_valid = 1'b0;
@@ -810,6 +1130,11 @@ module tb_fuse;
       "regs":          test_regs();
       "prog_block":    test_prog_block();
       "prog_block_crc": test_prog_block_crc();
+      "boot_overrun":  test_boot_overrun();
+      "prog_changed":  test_prog_changed();
+      "prog_void":     test_prog_void();
+      "boot_void":     test_boot_void();
+      "status_poll":   test_status_poll();
       default: begin
         $display("FAIL %s: unknown test", test);
         $fatal(1);
