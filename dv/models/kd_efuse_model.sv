@@ -25,6 +25,10 @@ module kd_efuse_model #(
   int unsigned               idle_cycles;
   int unsigned               violations;
   int unsigned               bits_programmed;
+  int unsigned               weak_pulses;
+  int unsigned               repeat_pulses;
+  // Weak bits take a good pulse and stay 0, keyed by word * 32 + bit
+  bit                        weak_bits [int unsigned];
   bit                        after_prog;
   logic                      prog_q;
   logic                      read_q;
@@ -40,6 +44,8 @@ module kd_efuse_model #(
     idle_cycles     = RECOVER_MIN;
     violations      = 0;
     bits_programmed = 0;
+    weak_pulses     = 0;
+    repeat_pulses   = 0;
     after_prog      = 1'b0;
     prog_q          = 1'b0;
     read_q          = 1'b0;
@@ -80,7 +86,10 @@ module kd_efuse_model #(
       after_prog = 1'b1;
       if (pulse_cycles < PULSE_MIN || pulse_cycles > PULSE_MAX) begin
         violation($sformatf("pulse width %0d cycles", pulse_cycles));
+      end else if (weak_bits.exists(int'(addr_q) * 32 + int'(bit_q))) begin
+        weak_pulses++;
       end else begin
+        if (array[addr_q][bit_q]) repeat_pulses++;
         array[addr_q][bit_q] <= 1'b1;
         bits_programmed++;
       end
@@ -97,6 +106,14 @@ module kd_efuse_model #(
 
   function automatic logic [31:0] peek(input int unsigned addr);
     return array[addr];
+  endfunction
+
+  function automatic void set_weak(input int unsigned addr, input int unsigned bitpos);
+    weak_bits[addr * 32 + bitpos] = 1'b1;
+  endfunction
+
+  function automatic void clear_weak();
+    weak_bits.delete();
   endfunction
 
 endmodule
