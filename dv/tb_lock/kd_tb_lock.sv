@@ -12,16 +12,25 @@ module kd_tb_lock;
   import kd_fuse_ref_pkg::*;
 
   localparam int unsigned NUM_EP     = ROUTER_FANOUT;
-  localparam int unsigned NUM_COLLAR = 4;
+  localparam int unsigned NUM_COLLAR = 6;
   localparam int unsigned BSR_LEN    = 12;
   localparam realtime     CLK_HALF   = 1.302;
 
-  // Collar geometries on controller 0
-  localparam int unsigned C_DEPTH [NUM_COLLAR] = '{64, 128, 256, 64};
-  localparam int unsigned C_WIDTH [NUM_COLLAR] = '{8, 16, 32, 72};
-  localparam int unsigned C_LAT   [NUM_COLLAR] = '{1, 2, 3, 1};
-  localparam int unsigned C_SROWS [NUM_COLLAR] = '{1, 2, 0, 4};
-  localparam int unsigned C_SCOLS [NUM_COLLAR] = '{0, 1, 0, 2};
+  // Collar places and geometries: collars 0 to 3 of controller 0, collar 7
+  // of controller 1 and collar 9 of controller 2
+  localparam int unsigned C_CTRL  [NUM_COLLAR] = '{0, 0, 0, 0, 1, 2};
+  localparam int unsigned C_SLOT  [NUM_COLLAR] = '{0, 1, 2, 3, 7, 9};
+  localparam int unsigned C_DEPTH [NUM_COLLAR] = '{64, 128, 256, 64, 64, 128};
+  localparam int unsigned C_WIDTH [NUM_COLLAR] = '{8, 16, 32, 72, 16, 8};
+  localparam int unsigned C_LAT   [NUM_COLLAR] = '{1, 2, 3, 1, 2, 1};
+  localparam int unsigned C_SROWS [NUM_COLLAR] = '{1, 2, 1, 4, 2, 1};
+  localparam int unsigned C_SCOLS [NUM_COLLAR] = '{0, 1, 0, 2, 1, 1};
+
+  function automatic int collar_at(input int unsigned c, input int unsigned k);
+    for (int i = 0; i < int'(NUM_COLLAR); i++)
+      if (C_CTRL[i] == c && C_SLOT[i] == k) return i;
+    return -1;
+  endfunction
 
   // ===========================================================================
   // Clock, resets and cycle count
@@ -266,11 +275,17 @@ module kd_tb_lock;
   assign ring_flit  = ep_ring_flit[NUM_EP-1];
 
   // ===========================================================================
-  // March collars on controller 0; every other return is tied to zero
+  // March collars; the returns of empty places are tied to zero
   // ===========================================================================
+  // A test can reset one collar alone, or put its own command on one
+  // collar's op bus for a cycle in place of the controller's
+  logic [NUM_COLLAR-1:0] collar_rst_force = '0;
+  logic [NUM_COLLAR-1:0] mop_force        = '0;
+  mop_t                  mop_forced       = '0;
+
   for (genvar c = 0; c < NUM_MBIST; c++) begin : g_mret
     for (genvar k = 0; k < COLLARS_PER_MBIST; k++) begin : g_slot
-      if (c != 0 || k >= NUM_COLLAR) begin : g_tie
+      if (collar_at(c, k) < 0) begin : g_tie
         assign mfail[c][k]     = 1'b0;
         assign mrb_valid[c][k] = 1'b0;
         assign mrb_data[c][k]  = '0;
@@ -293,6 +308,13 @@ module kd_tb_lock;
     logic [MAX_SPARE_ROWS-1:0][AW-1:0]   srow_addr;
     logic [MAX_SPARE_COLS-1:0]           scol_en;
     logic [MAX_SPARE_COLS-1:0][7:0]      scol_bit;
+    logic             collar_rst_n;
+    mop_t             collar_mop;
+
+    // The collars take the functional reset of kd_top's input, not
+    // o_func_rst_n, so that they hold the repair the boot broadcasts
+    assign collar_rst_n = rst_n & por_n & ~collar_rst_force[k];
+    assign collar_mop   = mop_force[k] ? mop_forced : mop[C_CTRL[k]];
 
     kd_mem_collar #(
       .DEPTH      (DEPTH),
@@ -302,13 +324,13 @@ module kd_tb_lock;
       .SPARE_COLS (C_SCOLS[k])
     ) u_collar (
       .i_clk        (clk),
-      .i_rst_n      (far_rst_n),
+      .i_rst_n      (collar_rst_n),
       .i_lock       (lock),
-      .i_collar_id  (COLLAR_ID_W'(k)),
-      .i_mop        (mop[0]),
-      .o_fail       (mfail[0][k]),
-      .o_rb_valid   (mrb_valid[0][k]),
-      .o_rb_data    (mrb_data[0][k]),
+      .i_collar_id  (COLLAR_ID_W'(C_SLOT[k])),
+      .i_mop        (collar_mop),
+      .o_fail       (mfail[C_CTRL[k]][C_SLOT[k]]),
+      .o_rb_valid   (mrb_valid[C_CTRL[k]][C_SLOT[k]]),
+      .o_rb_data    (mrb_data[C_CTRL[k]][C_SLOT[k]]),
       .i_func_en    (1'b0),
       .i_func_we    (1'b0),
       .i_func_addr  ('0),
@@ -326,16 +348,22 @@ module kd_tb_lock;
     );
 
     kd_lock_sram #(
-      .DEPTH  (DEPTH),
-      .WIDTH  (WIDTH),
-      .RD_LAT (C_LAT[k])
+      .DEPTH      (DEPTH),
+      .WIDTH      (WIDTH),
+      .RD_LAT     (C_LAT[k]),
+      .SPARE_ROWS (C_SROWS[k]),
+      .SPARE_COLS (C_SCOLS[k])
     ) u_sram (
-      .i_clk   (clk),
-      .i_en    (sram_en),
-      .i_we    (sram_we),
-      .i_addr  (sram_addr),
-      .i_wdata (sram_wdata),
-      .o_rdata (sram_rdata)
+      .i_clk       (clk),
+      .i_en        (sram_en),
+      .i_we        (sram_we),
+      .i_addr      (sram_addr),
+      .i_wdata     (sram_wdata),
+      .o_rdata     (sram_rdata),
+      .i_srow_en   (srow_en),
+      .i_srow_addr (srow_addr),
+      .i_scol_en   (scol_en),
+      .i_scol_bit  (scol_bit)
     );
 
     assign sram_wr[k] = sram_en && sram_we;
