@@ -882,6 +882,7 @@
   `KD_LOCK_TEST("lc_inconsistent",  400_000,   t_lc_inconsistent())
   `KD_LOCK_TEST("swlock_resets",    400_000,   t_swlock_resets())
   `KD_LOCK_TEST("checker_selftest", 200_000,   t_checker_selftest())
+  `KD_LOCK_TEST("fuse_len_overrun",   400_000,   t_fuse_len_overrun())
 
 `undef KD_LOCK_TEST
 

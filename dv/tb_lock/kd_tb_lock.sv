@@ -801,6 +801,7 @@ module kd_tb_lock;
   // Tests
   // ===========================================================================
   `include "kd_lock_tests.svh"
+  `include "kd_lock_fuse_tests.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "locked_reset";

@@ -7,7 +7,8 @@ BUILD     ?= build
 VERILATOR ?= verilator
 
 LOCK_TESTS := checker_selftest locked_reset lc_inconsistent unlocked lock_inflight r1_crc r2_boot_lock r3_tck_stopped \
-              r5_func_reset swlock_resets r6_window dr4_tlr reset_trst reset_func
+              r5_func_reset swlock_resets r6_window dr4_tlr reset_trst reset_func \
+              fuse_len_overrun
 LOCK_SEEDS ?= 1
 
 VLOCK_DIR   := $(BUILD)/vlock
@@ -25,7 +26,7 @@ LOCK_FLAGS  := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -W
                -Wno-style -Wno-MULTIDRIVEN --x-assign unique --x-initial unique \
                -Irtl/top -Idv/tb_lock $(LOCK_YDIRS) $(KD_VFLAGS)
 
-$(LOCK_BIN): $(LOCK_RTL) $(LOCK_DV) dv/tb_lock/kd_lock_tests.svh
+$(LOCK_BIN): $(LOCK_RTL) $(LOCK_DV) dv/tb_lock/kd_lock_tests.svh dv/tb_lock/kd_lock_fuse_tests.svh
 	@mkdir -p $(VLOCK_DIR)
 	$(BIG_BUILD_PREFIX) $(VERILATOR) $(LOCK_FLAGS) --top-module kd_tb_lock -Mdir $(VLOCK_DIR)/obj \
 	  $(LOCK_RTL) $(LOCK_DV) > $(VLOCK_DIR)/build.log 2>&1 \
