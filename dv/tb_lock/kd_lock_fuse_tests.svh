@@ -428,3 +428,50 @@
       end
     end
   endtask
+
+  // ===========================================================================
+  // fuse_changed_retry: a change between the walks, the retry after it and
+  // the boot
+  // ===========================================================================
+  // Row 0 retires spare row 0 of controller 0 collar 2 between the walks, so
+  // the records overrun the header. Row 1 repairs that collar first and
+  // resets it alone between the walks, so the records fall short.
+  task automatic t_fuse_changed_retry();
+    for (int v = 0; v < 2; v++) begin
+      ref_entry_t  chg [$];
+      logic [31:0] blk [$];
+      logic [31:0] st;
+      int unsigned next;
+      string       what;
+
+      region.delete();
+      fz_power_on();
+      fz_reset_all();
+      for (int k = 2; k <= 4; k += 2) begin
+        int unsigned row = rnd_range(0, 63);
+        if (k == 2 && v == 0) continue;
+        fz_stuck_row(k, row);
+        fz_repair(k, row);
+      end
+      fz_check_collars("before the command");
+      fz_changes(chg);
+      build_block(chg, blk);
+
+      what = $sformatf("variant %0d first command", v);
+      fork
+        fz_program(st);
+        fz_change_between_walks(2, v == 1, rnd_range(0, 200));
+      join
+      fz_expect_void(st, kd_fuse_pkg::PROG_ERR_CHANGED, blk[0], REF_REGION_BASE, what);
+      next = REF_REGION_BASE + block_words(blk[0][15:0]);
+
+      what = $sformatf("variant %0d retry", v);
+      fz_program(st);
+      fz_expect_commit(st, next, what);
+      check_eq(u_fuse.repeat_pulses, 0, {what, ": pulses on fuse bits already blown"});
+
+      fz_keep();
+      fz_reboot();
+      fz_expect_boot($sformatf("variant %0d boot", v), 1'b1);
+    end
+  endtask
