@@ -475,3 +475,64 @@
       fz_expect_boot($sformatf("variant %0d boot", v), 1'b1);
     end
   endtask
+
+  // ===========================================================================
+  // fuse_void_recover: a failed command, a functional reset, and repair
+  // stored again
+  // ===========================================================================
+  // Row 0 has a payload bit that does not blow (word 5 bit 0), so the command
+  // ends PROG_ERR_VERIFY. Row 1 retires a spare between the walks, so it ends
+  // PROG_ERR_CHANGED.
+  task automatic t_fuse_void_recover();
+    for (int v = 0; v < 2; v++) begin
+      int unsigned row3 = rnd_range(0, 63);
+      int unsigned row9 = rnd_range(0, 63);
+      ref_entry_t  chg [$];
+      logic [31:0] blk [$];
+      logic [31:0] st;
+      string       what;
+
+      region.delete();
+      fz_power_on();
+      fz_reset_all();
+      fz_stuck_row(3, row3);
+      fz_repair(3, row3);
+      fz_changes(chg);
+      build_block(chg, blk);
+
+      what = $sformatf("variant %0d failed command", v);
+      if (v == 0) begin
+        check(blk[1][0] == 1'b1, "bench: fuse word 5 bit 0 of the block is a one");
+        u_fuse.set_weak(REF_REGION_BASE + 1, 0);
+        fz_program(st);
+        check(u_fuse.weak_pulses != 0, "bench: the weak bit was pulsed");
+        fz_expect_void(st, kd_fuse_pkg::PROG_ERR_VERIFY, blk[0], REF_REGION_BASE, what);
+      end else begin
+        fork
+          fz_program(st);
+          fz_change_between_walks(2, 1'b0, rnd_range(0, 200));
+        join
+        fz_expect_void(st, kd_fuse_pkg::PROG_ERR_CHANGED, blk[0], REF_REGION_BASE, what);
+      end
+
+      // Nothing is committed, and the reset frees every spare
+      fz_reset_all();
+      fz_keep();
+      fz_reboot();
+      fz_expect_boot($sformatf("variant %0d boot after the failed command", v), 1'b1);
+
+      // The stuck row is still there, and controller 2 collar 9 gains one
+      fz_repair(3, row3);
+      fz_stuck_row(5, row9);
+      fz_repair(5, row9);
+      expect_bist(16'h0C55, $sformatf("variant %0d repair runs after the boot", v));
+      what = $sformatf("variant %0d new command", v);
+      fz_program(st);
+      fz_expect_commit(st, REF_REGION_BASE + block_words(blk[0][15:0]), what);
+      check_eq(u_fuse.repeat_pulses, 0, {what, ": pulses on fuse bits already blown"});
+
+      fz_keep();
+      fz_reboot();
+      fz_expect_boot($sformatf("variant %0d boot after the new command", v), 1'b1);
+    end
+  endtask

@@ -884,6 +884,7 @@
   `KD_LOCK_TEST("checker_selftest", 200_000,   t_checker_selftest())
   `KD_LOCK_TEST("fuse_len_overrun",   400_000,   t_fuse_len_overrun())
   `KD_LOCK_TEST("fuse_changed_retry", 1_500_000, t_fuse_changed_retry())
+  `KD_LOCK_TEST("fuse_void_recover",  1_500_000, t_fuse_void_recover())
 
 `undef KD_LOCK_TEST
 
