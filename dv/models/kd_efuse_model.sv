@@ -26,6 +26,8 @@ module kd_efuse_model #(
   int unsigned               idle_cycles;
   int unsigned               violations;
   int unsigned               bits_programmed;
+  int unsigned               weak_pulses;
+  int unsigned               repeat_pulses;
   bit                        after_prog;
   logic                      prog_q;
   logic                      read_q;
@@ -42,6 +44,8 @@ module kd_efuse_model #(
     idle_cycles     = RECOVER_MIN;
     violations      = 0;
     bits_programmed = 0;
+    weak_pulses     = 0;
+    repeat_pulses   = 0;
     after_prog      = 1'b0;
     prog_q          = 1'b0;
     read_q          = 1'b0;
@@ -82,7 +86,10 @@ module kd_efuse_model #(
       after_prog = 1'b1;
       if (pulse_cycles < PULSE_MIN || pulse_cycles > PULSE_MAX) begin
         violation($sformatf("pulse width %0d cycles", pulse_cycles));
-      end else if (!weak_mask[addr_q][bit_q]) begin
+      end else if (weak_mask[addr_q][bit_q]) begin
+        weak_pulses++;
+      end else begin
+        if (array[addr_q][bit_q]) repeat_pulses++;
         array[addr_q][bit_q] <= 1'b1;
         bits_programmed++;
       end
@@ -104,6 +111,16 @@ module kd_efuse_model #(
 
   function automatic logic [31:0] peek(input int unsigned addr);
     return array[addr];
+  endfunction
+
+  function automatic void set_weak_bit(input int unsigned addr, input int unsigned bitpos);
+    weak_mask[addr][bitpos] = 1'b1;
+  endfunction
+
+  function automatic void clear_weak();
+    for (int i = 0; i < WORDS; i++) begin
+      weak_mask[i] = '0;
+    end
   endfunction
 
 endmodule

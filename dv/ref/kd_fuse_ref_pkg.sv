@@ -4,10 +4,10 @@
 
 package kd_fuse_ref_pkg;
 
-  localparam int unsigned REF_REGION_BASE = 4;
-  localparam int unsigned REF_REGION_END  = 512;
-  localparam logic [7:0]  REF_BLOCK       = 8'hB5;
-  localparam logic [7:0]  REF_VOID        = 8'hFF;
+  localparam int unsigned REF_REGION_BASE  = 4;
+  localparam int unsigned REF_REGION_LAST  = 511;
+  localparam logic [7:0]  REF_BLOCK_MARKER = 8'hB5;
+  localparam logic [7:0]  REF_VOID_MARKER  = 8'hFF;
 
   // One spare of one memory as the repair record names it
   typedef struct {
@@ -75,120 +75,116 @@ package kd_fuse_ref_pkg;
     block.push_back(crc32_words(words));
   endfunction
 
-  // Block extent in words: header, payload and CRC
-  function automatic int unsigned block_extent(input logic [31:0] header);
-    return 2 + (int'(header[15:0]) + 31) / 32;
+  // ===========================================================================
+  // Void blocks and the boot walk
+  // ===========================================================================
+  // Words of a block with the given payload length: header, payload, CRC
+  function automatic int unsigned block_words(input int unsigned bits);
+    return 2 + (bits + 31) / 32;
   endfunction
 
-  // Header of a block voided by the program command
+  // A failed program command voids its block by programming bits 30, 27 and 25
   function automatic logic [31:0] void_header(input logic [31:0] header);
-    return {REF_VOID, header[23:0]};
+    return header | 32'h4A00_0000;
   endfunction
 
-  // ===========================================================================
-  // Boot walk of the repair region
-  // ===========================================================================
   typedef struct {
+    bit          crc_error;
+    bit          region_error;
     int unsigned found;
     int unsigned applied;
     int unsigned failed;
     int unsigned voided;
     int unsigned irq_crc;
-    bit          crc_error;
-    bit          region_error;
     int unsigned next_free;
+    int unsigned last_read;
   } ref_boot_t;
 
-  function automatic int unsigned stream_field(input logic [31:0] payload[$], input int unsigned pos,
-                                               input int width);
-    int unsigned value;
-    value = 0;
-    for (int i = 0; i < width; i++) begin
-      value |= int'(payload[(pos + i) / 32][(pos + i) % 32]) << i;
-    end
-    return value;
+  function automatic logic [31:0] boot_blocks_word(input ref_boot_t r);
+    return {8'(r.voided), 8'(r.failed), 8'(r.applied), 8'(r.found)};
   endfunction
 
-  // Entries of a payload of `bits` bits; a field cut off by the length is dropped
-  function automatic void decode_payload(input logic [31:0] payload[$], input int unsigned bits,
-                                         ref ref_entry_t entries[$]);
+  function automatic int unsigned take_bits(input logic [31:0] image[], input int unsigned first,
+                                            ref int unsigned pos, input int width);
+    int unsigned v;
+    v = 0;
+    for (int i = 0; i < width; i++) begin
+      if (image[first + pos / 32][pos % 32]) v |= 1 << i;
+      pos++;
+    end
+    return v;
+  endfunction
+
+  // Records of one payload as entries, in payload order
+  function automatic void decode_payload(input logic [31:0] image[], input int unsigned first,
+                                         input int unsigned bits, ref ref_entry_t entries[$]);
     int unsigned pos;
     pos = 0;
     while (pos + 10 <= bits) begin
       int unsigned mem_id;
       int unsigned count;
-      mem_id = stream_field(payload, pos, 7);
-      count  = stream_field(payload, pos + 7, 3);
-      pos += 10;
-      for (int k = 0; k < count; k++) begin
-        ref_entry_t e;
-        int         width;
-        if (pos + 4 > bits) return;
-        e.mem_id  = mem_id;
-        e.is_col  = bit'(stream_field(payload, pos, 1));
-        e.index   = stream_field(payload, pos + 1, 2);
-        e.retired = bit'(stream_field(payload, pos + 3, 1));
-        e.target  = 0;
-        pos += 4;
-        if (!e.retired) begin
-          width = e.is_col ? 8 : 14;
-          if (pos + width > bits) return;
-          e.target = stream_field(payload, pos, width);
-          pos += width;
-        end
-        entries.push_back(e);
+      mem_id = take_bits(image, first, pos, 7);
+      count  = take_bits(image, first, pos, 3);
+      for (int e = 0; e < int'(count); e++) begin
+        ref_entry_t x;
+        x.mem_id  = mem_id;
+        x.is_col  = take_bits(image, first, pos, 1);
+        x.index   = take_bits(image, first, pos, 2);
+        x.retired = take_bits(image, first, pos, 1);
+        x.target  = x.retired ? 0 : take_bits(image, first, pos, x.is_col ? 8 : 14);
+        entries.push_back(x);
       end
     end
   endfunction
 
-  // Blocks are applied in order; void blocks are skipped silently, damaged
-  // blocks and bad CRCs set the CRC error, and a wrong marker or a length past
-  // the region closes it.
-  function automatic void ref_boot(input logic [31:0] image[$], output ref_boot_t result,
-                                   output ref_entry_t entries[$]);
-    int unsigned ptr;
-    result = '{default: 0};
-    entries.delete();
-    ptr = REF_REGION_BASE;
-    while (ptr < REF_REGION_END) begin
+  // Boot walk of a whole fuse image: classes each header by its marker,
+  // checks lengths against the end of the region, and lists the entries of
+  // the blocks with a good CRC in the order they are applied
+  function automatic void boot_walk(input logic [31:0] image[], output ref_boot_t r,
+                                    output ref_entry_t applied[$]);
+    int unsigned w;
+    r = '{default: 0};
+    applied = {};
+    w = REF_REGION_BASE;
+    while (w <= REF_REGION_LAST) begin
       logic [31:0] header;
       logic [7:0]  marker;
-      int unsigned extent;
-      header = image[ptr];
+      int unsigned words;
+      header = image[w];
+      r.last_read = w;
+      if (header == 0) break;
       marker = header[31:24];
-      extent = block_extent(header);
-      if (header == '0) break;
-      if (((marker & REF_BLOCK) != REF_BLOCK) || (ptr + extent > REF_REGION_END)) begin
-        result.region_error = 1'b1;
-        result.irq_crc++;
-        ptr = REF_REGION_END;
-        break;
+      words  = block_words(header[15:0]);
+      if ((marker & REF_BLOCK_MARKER) != REF_BLOCK_MARKER || w + words - 1 > REF_REGION_LAST) begin
+        r.region_error = 1'b1;
+        r.irq_crc++;
+        r.next_free    = REF_REGION_LAST + 1;
+        return;
       end
-      if (marker == REF_VOID) begin
-        result.voided++;
-      end else if (marker != REF_BLOCK) begin
-        result.found++;
-        result.failed++;
-        result.crc_error = 1'b1;
-        result.irq_crc++;
+      if (marker == REF_VOID_MARKER) begin
+        r.voided++;
+      end else if (marker != REF_BLOCK_MARKER) begin
+        r.found++;
+        r.failed++;
+        r.crc_error = 1'b1;
+        r.irq_crc++;
       end else begin
-        logic [31:0] words[$];
-        logic [31:0] payload[$];
-        for (int w = 0; w < extent - 1; w++) words.push_back(image[ptr + w]);
-        payload = words[1:$];
-        result.found++;
-        if (crc32_words(words) == image[ptr + extent - 1]) begin
-          result.applied++;
-          decode_payload(payload, header[15:0], entries);
+        logic [31:0] covered[$];
+        for (int i = 0; i < int'(words) - 1; i++) covered.push_back(image[w + i]);
+        r.found++;
+        r.last_read = w + words - 1;
+        if (crc32_words(covered) == image[w + words - 1]) begin
+          r.applied++;
+          decode_payload(image, w + 1, header[15:0], applied);
         end else begin
-          result.failed++;
-          result.crc_error = 1'b1;
-          result.irq_crc++;
+          r.failed++;
+          r.crc_error = 1'b1;
+          r.irq_crc++;
         end
       end
-      ptr += extent;
+      w += words;
     end
-    result.next_free = ptr;
+    r.next_free = w;
   endfunction
 
 endpackage

@@ -798,14 +798,15 @@ module tb_fuse;
   // Reset with the collars cleared, boot, and compare every boot result with
   // the reference walk of the fuse image
   task automatic boot_and_check(input string where);
-    logic [31:0] image[$];
+    logic [31:0] image[];
     ref_boot_t   expected;
     ref_entry_t  entries[$];
     logic [31:0] value;
     int unsigned irqs;
     int unsigned sent;
-    for (int i = 0; i < FUSE_WORDS; i++) image.push_back(u_efuse.peek(i));
-    ref_boot(image, expected, entries);
+    image = new[FUSE_WORDS];
+    foreach (image[i]) image[i] = u_efuse.peek(i);
+    boot_walk(image, expected, entries);
     clear_spares();
     irqs = irq_crc_count;
     sent = mop_sent;
@@ -827,8 +828,7 @@ module tb_fuse;
                     expected.crc_error, expected.region_error));
     check(boot_error == (expected.crc_error || expected.region_error),
           $sformatf("%s: o_boot_error %0d", where, boot_error));
-    expect_reg(FUSE_BLOCKS, {8'(expected.voided), 8'(expected.failed), 8'(expected.applied),
-                             8'(expected.found)}, $sformatf("%s: BLOCKS", where));
+    expect_reg(FUSE_BLOCKS, boot_blocks_word(expected), $sformatf("%s: BLOCKS", where));
     expect_reg(FUSE_NEXT_FREE, expected.next_free, $sformatf("%s: NEXT_FREE", where));
   endtask
 
