@@ -45,7 +45,6 @@ module kd_tap
   // ===========================================================================
   logic tap_rst_n;
   logic xing_rst_n;
-  logic view_rst_n;
   logic lock_rst_n;
   logic tck_lock;
 
@@ -61,8 +60,6 @@ module kd_tap
     .i_rst_n (i_rst_n & i_por_n),
     .o_rst_n (xing_rst_n)
   );
-
-  assign view_rst_n = tap_rst_n & xing_rst_n;
 
   // Lock sets through the asynchronous reset, so no TCK edge is needed while
   // TCK is stopped
@@ -163,19 +160,15 @@ module kd_tap
   // ===========================================================================
   // BIST_STATUS synchronizers
   // ===========================================================================
-  localparam bist_status_t DONE_MASK = '{
-    reserved:       '0,
-    fuse_boot_ok:   1'b0,
-    fuse_boot_done: 1'b1,
-    ict_pass:       1'b0,
-    ict_done:       1'b1,
-    mbist_pass:     '0,
-    mbist_done:     '1
-  };
+  localparam int unsigned BIST_PAIRS = NUM_MBIST + 2;
 
-  bist_status_t bist_sync;
-  bist_status_t bist_dly_r;
-  bist_status_t bist_cap;
+  bist_status_t           bist_sync;
+  bist_status_t           bist_cap;
+  logic [BIST_PAIRS-1:0]  done_sync;
+  logic [BIST_PAIRS-1:0]  pass_sync;
+  logic [BIST_PAIRS-1:0]  done_dly_r;
+  logic [BIST_PAIRS-1:0]  pass_dly_r;
+  logic [BIST_PAIRS-1:0]  done_cap;
 
   kd_sync #(
     .WIDTH       (BIST_STATUS_W),
@@ -189,22 +182,39 @@ module kd_tap
     .o_q     (bist_sync)
   );
 
-  // A rising done lags its pass bit by one edge (DR-12)
+  // Done and pass pairs: March controllers, interconnect, fuse boot
+  assign done_sync = {bist_sync.fuse_boot_done, bist_sync.ict_done, bist_sync.mbist_done};
+  assign pass_sync = {bist_sync.fuse_boot_ok, bist_sync.ict_pass, bist_sync.mbist_pass};
+
   always_ff @(posedge i_tck or negedge tap_rst_n) begin
     if (!tap_rst_n) begin
-      bist_dly_r <= '0;
+      done_dly_r <= '0;
+      pass_dly_r <= '0;
     end else begin
-      bist_dly_r <= bist_sync;
+      done_dly_r <= done_sync;
+      pass_dly_r <= pass_sync;
     end
   end
 
-  assign bist_cap = bist_sync & (bist_dly_r | ~DONE_MASK);
+  // A done bit shows only when its pair read the same at two edges. The
+  // first stages are bounded to one i_clk period of skew, so a pair that
+  // resolved apart at one edge is whole at the next, rising or falling (DR-12).
+  assign done_cap = done_sync & done_dly_r & ~(pass_sync ^ pass_dly_r);
+
+  always_comb begin
+    bist_cap = bist_sync;
+    {bist_cap.fuse_boot_done, bist_cap.ict_done, bist_cap.mbist_done} = done_cap;
+  end
 
   // ===========================================================================
   // REGACC crossing, TCK side
   // ===========================================================================
+  logic                 arm_rst_n;
+  logic                 xing_live;
   logic                 req_tgl_r;
   logic [REGACC_W-1:0]  req_word_r;
+  logic                 arm_r;
+  logic                 req_sent;
   logic                 ack_sync;
   logic                 ack_seen_r;
   logic                 in_flight;
@@ -220,8 +230,39 @@ module kd_tap
   logic                 regacc_capture;
   logic                 regacc_update;
   logic                 regacc_start;
+  logic                 regacc_arm;
   logic [REGACC_W-1:0]  regacc_sr_r;
   logic [REGACC_W-1:0]  regacc_cap;
+
+  assign arm_rst_n = tap_rst_n & xing_rst_n;
+
+  // Capture-DR must never load a view that a reset is clearing. The view
+  // sees the functional reset only through xing_live and the toggles only
+  // through synchronizers, so it moves at rising TCK edges alone. TRST and
+  // power-on reset clear it at once, but they also clear the data register.
+  kd_sync #(
+    .WIDTH       (1),
+    .STAGES      (2),
+    .RESET_VALUE (1'b0),
+    .ASYNC_RESET (1'b1)
+  ) u_live_sync (
+    .i_clk   (i_tck),
+    .i_rst_n (tap_rst_n),
+    .i_d     (xing_rst_n),
+    .o_q     (xing_live)
+  );
+
+  kd_sync #(
+    .WIDTH       (1),
+    .STAGES      (2),
+    .RESET_VALUE (1'b0),
+    .ASYNC_RESET (1'b1)
+  ) u_sent_sync (
+    .i_clk   (i_tck),
+    .i_rst_n (tap_rst_n),
+    .i_d     (req_tgl_r),
+    .o_q     (req_sent)
+  );
 
   kd_sync #(
     .WIDTH       (1),
@@ -230,38 +271,59 @@ module kd_tap
     .ASYNC_RESET (1'b1)
   ) u_ack_sync (
     .i_clk   (i_tck),
-    .i_rst_n (xing_rst_n),
+    .i_rst_n (tap_rst_n),
     .i_d     (i_ack_tgl),
     .o_q     (ack_sync)
   );
 
-  assign in_flight      = req_tgl_r ^ ack_sync;
+  assign in_flight      = req_sent ^ ack_sync;
   assign ack_edge       = ack_sync ^ ack_seen_r;
-  assign busy           = in_flight || pend_r || !xing_rst_n;
+  assign busy           = in_flight || pend_r || !xing_live;
   assign regacc_cap     = {rdata_r, REGACC_STATUS_W'(0), busy, overrun_r, error_r, done_r};
   assign regacc_sel     = (ir_eff == IR_REGACC);
   assign regacc_capture = regacc_sel && (state_r == TAP_CAPTURE_DR);
   assign regacc_update  = regacc_sel && (state_r == TAP_UPDATE_DR);
   assign regacc_start   = regacc_update && !cap_busy_r;
+  assign regacc_arm     = regacc_sel && (state_nxt == TAP_UPDATE_DR) && !cap_busy_r;
 
   // Acknowledge edge detect
-  always_ff @(posedge i_tck or negedge xing_rst_n) begin
-    if (!xing_rst_n) begin
+  always_ff @(posedge i_tck or negedge tap_rst_n) begin
+    if (!tap_rst_n) begin
       ack_seen_r <= 1'b0;
     end else begin
       ack_seen_r <= ack_sync;
     end
   end
 
-  // The request leaves at the falling edge in Update-DR. Reset is
-  // asynchronous, so an i_clk reset clears the toggle while TCK is stopped.
+  // Request word and arm flag, at the rising edge that enters Update-DR.
+  // The word and the toggles are reset with the i_clk side, never by TRST
+  // (DR-4), and asynchronously, so an i_clk reset clears them while TCK is
+  // stopped.
+  always_ff @(posedge i_tck or negedge xing_rst_n) begin
+    if (!xing_rst_n) begin
+      req_word_r <= '0;
+    end else if (regacc_arm) begin
+      req_word_r <= regacc_sr_r;
+    end
+  end
+
+  always_ff @(posedge i_tck or negedge arm_rst_n) begin
+    if (!arm_rst_n) begin
+      arm_r <= 1'b0;
+    end else begin
+      arm_r <= regacc_arm;
+    end
+  end
+
+  // The request leaves at the falling edge in Update-DR. The toggle is the
+  // one flop that decides, from the arm flag alone, and the word it sends
+  // was loaded half a period before. TRST or a functional reset near this
+  // edge leaves the toggle old or new, never a part of a word.
   always_ff @(negedge i_tck or negedge xing_rst_n) begin
     if (!xing_rst_n) begin
-      req_tgl_r  <= 1'b0;
-      req_word_r <= '0;
-    end else if (regacc_start) begin
-      req_tgl_r  <= !req_tgl_r;
-      req_word_r <= regacc_sr_r;
+      req_tgl_r <= 1'b0;
+    end else begin
+      req_tgl_r <= req_tgl_r ^ arm_r;
     end
   end
 
@@ -269,22 +331,23 @@ module kd_tap
   assign o_req_word = req_word_r;
 
   // Host view: TLR clears it but never touches the toggles. The capture-busy
-  // flag resets to 1 so that a scan whose capture fell in a reset is dropped.
-  always_ff @(posedge i_tck or negedge view_rst_n) begin
-    if (!view_rst_n) begin
+  // flag is held at 1 through a reset so that a scan whose capture fell in
+  // the reset is dropped.
+  always_ff @(posedge i_tck or negedge tap_rst_n) begin
+    if (!tap_rst_n) begin
       pend_r     <= 1'b0;
       done_r     <= 1'b0;
       error_r    <= 1'b0;
       overrun_r  <= 1'b0;
       rdata_r    <= '0;
       cap_busy_r <= 1'b1;
-    end else if (enter_tlr) begin
+    end else if (!xing_live || enter_tlr) begin
       pend_r     <= 1'b0;
       done_r     <= 1'b0;
       error_r    <= 1'b0;
       overrun_r  <= 1'b0;
       rdata_r    <= '0;
-      cap_busy_r <= 1'b0;
+      cap_busy_r <= !xing_live;
     end else begin
       // Pending covers the edge where the acknowledge has arrived but done
       // is not yet set, so a capture showing done 0 always refuses the update
@@ -389,14 +452,17 @@ module kd_tap
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  // No second access while one is in flight
-  a_one_in_flight : assert property (@(negedge i_tck) disable iff (!xing_rst_n)
-    regacc_start |-> !in_flight);
+  // An access is armed only with none in flight
+  a_arm_idle : assert property (@(posedge i_tck)
+    disable iff (!tap_rst_n || !xing_rst_n || !xing_live)
+    regacc_arm |-> !in_flight && !pend_r);
 
-  // Test-Logic-Reset never replays or drops an access: the toggle and the
-  // word move only when an access starts
-  a_toggle_on_start : assert property (@(negedge i_tck) disable iff (!xing_rst_n)
-    !regacc_start |=> $stable(req_tgl_r) && $stable(req_word_r));
+  // The toggle moves only from the arm flag, and the word only when an
+  // access is armed, so Test-Logic-Reset never replays or drops an access
+  a_toggle_on_arm : assert property (@(negedge i_tck) disable iff (!xing_rst_n)
+    !arm_r |=> $stable(req_tgl_r));
+  a_word_on_arm : assert property (@(posedge i_tck) disable iff (!xing_rst_n)
+    !regacc_arm |=> $stable(req_word_r));
 
   // Boundary test controls never active while locked
   a_lock_gates_bsr : assert property (@(posedge i_tck)

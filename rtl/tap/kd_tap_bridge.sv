@@ -57,7 +57,6 @@ module kd_tap_bridge
       state_r    <= BRG_IDLE;
       req_seen_r <= 1'b0;
       ack_tgl_r  <= 1'b0;
-      ack_rsp_r  <= '0;
       req_r      <= '0;
     end else begin
       case (state_r)
@@ -80,16 +79,24 @@ module kd_tap_bridge
         end
         BRG_WAIT: begin
           if (i_m_rsp_valid) begin
-            ack_rsp_r.error <= i_m_rsp.error;
-            ack_rsp_r.rdata <= (i_m_rsp.error || req_r.write) ? '0 : i_m_rsp.rdata;
-            ack_tgl_r       <= !ack_tgl_r;
-            state_r         <= BRG_IDLE;
+            ack_tgl_r <= !ack_tgl_r;
+            state_r   <= BRG_IDLE;
           end
         end
         default: begin
           state_r <= BRG_IDLE;
         end
       endcase
+    end
+  end
+
+  // The answer has no reset. The TCK side may be loading it when a
+  // functional reset flips the acknowledge toggle back, so it changes only
+  // with an answer.
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && (state_r == BRG_WAIT) && i_m_rsp_valid) begin
+      ack_rsp_r.error <= i_m_rsp.error;
+      ack_rsp_r.rdata <= (i_m_rsp.error || req_r.write) ? '0 : i_m_rsp.rdata;
     end
   end
 

@@ -1009,12 +1009,14 @@ module tb_kd_tap;
     idle(8);
 
     // A capture in functional reset reads busy 1, and its update is dropped
-    // even when the reset ends before it
+    // even when the reset ends before it. TCK was stopped when the reset
+    // came, so the view clears only as this scan's edges synchronize it, and
+    // the first capture defines busy alone.
     n_before = seen.size();
     rst_n_pin = 1'b0;
     wait_clk(5);
     regacc(1'b1, 16'h0104, 32'h7777_1111, c);
-    expect_cap(c, 1'b0, 1'b0, 1'b0, 1'b1, '0, "capture in functional reset");
+    if (c.busy !== 1'b1) fail("capture in functional reset shows busy 0");
     fork
       regacc(1'b1, 16'h0104, 32'h7777_1111, c);
       begin
