@@ -135,8 +135,8 @@ declaring the clocks asynchronous. A held word must be stable when its
 receiver loads it. The receiver loads it two of its own clock edges after the
 first synchronizer stage samples the toggle, so a word that settles within
 one period of the receiving clock is stable in time, however fast the toggle
-arrives. The exceptions are listed in the following table. The first four
-apply only to a top that has both clocks. The last three apply to every top
+arrives. The exceptions are listed in the following table. The first seven
+apply only to a top that has both clocks. The last four apply to every top
 with the port they name. The die-to-die receive lanes are ports of ``kd_top``
 and of the ``kd_ict`` unit layout, and the sync inputs and the external TAP
 master's TDO are ports of ``kd_top`` and of the ``kd_proc_top`` unit layout.
@@ -144,18 +144,32 @@ master's TDO are ports of ``kd_top`` and of the ``kd_proc_top`` unit layout.
 =======================  ==================  ==================================================
 Paths                    Exception           Reason
 =======================  ==================  ==================================================
-TCK to i_clk             maximum 2,604 ps    The REGACC request word settles before the bridge
-                                             loads it.
-i_clk to TCK             maximum 20,833 ps   The REGACC answer word, the ``i_instance`` strap
-                                             into IDCODE and the asynchronous set of the TCK
-                                             lock copy settle within one TCK period.
+REGACC request word,     maximum 2,604 ps    The word is loaded half a TCK period before its
+TCK to i_clk                                 toggle flips and settles before the bridge loads
+                                             it.
+REGACC answer word,      maximum 20,833 ps   The word is loaded with its toggle and settles
+i_clk to TCK                                 before the host view loads it, one TCK edge after
+                                             the toggle leaves the synchronizer.
+BIST_STATUS first        maximum 2,604 ps    The bits of one i_clk edge reach the first stages
+stages, i_clk to TCK                         of ``u_bist_sync`` within one i_clk period of each
+                                             other, so a done and pass pair that resolves
+                                             apart at one TCK edge is whole at the next
+                                             (control path specification, section 3.7).
+Other paths, TCK to      maximum 2,604 ps    A crossing path added later is timed.
+i_clk
+Other paths, i_clk to    maximum 20,833 ps   The ``i_instance`` strap into IDCODE and the
+TCK                                          asynchronous set of the TCK lock copy settle
+                                             within one TCK period.
 Both directions          minimum 0 ps        Hold between unrelated clocks depends on the path
                                              alone.
-Synchronizer inputs      false path          From the other clock into the first stage of
-                                             ``u_req_sync``, ``u_ack_sync`` and
-                                             ``u_bist_sync``. The first stage may go
-                                             metastable, and the second gives it one period to
-                                             resolve.
+Toggle synchronizer      false path          From the other clock into the first stage of
+inputs                                       ``u_req_sync`` and ``u_ack_sync``. The first
+                                             stage may go metastable, and the second gives it
+                                             one period to resolve.
+TRST                     false path, no      From ``i_trst_n``. TRST comes from the board with
+                         input delay         no clock of ours, asserts the TCK resets
+                                             asynchronously and is released through
+                                             ``kd_rst_sync``.
 Die-to-die receive       false path          From ``i_d2d_rx`` into the first stage of
 lanes                                        ``u_rx_sync``. The lanes come from the other die
                                              with no clock of ours. Timed as i_clk inputs, they
@@ -172,30 +186,37 @@ External TAP master TDO  false path          From ``i_xtdo`` into the first stag
                                              delay.
 =======================  ==================  ==================================================
 
+In the ``kd_tap`` unit layout, which has TCK only, the BIST_STATUS inputs
+have no input delay and a maximum of 1,302 ps (half the 2,604 ps bound) from
+the ports to the first stages. The other half is left to the output flops of
+``kd_glb_regs`` and the route between the units.
+
 OpenSTA does not accept ``-datapath_only``. The maximum and minimum delays
 are written with ``-ignore_clock_latency``, which measures from the launching
-clock pin and leaves out clock skew, to the same effect. The bound is set on
-the clock pair rather than on each held word, so a crossing path added later
-is timed and cannot pass unnoticed. The false paths select the first stages
-by name in the flat netlist (``u_tap.u_ack_sync.stage_r[0]``, for example),
-and the constraint file stops with an error when a pattern matches nothing.
-The three asynchronous inputs keep their i_clk input delays. Each feeds only
-the first stage of its synchronizer, so after the false path no path from
-them is timed.
+clock pin and leaves out clock skew, to the same effect. Besides the bounds
+on the named paths, a bound is set on each clock pair, so a crossing path
+added later is timed and cannot pass unnoticed. The false paths and the
+named bounds select flops by name in the flat netlist
+(``u_tap.u_ack_sync.stage_r[0]``, for example), and the constraint file stops
+with an error when a pattern matches nothing. The three asynchronous data
+inputs keep their i_clk input delays. Each feeds only the first stage of its
+synchronizer, so after the false path no path from them is timed.
 
 ``make synth`` writes ``crossings.rpt`` beside each run's timing reports.
-It sorts every timed path between the clocks into four bounded sections
-(request word, answer word, instance strap, lock set) and gives the worst
-slack of each. For each of the three synchronizers it gives the first-stage
-flops, their sources on the other clock and the slack from the first stage to
-the second, which is the time left to resolve. For each asynchronous input
-that the top has, it gives the first-stage flops, how many of them the port
-reaches, the number of paths still timed from the port and the slack from
-the first stage to the second. The run fails when a section matches nothing,
-a path between the clocks belongs to no section or is timed by clock edges
-rather than the bound, a first stage has a timed path from the other clock,
-or an asynchronous input has a timed path or reaches no first-stage flop.
-Recovery is checked for this report only, so the lock set is not seen in the
+It sorts every timed path between the clocks into five bounded sections
+(request word, answer word, BIST status, instance strap, lock set) and gives
+the worst slack of each. For each of the two toggle synchronizers it gives
+the first-stage flops, their sources on the other clock and the slack from
+the first stage to the second, which is the time left to resolve. For each
+asynchronous input that the top has (TRST included), it gives the
+first-stage flops, how many of them the port reaches, the number of paths
+still timed from the port and the slack from the first stage to the second.
+The run fails when a section matches nothing, a path between the clocks
+belongs to no section, is timed by clock edges rather than a bound or has a
+slack above its section's bound (so a looser bound times it), a first stage
+has a timed path from the other clock, or an asynchronous input has a timed
+path or reaches no first-stage flop. Recovery and removal are checked for
+this report only, so the lock set and TRST are seen in it and not in the
 run's worst slack. ``make synth-sta`` repeats the timing and the report on
 the netlists of the last run.
 

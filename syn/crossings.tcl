@@ -6,27 +6,30 @@
 # -----------------------------------------------------------------------------
 # Crossing list
 # -----------------------------------------------------------------------------
-# Bounded paths: name, launch clock, receive clock, start pin pattern. The
-# patterns take both the RTL name and the port name that flattening gives
-# a flop (req_word_r becomes u_tap.o_req_word).
+# Bounded paths: name, launch clock, receive clock, the clock whose period
+# bounds them, start pin pattern. The patterns take both the RTL name and
+# the port name that flattening gives a flop (req_word_r becomes
+# u_tap.o_req_word).
 set kd_bounded {
-  request_word   tck clk *u_tap.*req_word*
-  answer_word    clk tck *u_tap_bridge.*ack_rsp*
-  instance_strap clk tck i_instance*
-  lock_set       clk tck *u_glb_regs.*lock*
+  request_word   tck clk clk *u_tap.*req_word*
+  answer_word    clk tck tck *u_tap_bridge.*ack_rsp*
+  bist_status    clk tck clk *u_glb_regs.*bist*
+  instance_strap clk tck tck i_instance*
+  lock_set       clk tck tck *u_glb_regs.*lock*
 }
 # Synchronizers: name, launch clock, receive clock, first stage pattern
 set kd_syncs {
   request_toggle tck clk *u_req_sync.stage_r*
   answer_toggle  clk tck *u_ack_sync.stage_r*
-  bist_status    clk tck *u_bist_sync.stage_r*
 }
 # Asynchronous inputs: name, port, first stage pattern. A top without the
-# port has no line.
+# port has no line. TRST reaches the asynchronous resets of its reset
+# synchronizer.
 set kd_async {
   d2d_rx   i_d2d_rx *u_rx_sync.stage_r*
   sync_in  i_sync   *u_sync_in.stage_r*
   xtap_tdo i_xtdo   *u_tdo_sync.stage_r*
+  trst     i_trst_n *u_tap_rst_sync.*stage_r*
 }
 
 proc kd_time {seconds} {
@@ -53,7 +56,7 @@ if {[llength $kd_clocks] == 4} {
   # ---------------------------------------------------------------------------
   # Timed paths between the clocks, sorted into bounded sections
   # ---------------------------------------------------------------------------
-  foreach {name from to pattern} $kd_bounded {
+  foreach {name from to bound pattern} $kd_bounded {
     set count($name) 0
   }
   foreach {from to} {clk tck tck clk} {
@@ -64,9 +67,10 @@ if {[llength $kd_clocks] == 4} {
       set end   [get_full_name [$path_end pin]]
       set slack [kd_time [$path_end slack]]
       set owner ""
-      foreach {name bundle_from bundle_to pattern} $kd_bounded {
+      foreach {name bundle_from bundle_to bound pattern} $kd_bounded {
         if {$bundle_from eq $from && $bundle_to eq $to && [string match $pattern $start]} {
           set owner $name
+          set limit [get_property [get_clocks $bound] period]
           break
         }
       }
@@ -74,7 +78,8 @@ if {[llength $kd_clocks] == 4} {
         puts $kd_rpt "unlisted $from $to $slack $start $end"
         continue
       }
-      if {![$path_end is_path_delay]} {
+      # A slack above the section's bound means a looser bound times the path
+      if {![$path_end is_path_delay] || $slack > $limit} {
         puts $kd_rpt "unbounded $owner $slack $start $end"
       }
       # Paths come sorted by slack, so the first one kept is the worst
@@ -85,7 +90,7 @@ if {[llength $kd_clocks] == 4} {
     }
   }
   # A section with no path is written as none, which fails the run
-  foreach {name from to pattern} $kd_bounded {
+  foreach {name from to bound pattern} $kd_bounded {
     if {$count($name) == 0} {
       puts $kd_rpt "bounded $name $from $to none"
     } else {
@@ -147,6 +152,9 @@ if {[llength $kd_clocks] == 4} {
 # -----------------------------------------------------------------------------
 # Asynchronous inputs
 # -----------------------------------------------------------------------------
+# Recovery and removal are checked here, so a reset input with a clocked
+# input delay shows timed paths
+set sta_recovery_removal_checks_enabled 1
 foreach {name port pattern} $kd_async {
   set ports [get_ports -quiet $port]
   if {![llength $ports]} {
@@ -188,6 +196,8 @@ foreach {name port pattern} $kd_async {
                     [kd_start_name $path_end] [get_full_name [$path_end pin]]]
   }
 }
+
+set sta_recovery_removal_checks_enabled 0
 
 puts $kd_rpt "end"
 close $kd_rpt

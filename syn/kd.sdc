@@ -65,23 +65,57 @@ proc kd_sync_first_stage {pattern} {
   return $cells
 }
 
+proc kd_crossing_cells {pattern} {
+  set cells [get_cells -quiet $pattern]
+  if {![llength $cells]} {
+    error "kd.sdc: no crossing flop matches $pattern"
+  }
+  return $cells
+}
+
 if {$has_tck} {
-  # Held words, the instance strap and the lock set settle within one receiving period
+  # Every other path between the clocks (the instance strap, the lock set)
+  # settles within one receiving period
   set_max_delay -ignore_clock_latency $clk_period -from [get_clocks tck] -to [get_clocks clk]
   set_max_delay -ignore_clock_latency $tck_period -from [get_clocks clk] -to [get_clocks tck]
   # Hold between unrelated clocks is a property of the path, not of the edges
   set_min_delay -ignore_clock_latency 0 -from [get_clocks tck] -to [get_clocks clk]
   set_min_delay -ignore_clock_latency 0 -from [get_clocks clk] -to [get_clocks tck]
 
-  # Synchronizer first stages may go metastable and resolve in the stage after
+  # REGACC request word. It is loaded half a TCK period before its toggle
+  # flips, and the bridge loads it two i_clk edges after its first stage
+  # samples the toggle, so one i_clk period is enough.
+  set_max_delay -ignore_clock_latency $clk_period -from [kd_crossing_cells {*u_tap.*req_word*}] \
+    -to [get_clocks clk]
+  # REGACC answer word. It is loaded with its toggle, and the host view loads
+  # it one TCK edge after the toggle leaves the synchronizer, so one TCK
+  # period is enough.
+  set_max_delay -ignore_clock_latency $tck_period \
+    -from [kd_crossing_cells {*u_tap_bridge.*ack_rsp*}] -to [get_clocks tck]
+
+  # Toggle synchronizer first stages may go metastable and resolve in the
+  # stage after
   set_false_path -from [get_clocks tck] -to [kd_sync_first_stage {*u_req_sync.stage_r*}]
   set_false_path -from [get_clocks clk] -to [kd_sync_first_stage {*u_ack_sync.stage_r*}]
-  set_false_path -from [get_clocks clk] -to [kd_sync_first_stage {*u_bist_sync.stage_r*}]
+
+  # BIST_STATUS first stages. A done bit is shown only when its pair reads
+  # the same at two TCK edges, which holds only if the bits of one i_clk
+  # edge reach the first stages within one i_clk period of each other, far
+  # less than the TCK period. Metastability still resolves in the stage after.
+  set_max_delay -ignore_clock_latency $clk_period -from [get_clocks clk] \
+    -to [kd_sync_first_stage {*u_bist_sync.stage_r*}]
 }
 
 # -----------------------------------------------------------------------------
 # Asynchronous inputs
 # -----------------------------------------------------------------------------
+# TRST comes from the board with no clock of ours. It asserts the TCK resets
+# asynchronously, and its release is synchronized by a reset synchronizer,
+# so no path from it is timed.
+if {[llength [get_ports -quiet i_trst_n]]} {
+  set_false_path -from [get_ports i_trst_n]
+}
+
 # The die-to-die receive lanes come from the other die with no clock of ours
 # and enter two-flop synchronizers, whose first stage may go metastable and
 # resolves in the stage after.

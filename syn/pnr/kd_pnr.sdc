@@ -41,26 +41,54 @@ proc kd_sync_first_stage {pattern} {
   return $cells
 }
 
+proc kd_crossing_cells {pattern} {
+  set cells [get_cells -quiet $pattern]
+  if {![llength $cells]} {
+    error "kd_pnr.sdc: no crossing flop matches $pattern"
+  }
+  return $cells
+}
+
 if {$has_clk && $has_tck} {
-  # Held words, the instance strap and the lock set settle within one receiving period
+  # Every other path between the clocks (the instance strap, the lock set)
+  # settles within one receiving period
   set_max_delay -ignore_clock_latency $clk_period -from [get_clocks tck] -to [get_clocks clk]
   set_max_delay -ignore_clock_latency $tck_period -from [get_clocks clk] -to [get_clocks tck]
   # Hold between unrelated clocks is a property of the path, not of the edges
   set_min_delay -ignore_clock_latency 0 -from [get_clocks tck] -to [get_clocks clk]
   set_min_delay -ignore_clock_latency 0 -from [get_clocks clk] -to [get_clocks tck]
 
-  # Synchronizer first stages may go metastable and resolve in the stage after
+  # REGACC request word. It is loaded half a TCK period before its toggle
+  # flips, and the bridge loads it two i_clk edges after its first stage
+  # samples the toggle, so one i_clk period is enough.
+  set_max_delay -ignore_clock_latency $clk_period -from [kd_crossing_cells {*u_tap.*req_word*}] \
+    -to [get_clocks clk]
+  # REGACC answer word. It is loaded with its toggle, and the host view loads
+  # it one TCK edge after the toggle leaves the synchronizer, so one TCK
+  # period is enough.
+  set_max_delay -ignore_clock_latency $tck_period \
+    -from [kd_crossing_cells {*u_tap_bridge.*ack_rsp*}] -to [get_clocks tck]
+
+  # Toggle synchronizer first stages may go metastable and resolve in the
+  # stage after
   set_false_path -from [get_clocks tck] -to [kd_sync_first_stage {*u_req_sync.stage_r*}]
   set_false_path -from [get_clocks clk] -to [kd_sync_first_stage {*u_ack_sync.stage_r*}]
-  set_false_path -from [get_clocks clk] -to [kd_sync_first_stage {*u_bist_sync.stage_r*}]
+
+  # BIST_STATUS first stages. A done bit is shown only when its pair reads
+  # the same at two TCK edges, which holds only if the bits of one i_clk
+  # edge reach the first stages within one i_clk period of each other, far
+  # less than the TCK period. Metastability still resolves in the stage after.
+  set_max_delay -ignore_clock_latency $clk_period -from [get_clocks clk] \
+    -to [kd_sync_first_stage {*u_bist_sync.stage_r*}]
 }
 
 # -----------------------------------------------------------------------------
 # Port classes
 # -----------------------------------------------------------------------------
 # With both clocks present the JTAG and boundary pins belong to TCK. The
-# processor's external TAP master pins (o_xt*, i_xtdo) run on i_clk.
-set tap_re {^(i_trst_n|i_tms|i_tdi|i_bsr_tdo|o_tdo|o_tdo_en|o_bsr_.*)$}
+# processor's external TAP master pins (o_xt*, i_xtdo) run on i_clk. TRST
+# belongs to no clock (see the asynchronous inputs below).
+set tap_re {^(i_tms|i_tdi|i_bsr_tdo|o_tdo|o_tdo_en|o_bsr_.*)$}
 
 proc kd_port_clock {name} {
   global has_clk has_tck tap_re
@@ -73,13 +101,20 @@ proc kd_port_clock {name} {
   return clk
 }
 
+# In the kd_tap unit the BIST_STATUS inputs come from i_clk flops of another
+# unit, so they get no TCK input delay. Their bound is set below.
+set unit_bist [expr {!$has_clk && [llength [get_ports -quiet i_bist_status*]] > 0}]
+
 set ports_in(clk)  {}
 set ports_in(tck)  {}
 set ports_out(clk) {}
 set ports_out(tck) {}
 foreach port [all_inputs] {
   set name [get_name $port]
-  if {$name eq "i_clk" || $name eq "i_tck"} {
+  if {$name eq "i_clk" || $name eq "i_tck" || $name eq "i_trst_n"} {
+    continue
+  }
+  if {$unit_bist && [string match i_bist_status* $name]} {
     continue
   }
   lappend ports_in([kd_port_clock $name]) $port
@@ -91,8 +126,8 @@ foreach port [all_outputs] {
 # -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
-# Resets get delays like any data pin so that their nets are timed once the
-# clock tree is built.
+# Resets other than TRST get delays like any data pin so that their nets are
+# timed once the clock tree is built.
 foreach clock {clk tck} period [list $clk_period $tck_period] {
   if {[llength $ports_in($clock)]} {
     set_input_delay  -max [expr {$in_max_frac * $period}] -clock $clock $ports_in($clock)
@@ -104,9 +139,25 @@ foreach clock {clk tck} period [list $clk_period $tck_period] {
   }
 }
 
+# BIST_STATUS in the kd_tap unit. The first stages must see the bits of one
+# i_clk edge within one i_clk period of each other (see the crossings above).
+# Half of that period is given to the path inside the unit and half to the
+# output flops of kd_glb_regs and the route between the units.
+if {$unit_bist} {
+  set_max_delay -ignore_clock_latency [expr {$clk_period / 2.0}] \
+    -from [get_ports i_bist_status*] -to [kd_sync_first_stage {*u_bist_sync.stage_r*}]
+}
+
 # -----------------------------------------------------------------------------
 # Asynchronous inputs
 # -----------------------------------------------------------------------------
+# TRST comes from the board with no clock of ours and has no input delay. It
+# asserts the TCK resets asynchronously, and its release is synchronized by
+# a reset synchronizer, so no path from it is timed.
+if {[llength [get_ports -quiet i_trst_n]]} {
+  set_false_path -from [get_ports i_trst_n]
+}
+
 # The die-to-die receive lanes come from the other die with no clock of ours
 # and enter two-flop synchronizers, whose first stage may go metastable and
 # resolves in the stage after. Timed as i_clk inputs, every lane took a chain
