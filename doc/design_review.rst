@@ -47,8 +47,8 @@ The findings are listed in the following table.
    * - DR-4
      - Serious
      - Test-Logic-Reset flipped the TCK-side toggle and replayed the last REGACC write.
-     - Toggles and held words are reset by functional or power-on reset only.
-     - ``make ctl-test`` (tb_kd_tap), ``make test-lock`` (dr4_tlr), ``make test-top-ctl`` (regacc_tlr)
+     - Toggles and held words are reset by functional or power-on reset only. The request toggle flips from an arm flag that TRST and the functional reset clear at once, with its word loaded half a TCK period earlier, so a reset at any edge sends an access whole or not at all. The host view sees the functional reset and the toggles only through synchronizers, so a capture shows a whole answer or busy.
+     - ``make ctl-test`` (tb_kd_tap, tb_kd_tap_xing reset_edge on a ``kd_tap`` netlist whose flops sample in a random window), ``make formal`` (regacc), ``make test-lock`` (dr4_tlr), ``make test-top-ctl`` (regacc_tlr)
    * - DR-5
      - Serious
      - An inline READ overtook the last fetched pattern.
@@ -87,8 +87,8 @@ The findings are listed in the following table.
    * - DR-12
      - Lesser
      - BIST_STATUS done and fail crossed apart.
-     - A done bit is shown only one TCK edge after its pass bit; see R-4.
-     - ``make ctl-test`` (tb_kd_tap BIST_STATUS)
+     - A done bit is shown only when its done and pass pair read the same at two successive TCK edges, and the paths into the first stages are bounded to one i_clk period, so a rising and a falling done both show their own pass bit; see R-4.
+     - ``make ctl-test`` (tb_kd_tap BIST_STATUS, tb_kd_tap_xing bist_cross on a ``kd_tap`` netlist whose flops sample in a random window)
    * - DR-13
      - Lesser
      - ``i_rst_n`` reset the TAP.

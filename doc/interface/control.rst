@@ -53,11 +53,13 @@ Reset          Source                      Flops reset
 =============  ==========================  =====================================
 tap_rst_n      ``i_trst_n & i_por_n``,     State machine, instruction register,
                release synchronized to     data registers, TDO flops, boundary
-               TCK                         controls, BIST_STATUS synchronizers
-xing_rst_n     ``i_rst_n & i_por_n``,      TCK side of the REGACC crossing:
-               release synchronized to     request toggle, request word,
-               TCK                         acknowledge synchronizer
-(both)         ``tap_rst_n & xing_rst_n``  REGACC status seen by the host
+               TCK                         controls, BIST_STATUS synchronizers,
+                                           REGACC host view and its
+                                           synchronizers
+xing_rst_n     ``i_rst_n & i_por_n``,      REGACC request toggle and request
+               release synchronized to     word. The host view sees it through
+               TCK                         a synchronizer (section 2.2).
+(both)         ``tap_rst_n & xing_rst_n``  REGACC arm flag
 rst_n          ``kd_top``                  ``kd_tap_bridge``, ``kd_regbus``,
                                            ``kd_apb_slave``, ``kd_glb_regs``
                                            except the lock flops
@@ -222,17 +224,23 @@ o_bist_status       out   bist_status_t                 Flop outputs, to ``kd_ta
 The control path has five crossings. Each passes through ``kd_sync``.
 
 * REGACC request toggle, TCK to i_clk (two stages in ``kd_tap_bridge``).
-  The 49-bit request word is held stable from the toggle until the
-  acknowledge, so it crosses as quasi-static data.
+  The 49-bit request word is loaded half a TCK period before the toggle flips
+  and held until the acknowledge, so it crosses as quasi-static data.
 * REGACC acknowledge toggle, i_clk to TCK (two stages in ``kd_tap``). The
-  33-bit answer is held stable from the toggle until the next request.
+  33-bit answer is loaded with the toggle and held until the next answer, so
+  it crosses as quasi-static data.
 * BIST_STATUS, 16 bits, i_clk to TCK (two stages in ``kd_tap``). Every bit is
-  one i_clk flop in ``kd_glb_regs``.
+  one i_clk flop in ``kd_glb_regs``. The paths into the first stages are
+  bounded to one i_clk period (2,604 ps), for the reason given in 3.7.
 * Lock, i_clk to TCK (``kd_sync`` with reset value 1 in ``kd_tap``). Its
   asynchronous reset input is driven low by the i_clk lock flop, so the TCK
   copy sets with no TCK edge and clears two rising TCK edges after the i_clk
   lock falls.
 * Reset releases (``kd_rst_sync``).
+
+Within the TCK domain, the REGACC host view sees the request toggle and
+``xing_rst_n`` through ``kd_sync`` as well (section 4.2), because both change
+asynchronously when a functional reset asserts.
 
 2.2 Reset of one domain alone
 -----------------------------
@@ -247,7 +255,9 @@ low)                   controls functional, ``o_tdo_en`` low, BIST_STATUS
                        synchronizers cleared. The REGACC host view (pending,
                        done, error, overrun, rdata) is cleared. An access
                        already sent to i_clk completes there; its answer is
-                       discarded. The REGACC toggles and held words keep
+                       discarded. An armed access is disarmed, so a TRST at
+                       the falling edge in Update-DR sends the access whole
+                       or not at all. The REGACC toggles and held words keep
                        their values. Nothing in the i_clk domain changes.
 Test-Logic-Reset       As TRST, taking effect at the rising edge that enters
 by TMS                 Test-Logic-Reset. BIST_STATUS synchronizers keep
@@ -258,19 +268,29 @@ Functional reset       The i_clk side of the control path returns to its reset
                        zero. Fuse lock, software lock, first-lifecycle flag
                        and ``o_lock`` keep their values. The TAP state,
                        instruction and boundary controls keep their values. The
-                       REGACC crossing is reset on both sides: toggles zero,
-                       held words zero, the host view cleared. An access in
-                       flight is lost; if the register bus had already taken
-                       it, its effect on the target stands.
+                       REGACC crossing is reset on both sides: toggles and
+                       request word zero, an armed access disarmed, the host
+                       view cleared through its synchronizer. The held
+                       answer in ``kd_tap_bridge`` keeps its value. An
+                       access in flight is lost; if the register bus had
+                       already taken it, its effect on the target stands.
 Power-on reset         Everything above, and the fuse lock is set, the
 (``i_por_n`` low)      software lock cleared, the first-lifecycle flag set and
                        ``o_lock`` set.
 =====================  ===========================================================
 
-The TCK side of the REGACC crossing leaves functional reset at the second
-rising TCK edge after the reset pins are released. An Update-DR of REGACC
-before that edge starts nothing and sets nothing. With TCK stopped the TCK
-side stays in reset, which starts no access.
+The REGACC request toggle and request word reset asynchronously, so a
+functional reset clears them with TCK stopped and no access starts. They
+leave reset at the second rising TCK edge after the reset pins are released.
+
+The REGACC host view sees the functional reset through the two-stage
+synchronizer ``u_live_sync``, whose output ``xing_live`` falls at the second
+rising TCK edge after ``xing_rst_n`` falls (the third if the fall lands in the
+first stage's sampling window) and rises at the second rising TCK edge after
+``xing_rst_n`` rises. While ``xing_live`` is low the host view is cleared at
+every rising edge, the capture-busy flag is held set and busy reads 1. A
+capture before ``xing_live`` falls shows the host view as it was before the
+reset, whole. An Update-DR whose capture showed busy 1 starts nothing.
 
 3. TAP
 ======
@@ -312,9 +332,11 @@ Update-IR         boundary mode and high-Z flops load their values for the new
 At Capture-DR     The selected data register loads its capture value.
 In Shift-DR       At each rising edge in Shift-DR, the selected data register
                   shifts right: TDI enters its most significant bit.
-Falling edge in   REGACC loads the request word and flips the request toggle
-Update-DR         when its access starts (section 4). The boundary register
-                  loads its update stage while ``o_bsr_update`` is high.
+Enter Update-DR   REGACC loads the request word and arms its access when the
+                  capture-busy flag is clear (section 4).
+Falling edge in   REGACC flips the request toggle when its access is armed
+Update-DR         (section 4). The boundary register loads its update stage
+                  while ``o_bsr_update`` is high.
 At Update-DR      REGACC host view records the start or the overrun
                   (section 4).
 Every falling     ``o_tdo`` loads bit 0 of the IR shift register in Shift-IR,
@@ -394,21 +416,37 @@ device in BYPASS returns a 0 followed by the first ``n - 1`` TDI bits.
 ---------------
 
 BIST_STATUS is 16 bits with the ``bist_status_t`` layout. Capture-DR loads
-the synchronized copy of ``o_bist_status``. Each bit crosses through its own
-two-stage synchronizer. Each done bit (``mbist_done[c]``, ``ict_done``,
-``fuse_boot_done``) then passes one more TCK flop and is ANDed with its
-undelayed value, so a rising done reaches Capture-DR one TCK edge later than
-the pass bit raised at the same i_clk edge. A capture that reads a done bit
-as 1 therefore reads the final value of its pass bit. A falling done bit
-reaches capture as fast as the pass bit. A pass bit is valid only when its
-done bit is 1.
+the synchronized copy of ``o_bist_status`` with each done bit qualified by its
+pair. Each bit crosses through its own two-stage synchronizer. The pairs are
+(``mbist_done[c]``, ``mbist_pass[c]``) for each March controller,
+(``ict_done``, ``ict_pass``) and (``fuse_boot_done``, ``fuse_boot_ok``). The
+synchronized copy also passes one more TCK flop, and a done bit is captured
+as 1 only when its pair read the same at two successive rising edges:
+
+``done = sync.done & dly.done & (sync.pass == dly.pass)``
+
+Pass bits and the reserved bits are captured as synchronized. A pass bit is
+valid only when its done bit is 1. A pass bit that changes while its done
+bit stays 1 makes the done bit read 0 at one capture.
+
+The i_clk side changes both bits of a pair at one i_clk edge, and the
+constraints bound the paths into the first stages to one i_clk period, far
+less than a TCK period. The bits of a pair may therefore resolve apart at one
+edge, but are whole at the next. A capture that reads a done bit as 1 reads
+the pass bit that belonged to it, for a rising done (a run that ends) as for
+a falling done (a new start, or a functional reset that clears a finished
+run). This holds while a pair changes at most once in any interval of one TCK
+period plus 2,604 ps. A pair that changed twice in that time, such as a
+passing run that ends one TCK period after its start, could show done with
+pass 0 at one capture.
 
 The synchronizers move on TCK edges only. A change of ``o_bist_status`` is
 seen by a Capture-DR whose capturing edge is at least the fifth rising TCK
 edge after the change (two synchronizer edges, one edge of margin for
-metastability, the done delay, then the capture). From Run-Test/Idle, two TCK
+metastability, the pair check, then the capture). From Run-Test/Idle, two TCK
 cycles in Run-Test/Idle after the change are enough, because the capturing
-edge is the third edge of a DR scan.
+edge is the third edge of a DR scan. A falling done bit is seen one edge
+sooner.
 
 The i_clk rules that produce the bits are in section 7.4.
 
@@ -451,16 +489,26 @@ Every REGACC access is a register-bus request from ``MASTER_TAP`` with
 
 The TCK side keeps two kinds of state:
 
-* In flight: the request toggle differs from the synchronized acknowledge
-  toggle. An access is in flight from the falling edge in its Update-DR until
-  its acknowledge reaches TCK, whatever the host view says.
+* In flight: the synchronized copy of the request toggle differs from the
+  synchronized acknowledge toggle. Both copies are two-stage ``kd_sync``
+  instances clocked by TCK. An access is in flight from the second rising
+  edge after the falling edge in its Update-DR until its acknowledge reaches
+  TCK, whatever the host view says.
 * Host view: pending, done, error, overrun and rdata.
 
-Busy is high when an access is in flight, when pending is set, or while the
-TCK side of the crossing is in functional reset (``xing_rst_n`` low). Busy
-covers pending because the acknowledge reaches the in-flight flag one edge
-before it sets done. Capture-DR reports busy and keeps a copy of it, the
-capture-busy flag, which decides the Update-DR of the same scan.
+Busy is high when an access is in flight, when pending is set, or while
+``xing_live`` is low (section 2.2). Busy covers pending because the
+acknowledge reaches the in-flight flag one edge before it sets done, and
+pending is set before the in-flight flag rises. Capture-DR reports busy and
+keeps a copy of it, the capture-busy flag, which decides the Update-DR of the
+same scan.
+
+Every bit that Capture-DR loads, busy included, comes from TCK flops that
+change only at rising TCK edges. A functional reset reaches them only through
+synchronizers. TRST and power-on reset clear them at once, but also clear the
+data register and the state machine, so no capture loaded during such a
+reset is shifted out. A capture therefore shows a whole answer or busy 1,
+whatever the timing of a reset against TCK.
 
 4.3 Rules
 ---------
@@ -470,11 +518,11 @@ The rules are applied at TCK edges, in this order.
 1. At Capture-DR with REGACC in effect, the data register loads
    ``{rdata, 13'b0, busy, overrun, error, done}`` and the capture-busy flag
    loads busy.
-2. At the falling edge in Update-DR with REGACC in effect and the
-   capture-busy flag clear, the access starts: the request word is loaded
-   from the data register and the request toggle flips. At the rising edge
-   that leaves Update-DR, pending is set and done, error, overrun and rdata
-   clear.
+2. At the rising edge that enters Update-DR with REGACC in effect and the
+   capture-busy flag clear, the request word is loaded from the data register
+   and the access is armed. At the falling edge in Update-DR an armed access
+   starts: the request toggle flips. At the rising edge that leaves Update-DR,
+   pending is set and done, error, overrun and rdata clear.
 3. At Update-DR with REGACC in effect and the capture-busy flag set, nothing
    is sent. At the rising edge that leaves Update-DR overrun is set, and done,
    error and rdata keep their values.
@@ -484,8 +532,11 @@ The rules are applied at TCK edges, in this order.
 5. On entering Test-Logic-Reset (by TMS or TRST), pending, done, error,
    overrun, rdata and the capture-busy flag clear. The in-flight flag, the
    toggles and the held words are not touched.
-6. While the host view is in reset (TRST or functional reset) the
-   capture-busy flag is held set.
+6. While the host view is in reset (TRST, or ``xing_live`` low after a
+   functional reset) the capture-busy flag is held set and the host view is
+   cleared.
+7. TRST, power-on reset and a functional reset disarm an armed access at
+   once.
 
 Consequences:
 
@@ -503,10 +554,16 @@ Consequences:
   to avoid it.
 * After Test-Logic-Reset the answer of a dropped access never appears as
   done.
-* A capture during the functional reset of the crossing shows busy 1. An
-  Update-DR while the crossing is in reset starts nothing and sets nothing.
-  An Update-DR after the reset ends whose capture fell in the reset is
-  dropped and sets overrun.
+* The request toggle is the one flop that decides whether an access is
+  sent, from the arm flag alone, and the word it sends was loaded half a TCK
+  period before. TRST at the falling edge in Update-DR leaves the toggle old
+  or new, a functional reset there resets both sides of the crossing, and
+  any reset at the rising edge that enters Update-DR leaves the access
+  disarmed. An access is therefore sent whole or not at all.
+* A capture while ``xing_live`` is low shows busy 1, so its scan starts
+  nothing. An Update-DR while ``xing_live`` is low sets nothing in the host
+  view. An Update-DR after that time whose capture fell in it is dropped and
+  sets overrun.
 * While the TCK lock is set REGACC decodes as BYPASS: no capture, no access.
 
 4.4 Host sequence and latency
@@ -556,7 +613,10 @@ synchronized request toggle differs, it registers the request word into a
 ``reg_req_t`` (master ``MASTER_TAP``, ``wstrb`` ``4'hF``), raises
 ``o_m_valid`` until ``i_m_grant``, waits for ``i_m_rsp_valid``, then loads
 ``o_ack_rsp`` and flips ``o_ack_tgl`` at the same edge. It serves one access
-at a time. It never starts an access without a toggle edge.
+at a time. It never starts an access without a toggle edge. ``o_ack_rsp`` has
+no reset and changes only with an answer. A functional reset returns
+``o_ack_tgl`` to 0 and leaves ``o_ack_rsp`` as it was, so an edge that the TCK
+side sees from the reset loads a whole word while busy reads 1.
 
 5. Register bus
 ===============
