@@ -37,7 +37,7 @@ module tb_kd_tap;
 
   task automatic fail(input string msg);
     errors++;
-    $display("ERROR [%s] %s at %0t", test_name, msg, $time);
+    $display("ERROR [%s] %s at %0t (cycle %0d)", test_name, msg, $time, cycles);
   endtask
 
   always @(posedge clk) begin
@@ -85,9 +85,15 @@ module tb_kd_tap;
     .o_rst_n (rst_n)
   );
 
+  // The crossing build simulates a Yosys netlist of kd_tap elaborated with
+  // MFR_ID = MFR, whose flops take D at a random time in their window
+`ifdef KD_TAP_NETLIST
+  kd_tap u_tap (
+`else
   kd_tap #(
     .MFR_ID (MFR)
   ) u_tap (
+`endif
     .i_tck         (tck),
     .i_trst_n      (trst_n),
     .i_por_n       (por_n),
@@ -162,8 +168,17 @@ module tb_kd_tap;
     logic [DATA_W-1:0]     wdata;
   } access_t;
 
+  // Answers as the target gave them, with their time
+  typedef struct {
+    access_t           a;
+    logic              error;
+    logic [DATA_W-1:0] rdata;
+    longint            t;
+  } answer_t;
+
   logic [DATA_W-1:0] mem [256];
   access_t           seen [$];
+  answer_t           answered [$];
   int unsigned       grant_max = 3;
   int unsigned       rsp_min   = 1;
   int unsigned       rsp_max   = 6;
@@ -186,6 +201,8 @@ module tb_kd_tap;
       if (m_valid === 1'b1 && rst_n) begin
         d = rnd(grant_max + 1);
         repeat (d) @(negedge clk);
+        // A functional reset may take the request back before the grant
+        if (m_valid !== 1'b1 || !rst_n) continue;
         req     = m_req;
         m_grant = 1'b1;
         @(negedge clk);
@@ -206,6 +223,7 @@ module tb_kd_tap;
           if (req.write) mem[req.addr[9:2]] = req.wdata;
           else m_rsp.rdata = mem[req.addr[9:2]];
         end
+        answered.push_back('{'{req.write, req.addr, req.wdata}, m_rsp.error, m_rsp.rdata, $time});
         m_rsp_valid = 1'b1;
         @(negedge clk);
         m_rsp_valid = 1'b0;
@@ -217,6 +235,7 @@ module tb_kd_tap;
   // JTAG driver and reference state machine
   // ===========================================================================
   tap_state_e ref_state = TAP_TEST_LOGIC_RESET;
+  tap_state_e dut_state;
 
   // Written from IEEE 1149.1, independent of the RTL package
   function automatic tap_state_e ref_next(input tap_state_e s, input logic m);
@@ -245,21 +264,63 @@ module tb_kd_tap;
     return (s == TAP_SHIFT_DR) || (s == TAP_SHIFT_IR);
   endfunction
 
+  // ===========================================================================
+  // Events placed just before a TCK edge
+  // ===========================================================================
+  // An armed event fires inj_ps before the rising or falling edge made by
+  // call inj_call of clock(), counted by tck_calls
+  typedef enum int unsigned {
+    INJ_NONE,
+    INJ_TRST,
+    INJ_FUNC,
+    INJ_BIST
+  } inj_kind_e;
+
+  inj_kind_e    inj_kind     = INJ_NONE;
+  longint       inj_call     = 0;
+  logic         inj_fall     = 1'b0;
+  int unsigned  inj_ps       = 0;
+  bist_status_t inj_bist     = '0;
+  longint       tck_calls    = 0;
+  longint       capture_time = 0;
+
+  task automatic half_period(input logic falling, input int unsigned ps);
+    if (inj_kind != INJ_NONE && inj_call == tck_calls && inj_fall == falling && inj_ps < ps) begin
+      #(ps - inj_ps);
+      case (inj_kind)
+        INJ_TRST: begin
+          trst_n    = 1'b0;
+          ref_state = TAP_TEST_LOGIC_RESET;
+        end
+        INJ_FUNC: rst_n_pin = 1'b0;
+        INJ_BIST: bist_r = inj_bist;
+        default:  ;
+      endcase
+      inj_kind = INJ_NONE;
+      #(inj_ps);
+    end else begin
+      #(ps);
+    end
+  endtask
+
   // TCK is low between cycles; TMS and TDI change while it is low
   task automatic clock(input logic m, input logic d, output logic q);
+    tck_calls++;
     tms = m;
     tdi = d;
-    #(tck_half_ps);
+    half_period(1'b0, tck_half_ps);
     q = tdo;
     if (tdo_en !== in_shift(ref_state)) fail($sformatf("tdo_en %b in %s", tdo_en, ref_state.name()));
     if (!in_shift(ref_state) && tdo !== 1'b0) fail("tdo not 0 outside shift");
     tck = 1'b1;
-    ref_state = ref_next(ref_state, m);
+    if (ref_state == TAP_CAPTURE_DR) capture_time = $time;
+    // The TAP stays in Test-Logic-Reset while TRST is low
+    ref_state = (trst_n === 1'b0) ? TAP_TEST_LOGIC_RESET : ref_next(ref_state, m);
     #1;
-    if (u_tap.state_r !== ref_state) begin
-      fail($sformatf("state %s expected %s", u_tap.state_r.name(), ref_state.name()));
-    end
-    #(tck_half_ps - 1);
+    dut_state = tap_state_e'(u_tap.state_r);
+    if (dut_state !== ref_state) fail($sformatf("state %s expected %s", dut_state.name(),
+                                                ref_state.name()));
+    half_period(1'b1, tck_half_ps - 1);
     tck = 1'b0;
   endtask
 
@@ -1048,6 +1109,268 @@ module tb_kd_tap;
     tlr();
   endtask
 
+`ifdef KD_TAP_NETLIST
+  // ===========================================================================
+  // Crossing cases, on the netlist whose flops sample in a random window
+  // ===========================================================================
+  localparam int unsigned BIST_RUNS       = 120;
+  localparam int unsigned RESET_RUNS      = 160;
+  localparam int unsigned RESET_WINDOW_PS = 16;
+  localparam int unsigned SETTLE_TRIES    = 30;
+
+  // Done and pass of pair p: March controllers 0 to 3, interconnect, fuse boot
+  function automatic logic [1:0] bist_pair(input bist_status_t v, input int unsigned p);
+    case (p)
+      4:       return {v.ict_done, v.ict_pass};
+      5:       return {v.fuse_boot_done, v.fuse_boot_ok};
+      default: return {v.mbist_done[p], v.mbist_pass[p]};
+    endcase
+  endfunction
+
+  function automatic bist_status_t bist_with_pair(input bist_status_t v, input int unsigned p,
+                                                  input logic [1:0] dp);
+    bist_status_t r = v;
+    case (p)
+      4:       {r.ict_done, r.ict_pass} = dp;
+      5:       {r.fuse_boot_done, r.fuse_boot_ok} = dp;
+      default: {r.mbist_done[p], r.mbist_pass[p]} = dp;
+    endcase
+    return r;
+  endfunction
+
+  // Each pair changes once at a random time up to one i_clk period (the
+  // bound on the first-stage paths) before a rising TCK edge near a capture.
+  // A capture that shows a done bit must show a pair the inputs held.
+  task automatic t_bist_cross();
+    bist_status_t old_v;
+    bist_status_t new_v;
+    bist_status_t s;
+    logic [1:0]   pair_old;
+    logic [1:0]   pair_new;
+    logic [1:0]   shown;
+    logic [127:0] dout;
+    int unsigned  pick;
+    test_name = "bist_cross";
+    kd_flop_window_pkg::window_ps = CLK_PERIOD_PS;
+    ir_load(IR_BIST_STATUS);
+    for (int i = 0; i < BIST_RUNS; i++) begin
+      old_v = '0;
+      new_v = '0;
+      for (int p = 0; p < 6; p++) begin
+        case (rnd(10))
+          0, 1, 2, 3: {pair_old, pair_new} = {2'b11, 2'b00};
+          4, 5:       {pair_old, pair_new} = {2'b00, 2'b11};
+          6:          {pair_old, pair_new} = {2'b10, 2'b00};
+          7:          {pair_old, pair_new} = {2'b00, 2'b10};
+          8:          {pair_old, pair_new} = {2'b11, 2'b10};
+          default: begin
+            pair_old = (rnd(3) == 0) ? 2'b00 : {1'b1, rnd(2) == 1};
+            pair_new  = pair_old;
+          end
+        endcase
+        old_v = bist_with_pair(old_v, p, pair_old);
+        new_v = bist_with_pair(new_v, p, pair_new);
+      end
+      @(posedge clk);
+      bist_r <= old_v;
+      wait_clk(2);
+      idle(3);
+
+      // The capture reads the first stage of the scan's first rising edge
+      // and, for the done bits, of the edge pair_old it
+      pick     = rnd(10);
+      inj_kind = INJ_BIST;
+      inj_bist = new_v;
+      inj_ps   = 1 + rnd(CLK_PERIOD_PS);
+      inj_call = tck_calls + ((pick < 6) ? 2 : 1);
+      inj_fall = (pick == 9);
+      idle(1);
+      dr_scan(BIST_STATUS_W, '0, dout);
+      if (inj_kind != INJ_NONE) fail("BIST_STATUS change not placed");
+      s = dout[15:0];
+      for (int p = 0; p < 6; p++) begin
+        shown = bist_pair(s, p);
+        if (shown[1] && shown != bist_pair(old_v, p) && shown != bist_pair(new_v, p)) begin
+          fail($sformatf("pair %0d reads done %b pass %b, inputs went from %b to %b (%0d ps)",
+                         p, shown[1], shown[0], bist_pair(old_v, p), bist_pair(new_v, p),
+                         inj_ps));
+        end
+      end
+
+      // Settled value
+      idle(3);
+      dr_scan(BIST_STATUS_W, '0, dout);
+      if (dout[15:0] !== new_v) fail($sformatf("BIST_STATUS %h settled, expected %h", dout[15:0],
+                                               new_v));
+    end
+    kd_flop_window_pkg::window_ps = 1;
+  endtask
+
+  function automatic logic same_access(input access_t x, input access_t y);
+    return x.write == y.write && x.addr == y.addr && x.wdata == y.wdata;
+  endfunction
+
+  // A capture with busy 0 and done 1 holds the answer of the command last
+  // taken, which must be the access the target answered last
+  task automatic regacc_check(input cap_t c, input logic have_taken, input access_t taken,
+                              input string what);
+    logic [31:0] exp_rdata;
+    int          k;
+    if (c.busy || !c.done) return;
+    if (!have_taken) begin
+      fail($sformatf("%s: done 1 with no command taken since the reset", what));
+      return;
+    end
+    k = answered.size() - 1;
+    while (k >= 0 && answered[k].t >= capture_time) k--;
+    if (k < 0 || !same_access(answered[k].a, taken)) begin
+      fail($sformatf("%s: done 1 but the last command taken was not answered last", what));
+      return;
+    end
+    exp_rdata = (answered[k].error || answered[k].a.write) ? '0 : answered[k].rdata;
+    if (c.error !== answered[k].error || c.rdata !== exp_rdata) begin
+      fail($sformatf("%s: answer error %b rdata %h, the target gave %b %h", what, c.error,
+                     c.rdata, answered[k].error, exp_rdata));
+    end
+  endtask
+
+  // Every access the bus saw is one offered command, whole, and none twice
+  task automatic check_seen(ref access_t offered[$], ref bit used[$], ref int unsigned upto,
+                            input string what);
+    int found;
+    for (int unsigned k = upto; k < seen.size(); k++) begin
+      found = -1;
+      foreach (offered[j]) if (same_access(seen[k], offered[j])) found = j;
+      if (found < 0) begin
+        fail($sformatf("%s: bus access write %b addr %h wdata %h is no command offered", what,
+                       seen[k].write, seen[k].addr, seen[k].wdata));
+      end else if (used[found]) begin
+        fail($sformatf("%s: command addr %h wdata %h reached the bus twice", what,
+                       seen[k].addr, seen[k].wdata));
+      end else begin
+        used[found] = 1'b1;
+      end
+    end
+    upto = seen.size();
+  endtask
+
+  function automatic access_t new_command(input int unsigned n);
+    access_t a;
+    a.write = rnd(2) == 1;
+    a.addr  = (rnd(8) == 0) ? {4'hF, 12'(rnd(4096)) & 12'hFFC} : {6'b0, 8'(rnd(256)), 2'b00};
+    a.wdata = {16'(n), 16'(rnd(65536))};
+    return a;
+  endfunction
+
+  // TRST or the functional reset asserted a few ps before a TCK edge of a
+  // REGACC scan: the capture edge, the edges of Update-DR, or any edge
+  task automatic t_reset_edge();
+    access_t      offered [$];
+    bit           used [$];
+    access_t      cmd;
+    access_t      taken;
+    logic         have_taken;
+    cap_t         c;
+    logic [127:0] dout;
+    int unsigned  point;
+    int unsigned  idx;
+    int unsigned  tries;
+    int unsigned  seen_upto;
+    int unsigned  n_cmd;
+    logic         falling;
+    inj_kind_e    kind;
+    string        where;
+    int unsigned  edge_sent;
+    int unsigned  edge_dropped;
+    test_name = "reset_edge";
+    edge_sent    = 0;
+    edge_dropped = 0;
+    kd_flop_window_pkg::window_ps = RESET_WINDOW_PS;
+    grant_max  = 2;
+    rsp_min    = 1;
+    rsp_max    = 4;
+    seen_upto  = seen.size();
+    have_taken = 1'b0;
+    n_cmd      = 0;
+    ir_load(IR_REGACC);
+    for (int i = 0; i < RESET_RUNS; i++) begin
+      // Scans until one is taken, then time for it to finish
+      tries = 0;
+      do begin
+        idle(8);
+        wait_clk(rnd(20));
+        cmd = new_command(n_cmd++);
+        offered.push_back(cmd);
+        used.push_back(1'b0);
+        dr_scan(REGACC_W, regacc_cmd(cmd.write, cmd.addr, cmd.wdata), dout);
+        c = unpack(dout);
+        regacc_check(c, have_taken, taken, $sformatf("run %0d, scan after the reset", i));
+        tries++;
+      end while (c.busy && tries < SETTLE_TRIES);
+      if (c.busy) fail($sformatf("run %0d: busy for %0d captures", i, tries));
+      have_taken = 1'b1;
+      taken      = cmd;
+      idle(8);
+
+      // The scan with the reset
+      cmd = new_command(n_cmd++);
+      offered.push_back(cmd);
+      used.push_back(1'b0);
+      kind  = (rnd(2) == 1) ? INJ_TRST : INJ_FUNC;
+      point = rnd(10);
+      case (point)
+        0, 1: {idx, falling} = {32'(3), 1'b0};
+        2, 3: {idx, falling} = {32'(4 + REGACC_W), 1'b0};
+        4, 5: {idx, falling} = {32'(4 + REGACC_W), 1'b1};
+        6, 7: {idx, falling} = {32'(5 + REGACC_W), 1'b0};
+        default: {idx, falling} = {32'(1 + rnd(5 + REGACC_W)), rnd(2) == 1};
+      endcase
+      inj_kind = kind;
+      inj_call = tck_calls + idx;
+      inj_fall = falling;
+      inj_ps   = 1 + rnd(RESET_WINDOW_PS);
+      where    = $sformatf("run %0d, %0d ps before clock %0d of the scan %s", i, inj_ps, idx,
+                           falling ? "falls" : "rises");
+      if (kind == INJ_TRST) where = {where, ", TRST"};
+      else where = {where, ", functional reset"};
+      dr_scan(REGACC_W, regacc_cmd(cmd.write, cmd.addr, cmd.wdata), dout);
+      if (inj_kind != INJ_NONE) fail("reset not placed");
+      // TRST before the end of the shift leaves no whole capture to read
+      if (kind == INJ_FUNC || idx >= 4 + REGACC_W) begin
+        c = unpack(dout);
+        regacc_check(c, have_taken, taken, where);
+      end
+
+      // Release, then the host starts again
+      if (kind == INJ_TRST) begin
+        #(1 + rnd(2 * tck_half_ps));
+        trst_n = 1'b1;
+        clocks(1'b1, 2);
+        ir_load(IR_REGACC);
+      end else begin
+        if (rnd(2) == 1) wait_clk(1 + rnd(40));
+        rst_n_pin = 1'b1;
+        wait_clk(4);
+      end
+      have_taken = 1'b0;
+      check_seen(offered, used, seen_upto, where);
+
+      // TRST at the request edge must have met the flops both ways
+      if (kind == INJ_TRST && idx == 4 + REGACC_W && falling) begin
+        if (used[used.size() - 1]) edge_sent++;
+        else edge_dropped++;
+      end
+    end
+    idle(8);
+    wait_clk(20);
+    check_seen(offered, used, seen_upto, "end");
+    kd_flop_window_pkg::window_ps = 1;
+    $display("reset_edge: %0d commands offered, TRST at the request edge sent %0d and dropped %0d",
+             offered.size(), edge_sent, edge_dropped);
+    if (edge_sent == 0 || edge_dropped == 0) fail("TRST at the request edge resolved one way only");
+  endtask
+`endif
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1055,6 +1378,9 @@ module tb_kd_tap;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = (seed == 0) ? 32'h1234_5678 : seed * 32'h9E37_79B9 + 1;
     $display("tb_kd_tap: seed %0d", seed);
+`ifdef KD_TAP_NETLIST
+    kd_flop_window_pkg::seed = seed;
+`endif
     tck       = 1'b0;
     tms       = 1'b1;
     tdi       = 1'b0;
@@ -1070,6 +1396,13 @@ module tb_kd_tap;
     rst_n_pin = 1'b1;
     #(tck_half_ps);
     clocks(1'b1, 2);
+`ifdef KD_TAP_NETLIST
+    t_bist_cross();
+    t_reset_edge();
+    if (errors == 0) $display("PASS tb_kd_tap_xing seed %0d", seed);
+    else $display("FAIL tb_kd_tap_xing seed %0d: %0d errors", seed, errors);
+    $finish;
+`endif
     t_reset_idcode();
     t_fsm_walk();
     t_ir_capture();
