@@ -93,8 +93,8 @@ The findings are listed in the following table.
    * - DR-12
      - Lesser
      - BIST_STATUS done and fail crossed apart.
-     - A done bit is shown only when its done and pass pair read the same at two successive TCK edges, and the paths into the first stages are bounded to one i_clk period, so a rising and a falling done both show their own pass bit; see R-4.
-     - ``make ctl-test`` (tb_kd_tap BIST_STATUS, tb_kd_tap_xing bist_cross on a ``kd_tap`` netlist whose flops sample in a random window)
+     - The global registers never change a done bit of the TAP's copy within one i_clk cycle of a change of its pass bit, the paths into the first stages are bounded to one i_clk period, and the TAP shows a done bit only when its pair read the same at two successive TCK edges, so a rising and a falling done both show their own pass bit; see R-4.
+     - ``make ctl-test`` (tb_kd_regbus bist_pass pair order, tb_kd_tap BIST_STATUS, tb_kd_tap_xing bist_cross on a ``kd_tap`` netlist whose flops sample in a random window)
    * - DR-13
      - Lesser
      - ``i_rst_n`` reset the TAP.

@@ -430,16 +430,15 @@ Pass bits and the reserved bits are captured as synchronized. A pass bit is
 valid only when its done bit is 1. A pass bit that changes while its done
 bit stays 1 makes the done bit read 0 at one capture.
 
-The i_clk side changes both bits of a pair at one i_clk edge, and the
-constraints bound the paths into the first stages to one i_clk period, far
-less than a TCK period. The bits of a pair may therefore resolve apart at one
-edge, but are whole at the next. A capture that reads a done bit as 1 reads
-the pass bit that belonged to it, for a rising done (a run that ends) as for
-a falling done (a new start, or a functional reset that clears a finished
-run). This holds while a pair changes at most once in any interval of one TCK
-period plus 2,604 ps. A pair that changed twice in that time, such as a
-passing run that ends one TCK period after its start, could show done with
-pass 0 at one capture.
+On the i_clk side a done bit of ``o_bist_status`` never changes within one
+cycle of a change of its pass bit (7.4), and the constraints bound the paths
+into the first stages to one i_clk period, far less than a TCK period. A
+first stage that samples a pair while it changes therefore reads done 0 or
+the whole pair, and the pair check above holds a done bit back for one more
+edge after any change. A capture that reads a done bit as 1 reads the pass
+bit that belonged to it, for a rising done (a run that ends) as for a falling
+done (a new start, or a functional reset that clears a finished run), however
+close together the changes of a pair come.
 
 The synchronizers move on TCK edges only. A change of ``o_bist_status`` is
 seen by a Capture-DR whose capturing edge is at least the fifth rising TCK
@@ -784,8 +783,7 @@ not IRQ_STATUS.
 7.4 BIST pass summary
 ---------------------
 
-``o_bist_status`` and BIST_PASS are the same flops, loaded every cycle from
-the inputs as follows:
+BIST_PASS is a flop loaded every cycle from the inputs as follows:
 
 * ``mbist_done[c] = i_mbist_done[c]``
 * ``mbist_pass[c] = i_mbist_done[c] & ~i_mbist_fail[c] & ~i_fuse_boot_error``
@@ -796,6 +794,13 @@ the inputs as follows:
 
 A pass bit is computed in one i_clk flop, so the TAP never sees a pass built
 from separately synchronized done and fail.
+
+``o_bist_status`` gives the TAP the same pairs in flops of their own. Its
+pass bits are BIST_PASS's one cycle later. Its done bit of a pair is 1 in
+cycle *c* only when BIST_PASS showed done 1 and one pass value for that pair
+in cycles *c* - 2 to *c*, so a done bit that reads 1 has a pass bit that
+holds from cycle *c* - 1 to *c* + 1. A done bit therefore rises at least two
+cycles after BIST_PASS and falls in the cycle that BIST_PASS changes.
 The sticky boot CRC or region error forces every March pass bit low. A void
 block, which a failed fuse program command leaves behind, is skipped at boot
 without an error (fuse controller 10.F.3), so it does not force them.

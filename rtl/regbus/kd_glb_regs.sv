@@ -149,8 +149,54 @@ module kd_glb_regs
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // BIST status for the TAP
+  // ---------------------------------------------------------------------------
+  // The TAP synchronizes each bit on its own. Its pass bits come one cycle
+  // after the register view, and a done bit is 1 only while its pass bit
+  // holds from the cycle before to the cycle after. A done bit then never
+  // rises or falls within one cycle of a change of its pass bit, so a sample
+  // with less than one cycle of skew reads done 0 or a whole pair.
+  localparam int unsigned BIST_PAIRS = NUM_MBIST + 2;
+
+  logic [BIST_PAIRS-1:0] pair_done_nxt;
+  logic [BIST_PAIRS-1:0] pair_pass_nxt;
+  logic [BIST_PAIRS-1:0] pair_done_r;
+  logic [BIST_PAIRS-1:0] pair_pass_r;
+  logic [BIST_PAIRS-1:0] pair_done_d_r;
+  logic [BIST_PAIRS-1:0] pair_pass_d_r;
+  logic [BIST_PAIRS-1:0] tap_done_r;
+  logic [BIST_PAIRS-1:0] tap_pass_r;
+  bist_status_t          tap_bist;
+
+  assign pair_done_nxt = {bist_nxt.fuse_boot_done, bist_nxt.ict_done, bist_nxt.mbist_done};
+  assign pair_pass_nxt = {bist_nxt.fuse_boot_ok, bist_nxt.ict_pass, bist_nxt.mbist_pass};
+  assign pair_done_r   = {bist_r.fuse_boot_done, bist_r.ict_done, bist_r.mbist_done};
+  assign pair_pass_r   = {bist_r.fuse_boot_ok, bist_r.ict_pass, bist_r.mbist_pass};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_done_d_r <= '0;
+      pair_pass_d_r <= '0;
+      tap_done_r    <= '0;
+      tap_pass_r    <= '0;
+    end else begin
+      pair_done_d_r <= pair_done_r;
+      pair_pass_d_r <= pair_pass_r;
+      tap_pass_r    <= pair_pass_r;
+      tap_done_r    <= pair_done_nxt & pair_done_r & pair_done_d_r
+                       & ~(pair_pass_nxt ^ pair_pass_r) & ~(pair_pass_r ^ pair_pass_d_r);
+    end
+  end
+
+  always_comb begin
+    tap_bist = '0;
+    {tap_bist.fuse_boot_done, tap_bist.ict_done, tap_bist.mbist_done} = tap_done_r;
+    {tap_bist.fuse_boot_ok, tap_bist.ict_pass, tap_bist.mbist_pass}   = tap_pass_r;
+  end
+
   assign o_irq         = irq_r;
-  assign o_bist_status = bist_r;
+  assign o_bist_status = tap_bist;
 
   // ===========================================================================
   // Read mux and answer
@@ -217,6 +263,14 @@ module kd_glb_regs
 
   a_sw_lock_sticky : assert property (@(posedge i_clk) disable iff (!i_por_rst_n)
     sw_lock_r |=> sw_lock_r);
+
+  // A TAP done bit is 0 in the cycle of a change of its pass bit and in the
+  // cycle before, so a done bit that reads 1 has a pass bit that holds from
+  // the cycle before to the cycle after
+  for (genvar p = 0; p < BIST_PAIRS; p++) begin : g_pair_order
+    a_done_beside_pass : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $changed(tap_pass_r[p]) |-> !tap_done_r[p] && !$past(tap_done_r[p]));
+  end
 `endif
 
 endmodule

@@ -681,17 +681,57 @@ module tb_kd_regbus;
     if (irq !== 1'b1) fail("o_irq for bit 14");
   endtask
 
+  // TAP view of the BIST status: the TAP synchronizes each bit on its own
+  // with less than one cycle of skew, so a done bit that reads 1 must have a
+  // pass bit that holds in the cycle before and the cycle after
+  logic [15:0] tap_view_q [3];
+  int unsigned tap_view_n = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tap_view_n = 0;
+    end else begin
+      tap_view_q[2] = tap_view_q[1];
+      tap_view_q[1] = tap_view_q[0];
+      tap_view_q[0] = bist_status;
+      if (tap_view_n < 3) tap_view_n++;
+      if (tap_view_n == 3) begin
+        for (int i = 0; i < NUM_MBIST + 2; i++) begin
+          int unsigned d;
+          int unsigned p;
+          d = (i < NUM_MBIST) ? i : (i == NUM_MBIST) ? 8 : 10;
+          p = (i < NUM_MBIST) ? i + 4 : d + 1;
+          if (tap_view_q[1][d] && ((tap_view_q[2][p] !== tap_view_q[1][p])
+                                   || (tap_view_q[0][p] !== tap_view_q[1][p]))) begin
+            fail($sformatf("o_bist_status pair %0d: done 1 beside a pass bit that changes", i));
+          end
+        end
+      end
+    end
+  end
+
   task automatic t_bist_pass();
     test_name = "bist_pass";
     for (int i = 0; i < 30; i++) begin
       @(negedge clk);
       {mbist_done, mbist_fail, ict_done, ict_fail, fuse_boot_done, fuse_boot_error} =
         12'(rnd(4096));
-      wait_clk(2);
+      wait_clk(4);
       if (bist_status !== exp_bist()) fail($sformatf("o_bist_status %h expected %h",
                                                      bist_status, exp_bist()));
       expect_rd(16'h000C, 32'(exp_bist()), "BIST_PASS");
     end
+
+    // Runs that end and restart within a few cycles
+    for (int i = 0; i < 200; i++) begin
+      @(negedge clk);
+      {mbist_done, mbist_fail, ict_done, ict_fail, fuse_boot_done, fuse_boot_error} =
+        12'(rnd(4096));
+      wait_clk(rnd(3));
+    end
+    wait_clk(4);
+    if (bist_status !== exp_bist()) fail($sformatf("o_bist_status %h expected %h",
+                                                   bist_status, exp_bist()));
   endtask
 
   task automatic t_lock_and_reset();
