@@ -18,8 +18,8 @@ GLS_VFLAGS   := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -
 
 # Unit runs: bench top, bench files, tests, plusargs per test ($$t) and seed ($$s)
 GLS_UNITS ?= kd_net_router kd_scan_ep kd_scan_ep-lbist kd_proc_top kd_mbist_ctrl kd_ict kd_net_hub \
-             kd_bist_sched kd_fuse_ctrl kd_regbus kd_glb_regs kd_mem_collar-4096x72 \
-             kd_mem_collar-16384x144
+             kd_bist_sched kd_fuse_ctrl kd_regbus kd_glb_regs kd_tap kd_tap_bridge \
+             kd_mem_collar-4096x72 kd_mem_collar-16384x144
 GLS_BENCH_kd_net_router := tb_kd_net_router
 GLS_FILES_kd_net_router := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv dv/unit/far/tb_far_pkg.sv \
                            dv/unit/far/tb_kd_net_router.sv
@@ -126,7 +126,8 @@ GLS_BENCH_kd_fuse_ctrl   := tb_fuse
 GLS_FILES_kd_fuse_ctrl   := rtl/pkg/kd_pkg.sv rtl/pkg/kd_fuse_pkg.sv dv/ref/kd_fuse_ref_pkg.sv \
                             dv/models/kd_efuse_model.sv dv/unit/fuse/tb_fuse.sv
 GLS_TESTS_kd_fuse_ctrl   := boot_apply boot_crc lifecycle program lc_lock lc_lock_fail regs \
-                            prog_block prog_block_crc
+                            prog_block prog_block_crc boot_overrun prog_changed prog_void boot_void \
+                            status_poll
 GLS_ARGS_kd_fuse_ctrl    := +test=$$t
 
 # The register bus bench takes one netlist at a time, with the APB slave and
@@ -137,6 +138,13 @@ GLS_BENCH_kd_regbus      := tb_kd_regbus
 GLS_FILES_kd_regbus      := $(GLS_CTL_RTL) rtl/regbus/kd_glb_regs.sv dv/unit/ctl/tb_kd_regbus.sv
 GLS_BENCH_kd_glb_regs    := tb_kd_regbus
 GLS_FILES_kd_glb_regs    := $(GLS_CTL_RTL) rtl/regbus/kd_regbus.sv dv/unit/ctl/tb_kd_regbus.sv
+
+# The TAP bench likewise, with the TAP or the bridge as the netlist
+GLS_CTL_BUS              := rtl/regbus/kd_regbus.sv rtl/regbus/kd_glb_regs.sv
+GLS_BENCH_kd_tap         := tb_kd_tap
+GLS_FILES_kd_tap         := $(GLS_CTL_RTL) $(GLS_CTL_BUS) rtl/tap/kd_tap_bridge.sv dv/unit/ctl/tb_kd_tap.sv
+GLS_BENCH_kd_tap_bridge  := tb_kd_tap
+GLS_FILES_kd_tap_bridge  := $(GLS_CTL_RTL) $(GLS_CTL_BUS) rtl/tap/kd_tap.sv dv/unit/ctl/tb_kd_tap.sv
 
 # kd_top under JTAG, APB and processor traffic
 GLS_TOP_SRC  := rtl/pkg/kd_pkg.sv rtl/pkg/kd_proc_pkg.sv dv/tb/kd_asm_pkg.sv dv/tb/kd_apb_bfm.sv \
