@@ -7,7 +7,7 @@ BUILD     ?= build
 VERILATOR ?= verilator
 
 ICT_TOP_TESTS ?= example11 random remap irq_bist lock_abort ctrl_abort too_many dr1 \
-                 func_reset
+                 func_reset abort_compare_end
 ICT_TOP_SEEDS ?= 1
 
 VICTOP_DIR   := $(BUILD)/victop

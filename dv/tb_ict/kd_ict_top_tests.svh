@@ -463,3 +463,113 @@
     c.wired_and = 1'b0;
     run_and_check(c, f, 8, 0, "run after functional reset");
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Abort at the end of the compare step, then a run with a short (ict.rst 4.1, 4.2)
+  // ---------------------------------------------------------------------------
+  // An APB write with its setup phase in cycle s is granted in s+1 and reaches
+  // the unit in s+3 (control path, sections 5.3 and 6.3). A start request in
+  // cycle q raises o_d2d_test_en in q+3 (ict.rst 1.3), and done in cycle d
+  // raises o_irq in d+2 (control path, section 7.3).
+  localparam int unsigned APB_TO_UNIT      = 3;
+  localparam int unsigned START_TO_TEST_EN = 3;
+  localparam int unsigned DONE_TO_IRQ      = 2;
+  localparam int unsigned ABORT_SETTLE     = 9;
+
+  // APB write whose setup phase falls in cycle `setup`, checked at the pins
+  task automatic wr_at(input logic [REG_ADDR_W-1:0] addr, input logic [DATA_W-1:0] data,
+                       input longint unsigned setup, input string tag);
+    if (cycle + 1 >= setup) begin
+      chk(1'b0, $sformatf("%s: write setup cycle %0d already passed", tag, setup));
+      finish_test();
+    end
+    do @(negedge clk); while (cycle < setup - 1);
+    wr(addr, data);
+    chk(apb_setup_cycle == setup,
+        $sformatf("%s: write setup in cycle %0d, placed for %0d", tag, apb_setup_cycle, setup));
+  endtask
+
+  // Start request cycle of the last start_run, checked against o_d2d_test_en
+  task automatic start_request(input string tag, output longint unsigned q);
+    q = apb_setup_cycle + APB_TO_UNIT;
+    wait_test_en(100);
+    chk(test_en_rise_cycle == q + START_TO_TEST_EN,
+        $sformatf("%s: o_d2d_test_en rose in cycle %0d, start request in %0d", tag,
+                  test_en_rise_cycle, q));
+  endtask
+
+  task automatic t_abort_compare_end();
+    int unsigned ns [2] = '{17, 16};
+    wr(glb_addr(GLB_IRQ_ENABLE), 32'h1 << IRQ_ICT_DONE);
+    for (int i = 0; i < 2; i++) begin
+      a2_cfg_t         c;
+      a2_faults_t      none;
+      a2_faults_t      f;
+      a2_result_t      r_none;
+      a2_result_t      r;
+      int unsigned     la;
+      int unsigned     lb;
+      longint unsigned q;
+      longint unsigned len;
+      logic [DATA_W-1:0] st;
+      string           tag;
+
+      c.n          = ns[i];
+      c.s          = 7;
+      c.wired_and  = $urandom_range(1, 0);
+      c.open_value = $urandom_range(1, 0);
+      a2_clear_faults(none);
+      none.wired_and  = c.wired_and;
+      none.open_value = c.open_value;
+      f  = none;
+      la = $urandom_range(c.n - 1, 0);
+      do lb = $urandom_range(c.n - 1, 0); while (lb == la);
+      f.short_id[la] = 0;
+      f.short_id[lb] = 0;
+      a2_run(c, none, r_none);
+      a2_run(c, f, r);
+      chk(!r_none.fail && r.fail && !r.unrep && r.faulty == 2 && r.shorts == 1,
+          $sformatf("reference: N=%0d short {%0d,%0d} not one repairable short", c.n, la, lb));
+
+      // Undisturbed run: L from the start request to done
+      tag = $sformatf("N=%0d S=%0d", c.n, c.s);
+      wr(glb_addr(GLB_IRQ_STATUS), '1);
+      start_run(c, none, ABORT_SETTLE, 0);
+      start_request({tag, " first run"}, q);
+      wait_idle(RUN_MAX_CYCLES);
+      repeat (DONE_TO_IRQ + 2) @(posedge clk);
+      chk(irq === 1'b1 && irq_rise_cycle > q,
+          $sformatf("%s first run: no o_irq at done", tag));
+      len = irq_rise_cycle - DONE_TO_IRQ - q;
+      $display("INFO %s SETTLE=%0d dom=%s: L=%0d cycles from the start request to done; short {%0d,%0d}",
+               tag, ABORT_SETTLE, c.wired_and ? "AND" : "OR", len, la, lb);
+      rd_expect(ict_addr(ICT_STATUS), 32'h3F, 32'h2, {tag, " first run STATUS"});
+      check_run(c, r_none, {tag, " first run"}, 1'b0);
+
+      // Abort requests from L-8 to L-1, each followed by a run with the short
+      for (longint unsigned k = len - 8; k < len; k++) begin
+        string at;
+        at = $sformatf("%s abort at L-%0d", tag, len - k);
+        wr(glb_addr(GLB_IRQ_STATUS), '1);
+        start_run(c, none, ABORT_SETTLE, 0);
+        start_request(at, q);
+        wr_at(ict_addr(ICT_CTRL), 32'h1 << ICT_CTRL_ABORT_BIT, q + k - APB_TO_UNIT, at);
+        wait_idle(1000);
+        rd(ict_addr(ICT_STATUS), st);
+        // ict.rst does not say whether a direct run takes an abort requested
+        // one cycle before done, so both ends are accepted there
+        if (k + 2 <= len) begin
+          chk(st[5:0] == 6'h20, $sformatf("%s: STATUS 0x%02h, expected aborted 0x20", at, st[5:0]));
+        end else begin
+          chk(st[5:0] == 6'h20 || st[5:0] == 6'h02,
+              $sformatf("%s: STATUS 0x%02h, expected aborted 0x20 or done 0x02", at, st[5:0]));
+          $display("INFO %s: STATUS 0x%02h", at, st[5:0]);
+        end
+
+        start_run(c, f, ABORT_SETTLE, 0);
+        wait_idle(RUN_MAX_CYCLES);
+        rd_expect(ict_addr(ICT_STATUS), 32'h3F, 32'h6, {at, ", next run STATUS"});
+        check_run(c, r, {at, ", next run"}, 1'b0);
+      end
+    end
+  endtask

@@ -245,6 +245,21 @@ module kd_tb_ict_top;
     test_en_q = d2d_test_en;
   end
 
+  // ---------------------------------------------------------------------------
+  // APB setup cycles and interrupt rises, sampled at the rising edge
+  // ---------------------------------------------------------------------------
+  // A cycle number here is the cycle in which the pin holds the value, as in
+  // the port monitor above
+  longint unsigned apb_setup_cycle = 0;
+  longint unsigned irq_rise_cycle  = 0;
+  logic            irq_q           = 1'b0;
+
+  always @(posedge clk) begin
+    if (psel && !penable) apb_setup_cycle = cycle;
+    if (irq && !irq_q) irq_rise_cycle = cycle;
+    irq_q <= irq;
+  end
+
   // ===========================================================================
   // Register access
   // ===========================================================================
@@ -349,8 +364,10 @@ module kd_tb_ict_top;
     end
   endtask
 
-  // Every result register, the windows and the remap ports against the model
-  task automatic check_run(input a2_cfg_t c, input a2_result_t r, input string tag);
+  // Every result register, the windows and the remap ports against the model.
+  // Without lanes the lane window, 528 reads, is left out.
+  task automatic check_run(input a2_cfg_t c, input a2_result_t r, input string tag,
+                           input bit lanes = 1'b1);
     logic [DATA_W-1:0] exp;
     logic [DATA_W-1:0] mask;
     logic [DATA_W-1:0] data;
@@ -417,15 +434,17 @@ module kd_tb_ict_top;
     rd_expect(ict_addr(ICT_RES_ADDR), 32'h3F, 0, {tag, " RES_ADDR wrap after 64 reads"});
 
     // Lane window: code and first-set response of every lane
-    wr(ict_addr(ICT_LANE_ADDR), 0);
-    for (int unsigned l = 0; l < D2D_LANES; l++) begin
-      exp = '0;
-      exp[ICT_LD_CODE_LSB +: 12] = r.code[l][11:0];
-      exp[ICT_LD_RESP_LSB +: 12] = r.resp[l][11:0];
-      rd_expect(ict_addr(ICT_LANE_DATA), 32'h0FFF_0FFF, exp,
-                $sformatf("%s LANE_DATA lane %0d", tag, l));
+    if (lanes) begin
+      wr(ict_addr(ICT_LANE_ADDR), 0);
+      for (int unsigned l = 0; l < D2D_LANES; l++) begin
+        exp = '0;
+        exp[ICT_LD_CODE_LSB +: 12] = r.code[l][11:0];
+        exp[ICT_LD_RESP_LSB +: 12] = r.resp[l][11:0];
+        rd_expect(ict_addr(ICT_LANE_DATA), 32'h0FFF_0FFF, exp,
+                  $sformatf("%s LANE_DATA lane %0d", tag, l));
+      end
+      rd_expect(ict_addr(ICT_LANE_ADDR), 32'h3FF, 0, {tag, " LANE_ADDR wrap after 528 reads"});
     end
-    rd_expect(ict_addr(ICT_LANE_ADDR), 32'h3FF, 0, {tag, " LANE_ADDR wrap after 528 reads"});
 
     // Remap registers and ports
     for (int unsigned i = 0; i < D2D_SPARE_LANES; i++) begin
@@ -519,15 +538,16 @@ module kd_tb_ict_top;
     end \
   end
 
-  `KD_ICT_TOP_TEST("example11",  t_example11())
-  `KD_ICT_TOP_TEST("random",     t_random())
-  `KD_ICT_TOP_TEST("remap",      t_remap())
-  `KD_ICT_TOP_TEST("irq_bist",   t_irq_bist())
-  `KD_ICT_TOP_TEST("lock_abort", t_lock_abort())
-  `KD_ICT_TOP_TEST("ctrl_abort", t_ctrl_abort())
-  `KD_ICT_TOP_TEST("too_many",   t_too_many())
-  `KD_ICT_TOP_TEST("dr1",        t_dr1())
-  `KD_ICT_TOP_TEST("func_reset", t_func_reset())
+  `KD_ICT_TOP_TEST("example11",         t_example11())
+  `KD_ICT_TOP_TEST("random",            t_random())
+  `KD_ICT_TOP_TEST("remap",             t_remap())
+  `KD_ICT_TOP_TEST("irq_bist",          t_irq_bist())
+  `KD_ICT_TOP_TEST("lock_abort",        t_lock_abort())
+  `KD_ICT_TOP_TEST("ctrl_abort",        t_ctrl_abort())
+  `KD_ICT_TOP_TEST("too_many",          t_too_many())
+  `KD_ICT_TOP_TEST("dr1",               t_dr1())
+  `KD_ICT_TOP_TEST("func_reset",        t_func_reset())
+  `KD_ICT_TOP_TEST("abort_compare_end", t_abort_compare_end())
 
   initial begin
     longint unsigned wd;
