@@ -224,6 +224,27 @@ module kd_mem_tb;
   end
 
   // ===========================================================================
+  // APB setup cycles and one controller's op bus
+  // ===========================================================================
+  // Sampled at the rising edge: a cycle number is the cycle in which the pin
+  // holds the value. The monitor logs every command other than NOP of
+  // controller mop_mon_ctrl, none while it is negative.
+  typedef struct {
+    longint cyc;
+    mop_t   op;
+  } mop_seen_t;
+
+  longint    apb_setup_cyc = -1;
+  int        mop_mon_ctrl  = -1;
+  mop_seen_t mop_seen [$];
+
+  always @(posedge clk) begin
+    if (psel && !penable) apb_setup_cyc = cyc;
+    if (mop_mon_ctrl >= 0 && mop[mop_mon_ctrl].cmd != MCMD_NOP)
+      mop_seen.push_back('{cyc, mop[mop_mon_ctrl]});
+  end
+
+  // ===========================================================================
   // Checks and register access
   // ===========================================================================
   string       test_name = "none";

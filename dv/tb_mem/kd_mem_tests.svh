@@ -1353,6 +1353,135 @@
   endtask
 
   // ===========================================================================
+  // Test: an abort while a partial selection starts its collars
+  // ===========================================================================
+  // An APB write with its setup phase in cycle s reaches the controller in
+  // s+3 (control path, sections 5.3 and 6.3), and a start or abort request in
+  // cycle t puts its first command on o_mop in t+2 (mbist.rst 1.11). Two
+  // back-to-back writes of the APB model are 8 cycles apart.
+  localparam int unsigned APB_TO_UNIT      = 3;
+  localparam int unsigned REQ_TO_MOP       = 2;
+  localparam int unsigned APB_BACK_TO_BACK = 8;
+
+  // March run of the low half of controller c, aborted `after` cycles after
+  // its start request; the op bus is checked against the placement
+  task automatic abort_low_half(input int unsigned c, input int unsigned after, input string tag);
+    longint      s_start;
+    longint      s_abort;
+    longint      t0;
+    logic [31:0] st;
+    int unsigned starts = 0;
+    bit          aborted = 1'b0;
+    setup(c, MMODE_MARCH, 64, BG_SOLID, ALG_MATS_P);
+    wr(mb(c, MB_MEM_SEL), 32'h0000_FFFF);
+    mop_seen.delete();
+    mop_mon_ctrl = c;
+    start(c);
+    s_start = apb_setup_cyc;
+    repeat (after - APB_BACK_TO_BACK) @(negedge clk);
+    wr(mb(c, MB_CTRL), 32'(1 << CTRL_ABORT_BIT));
+    s_abort = apb_setup_cyc;
+    chk(s_abort - s_start == after,
+        $sformatf("%s: abort write %0d cycles after the start write, placed for %0d", tag,
+                  s_abort - s_start, after));
+    wait_done(c, st);
+    mop_mon_ctrl = -1;
+    chk(st[11:0] == 12'h00E, $sformatf("%s: STATUS 0x%08h, expected done, fail and aborted", tag, st));
+
+    // ABORT, RUN_START to collars 0, 1, ... on consecutive cycles, then the
+    // ABORT of the abort request
+    t0 = s_start + APB_TO_UNIT + REQ_TO_MOP;
+    foreach (mop_seen[i]) begin
+      mop_seen_t m = mop_seen[i];
+      if (i == 0) begin
+        chk(m.op.cmd == MCMD_ABORT && m.op.bcast && m.cyc == t0,
+            $sformatf("%s: first command %s in cycle %0d, expected a broadcast ABORT in %0d",
+                      tag, m.op.cmd.name(), m.cyc, t0));
+      end else if (m.op.cmd == MCMD_RUN_START && !aborted) begin
+        chk(!m.op.bcast && m.op.collar == starts && m.cyc == t0 + 1 + starts,
+            $sformatf("%s: RUN_START to collar %0d (bcast %0d) in cycle %0d, expected collar %0d in %0d",
+                      tag, m.op.collar, m.op.bcast, m.cyc, starts, t0 + 1 + starts));
+        starts++;
+      end else if (m.op.cmd == MCMD_ABORT && !aborted) begin
+        chk(m.cyc == s_abort + APB_TO_UNIT + REQ_TO_MOP,
+            $sformatf("%s: ABORT of the abort in cycle %0d, expected %0d", tag, m.cyc,
+                      s_abort + APB_TO_UNIT + REQ_TO_MOP));
+        aborted = 1'b1;
+      end else begin
+        chk(1'b0, $sformatf("%s: unexpected %s in cycle %0d", tag, m.op.cmd.name(), m.cyc));
+      end
+    end
+    chk(aborted && starts == after - 1,
+        $sformatf("%s: %0d RUN_START commands before the ABORT, expected %0d", tag, starts,
+                  after - 1));
+  endtask
+
+  task automatic t_abort_partial();
+    int unsigned c = $urandom() % NUM_MBIST;
+    int unsigned k;
+    int unsigned id;
+    int unsigned after;
+    int unsigned applied;
+    logic [31:0] st;
+    logic [31:0] v;
+    ref_reset_collars();
+    power_up();
+    $display("  controller %0d", c);
+
+    // March runs of the high half after each abort position. RUN_START to
+    // collar 0 is on o_mop 3 cycles after the start request and acknowledged
+    // 8 cycles later, so the positions run from before the first acknowledge
+    // to well into the returning ones.
+    for (after = 8; after <= 16; after++) begin
+      string tag = $sformatf("abort %0d cycles after the start", after);
+      abort_low_half(c, after, tag);
+      wr(mb(c, MB_MEM_SEL), 32'hFFFF_0000);
+      start(c);
+      wait_done(c, st);
+      chk(st == 32'h2, $sformatf("%s: next run STATUS 0x%08h, expected 0x00000002 (mbist.rst 1.4, 1.6)",
+                                 tag, st));
+      rd(mb(c, MB_LATE_MASK), v);
+      chk(v == 0, $sformatf("%s: next run LATE_MASK 0x%08h, expected 0", tag, v));
+      $display("  %s: next run STATUS 0x%08h LATE_MASK 0x%08h", tag, st, v);
+    end
+
+    // A repair run of the high half in the same position: pass 0 fails in
+    // one memory, APPLY goes to every selected collar, pass 1 passes
+    do k = 16 + $urandom() % 16; while (imgs[c * COLLARS_PER_MBIST + k].spare_rows == 0);
+    id    = c * COLLARS_PER_MBIST + k;
+    after = 11 + $urandom() % 6;
+    stuck_cells(id, $urandom() % 64, '{$urandom() % imgs[id].width});
+    $display("  repair run after an abort %0d cycles after the start, memory %0d", after, id);
+    abort_low_half(c, after, "repair position");
+    setup(c, MMODE_REPAIR, 64, BG_SOLID, ALG_MATS_P, 2);
+    wr(mb(c, MB_MEM_SEL), 32'hFFFF_0000);
+    ref_run(c);
+    chk(!run_fail[c] && run_last[c] == 1, $sformatf("reference: fail %0d after pass %0d, expected repaired in pass 1",
+                                                    run_fail[c], run_last[c]));
+    mop_seen.delete();
+    mop_mon_ctrl = c;
+    start(c);
+    wait_done(c, st);
+    mop_mon_ctrl = -1;
+    applied = 0;
+    foreach (mop_seen[i]) begin
+      if (mop_seen[i].op.cmd == MCMD_APPLY) begin
+        chk(!mop_seen[i].op.bcast && mop_seen[i].op.collar == 16 + applied,
+            $sformatf("repair: APPLY to collar %0d (bcast %0d), expected collar %0d", mop_seen[i].op.collar,
+                      mop_seen[i].op.bcast, 16 + applied));
+        applied++;
+      end
+    end
+    chk(applied == 16, $sformatf("repair: %0d APPLY commands, expected one per selected collar (16)", applied));
+    chk(st[ST_DONE_BIT] && !st[ST_FAIL_BIT] && !st[ST_ABORTED_BIT] && !st[ST_LATE_BIT] && st[11:8] == 1,
+        $sformatf("repair: STATUS 0x%08h, expected done in pass 1 with no fail, abort or late", st));
+    rd(mb(c, MB_LATE_MASK), v);
+    chk(v == 0, $sformatf("repair: LATE_MASK 0x%08h, expected 0", v));
+    check_log(c, "repair", run_fail[c]);
+    check_collar(id, "repair");
+  endtask
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
   initial begin
@@ -1368,6 +1497,7 @@
       "perf_march": watchdog = 120000;
       "analyse":    watchdog = 60000;
       "mem_full_depth": watchdog = 400000;
+      "mem_abort_partial": watchdog = 30000;
       default:      watchdog = 200000;
     endcase
     case (test_name)
@@ -1387,6 +1517,7 @@
       "mem_final_pass":         t_final_pass();
       "mem_verdict_timeout":    t_verdict_timeout();
       "mem_march_analyser":     t_march_analyser();
+      "mem_abort_partial":      t_abort_partial();
       default: begin
         $display("FAIL %s seed=%0d unknown test", test_name, seed);
         $finish;

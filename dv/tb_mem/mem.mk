@@ -10,7 +10,7 @@ VERILATOR ?= verilator
 
 MEM_TESTS := march analyse spare_retire tlr lock fuse_boot fuse_crc fuse_program \
              mem_spare_joint mem_unrepairable_joint mem_clear_soft_retire mem_final_pass \
-             mem_verdict_timeout mem_march_analyser
+             mem_verdict_timeout mem_march_analyser mem_abort_partial
 # About 165,000 cycles and five minutes. The March unit bench runs the same
 # geometry at full depth in CI.
 MEM_LONG_TESTS := mem_full_depth
