@@ -135,6 +135,13 @@ xtap_late_sample       A sample point two cycles after the falling edge reads
 chain_shift            Four chain ports of lengths 1, 31 to 33, 33 and 64 to
                        200: load, capture, unload-compare, a miss under the
                        mask and misses outside it, shift and capture counts.
+shift_abort            A 64-bit SHIFT with compare and capture, masked in on
+                       bit 31 only with that bit expected inverted, stopped
+                       by a CTRL ABORT seen with bit 31 or one cycle later on
+                       a chain port, and in TCK period 31 or the first cycle
+                       of period 32 at divider 8. One capture word of unload
+                       bits 0 to 31, the flag set, STATUS, ERR_PC, and the
+                       shift or TCK count that places the abort.
 apb_errors             Wait states (5 for a global register, 3 for a bus
                        refusal, 0 for a local refusal), unmapped blocks and
                        offsets, misaligned addresses, PPROT[2], writes to

@@ -6,7 +6,7 @@
 TOPCTL_TESTS := tap_walk tap_idcode tap_bypass tap_boundary tap_update_ir_edge regacc_rw \
                 regacc_overrun regacc_tlr regacc_inflight_tlr tlr_resync prog_load proc_flow \
                 proc_errors proc_sync xtap_div8 xtap_div256 xtap_late_sample chain_shift \
-                apb_errors irq lock reset_func reset_tap reset_por
+                shift_abort apb_errors irq lock reset_func reset_tap reset_por
 TOPCTL_SEEDS ?= 1
 TOPCTL_INIT  ?= 2
 

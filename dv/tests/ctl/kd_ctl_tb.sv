@@ -378,6 +378,7 @@ module kd_ctl_tb;
   `KD_CTL_TEST("xtap_div256",          t_xtap(256, 600.0ns))
   `KD_CTL_TEST("xtap_late_sample",     t_xtap_late_sample())
   `KD_CTL_TEST("chain_shift",          t_chain_shift())
+  `KD_CTL_TEST("shift_abort",          t_shift_abort())
   `KD_CTL_TEST("apb_errors",           t_apb_errors())
   `KD_CTL_TEST("irq",                  t_irq())
   `KD_CTL_TEST("lock",                 t_lock())

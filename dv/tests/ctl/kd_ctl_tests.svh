@@ -1387,6 +1387,194 @@
   endtask
 
   // ===========================================================================
+  // Abort after the last bit of a chunk
+  // ===========================================================================
+  // SYNCO on SA_MARK is seen on o_sync in the cycle after its execute, in
+  // which the SHIFT after it is fetched, and the SHIFT's first bit comes 9
+  // cycles after its execute (test processor, 3.1, 3.5 and 6.4). A CTRL write
+  // with APB setup in cycle s reaches the processor in s+3 (control path, 5.3
+  // and 6.3), which sees it one cycle later (test processor, 7.3).
+  localparam int unsigned SA_MARK          = 3;
+  localparam int unsigned SA_MARK_TO_FIRST = 2 + 9;
+  localparam int unsigned SA_APB_TO_SEEN   = 3 + 1;
+  localparam int unsigned SA_DIV           = 8;
+  localparam int unsigned SA_FLAG          = 2;
+
+  // APB pins are taken at the rising edge, because the APB model drives them
+  // at the falling edge; everything is read at the falling edge
+  logic            sa_psel_q    = 1'b0;
+  logic            sa_penable_q = 1'b0;
+  logic            sa_mark_q    = 1'b0;
+  logic            sa_xtck_q    = 1'b0;
+  int              sa_port      = -1;
+  longint unsigned sa_apb_setup = 0;
+  longint unsigned sa_mark      = 0;
+  longint unsigned sa_first     = 0;
+
+  always @(posedge tb.clk) begin
+    sa_psel_q    <= `KD_Q0.psel;
+    sa_penable_q <= `KD_Q0.penable;
+  end
+
+  // sa_first: the first shift cycle of chain port sa_port, or with sa_port
+  // negative the first rising edge of o_xtck, after the mark
+  always @(negedge tb.clk) begin
+    if (sa_psel_q && !sa_penable_q) sa_apb_setup = tb.cycle - 1;
+    if (`KD_Q0.sync_out[SA_MARK] && !sa_mark_q) sa_mark = tb.cycle;
+    sa_mark_q = `KD_Q0.sync_out[SA_MARK];
+    if (sa_mark != 0 && sa_first == 0) begin
+      if (sa_port >= 0 && `KD_Q0.chain_se[sa_port] && `KD_Q0.chain_ce[sa_port])
+        sa_first = tb.cycle;
+      if (sa_port < 0 && `KD_Q0.xtck && !sa_xtck_q) sa_first = tb.cycle;
+    end
+    sa_xtck_q = `KD_Q0.xtck;
+  end
+
+  function automatic longint unsigned chain_shifts(input int unsigned p);
+    case (p)
+      0:       return tb.g_quad[0].u_quad.g_chain[0].u_chain.shifts;
+      1:       return tb.g_quad[0].u_quad.g_chain[1].u_chain.shifts;
+      2:       return tb.g_quad[0].u_quad.g_chain[2].u_chain.shifts;
+      default: return tb.g_quad[0].u_quad.g_chain[3].u_chain.shifts;
+    endcase
+  endfunction
+
+  task automatic chain_preset(input int unsigned p, input int unsigned len,
+                              input logic [ISS_SHIFT_MAX-1:0] value);
+    case (p)
+      0: begin
+        tb.g_quad[0].u_quad.g_chain[0].u_chain.set_length(len);
+        tb.g_quad[0].u_quad.g_chain[0].u_chain.load(value);
+      end
+      1: begin
+        tb.g_quad[0].u_quad.g_chain[1].u_chain.set_length(len);
+        tb.g_quad[0].u_quad.g_chain[1].u_chain.load(value);
+      end
+      2: begin
+        tb.g_quad[0].u_quad.g_chain[2].u_chain.set_length(len);
+        tb.g_quad[0].u_quad.g_chain[2].u_chain.load(value);
+      end
+      default: begin
+        tb.g_quad[0].u_quad.g_chain[3].u_chain.set_length(len);
+        tb.g_quad[0].u_quad.g_chain[3].u_chain.load(value);
+      end
+    endcase
+  endtask
+
+  // A 64-bit SHIFT with compare and capture, the mask on bit 31 only and
+  // that bit expected inverted; a CTRL ABORT seen `seen` cycles after the
+  // cycle of the first bit. Chain port p, or the external target with p
+  // negative.
+  task automatic shift_abort_case(input int p, input int unsigned seen, input string tag);
+    logic [ISS_SHIFT_MAX-1:0] unload;
+    logic [ISS_SHIFT_MAX-1:0] expect_bits;
+    logic [ISS_SHIFT_MAX-1:0] mask;
+    logic [31:0]     status;
+    logic [31:0]     v;
+    logic [31:0]     flags;
+    logic [31:0]     wptr0;
+    int unsigned     shift_pc;
+    int unsigned     bits_taken;
+    longint unsigned first;
+    longint unsigned setup;
+    longint unsigned shifts0;
+    longint unsigned tcks0;
+
+    // Data: the chain's own contents, or both IDCODEs from Shift-DR
+    if (p >= 0) begin
+      unload = rnd_bits();
+      chain_preset(p, rnd_range(64, 100), unload);
+    end else begin
+      unload = '0;
+      unload[63:0] = {xdev_idcode(0), xdev_idcode(1)};
+    end
+    expect_bits     = unload;
+    expect_bits[31] = ~unload[31];
+    mask            = '0;
+    mask[31]        = 1'b1;
+
+    asm_start();
+    void'(a_synco(4'(1) << SA_MARK, 4'h0));
+    if (p < 0) begin
+      void'(a_li32(0, xcfg_value(SA_DIV, 0)));
+      void'(a_xcfg(0));
+      void'(a_xtrst(1));
+      void'(a_xtms(4, 32'b0010));
+    end
+    void'(a_ldi(1, 16'd64));
+    void'(a_synco(4'(1) << SA_MARK, 4'(1) << SA_MARK));
+    shift_pc = a_shift(1, (p >= 0) ? shift_target_e'(int'(TARGET_CHAIN0) + p) : TARGET_EXT,
+                       1'b1, 1'b1, 1'b0);
+    a_shift_data(64, 1'b1, '0, expect_bits, mask);
+    void'(a_halt(16'h00EE));
+    proc_load_apb(0, size);
+
+    wptr0 = rnd_range(0, CAPBUF_DEPTH - 1);
+    apb_wr_ok(proc_addr(PROC_CAP_WPTR), wptr0);
+    apb_wr_ok(proc_addr(PROC_FLAGS), 32'h0);
+    apb_wr_ok(proc_addr(PROC_FSEL), SA_FLAG);
+    sa_port  = p;
+    sa_mark  = 0;
+    sa_first = 0;
+    proc_start(0);
+    first = tb.cycle;
+    while (sa_mark == 0) begin
+      @(negedge tb.clk);
+      if (tb.cycle - first > 5000) begin
+        fail({tag, ": o_sync mark never rose"});
+        return;
+      end
+    end
+    shifts0 = (p >= 0) ? chain_shifts(p) : 0;
+    tcks0   = `KD_Q0.u_xtap.u_dev0.tck_count;
+    first   = sa_mark + SA_MARK_TO_FIRST;
+    setup   = first + seen - SA_APB_TO_SEEN;
+    while (tb.cycle < setup - 1) @(negedge tb.clk);
+    apb_wr_ok(proc_addr(PROC_CTRL), 32'h1 << CTRL_ABORT_BIT);
+    check_eq(sa_apb_setup, setup, {tag, ": cycle of the abort's APB setup"});
+    proc_wait_stop(200, status);
+
+    // Placement at the pins
+    if (p >= 0) begin
+      check_eq(sa_first, first, {tag, ": cycle of the first shift"});
+      bits_taken = seen + 1;
+      check_eq(chain_shifts(p) - shifts0, bits_taken, {tag, ": chain shifts"});
+    end else begin
+      check_eq(sa_first, first + SA_DIV / 2, {tag, ": cycle of the first rising TCK edge"});
+      bits_taken = seen / SA_DIV + 1;
+      check_eq(`KD_Q0.u_xtap.u_dev0.tck_count - tcks0, bits_taken, {tag, ": TCK periods"});
+    end
+    check_eq({`KD_Q0.chain_se, `KD_Q0.chain_ce, `KD_Q0.xtck}, '0, {tag, ": pins idle"});
+
+    // One whole capture word and the compare of its chunk
+    check_eq(status[15:0], 16'h00A3, {tag, ": STATUS"});
+    apb_expect(proc_addr(PROC_ERR_PC), shift_pc, {tag, ": ERR_PC"});
+    apb_rd_ok(proc_addr(PROC_FLAGS), flags);
+    check_eq(flags, 32'h1 << SA_FLAG, {tag, ": FLAGS"});
+    apb_rd_ok(proc_addr(PROC_CAP_WPTR), v);
+    check_eq(v, (wptr0 + 1) % CAPBUF_DEPTH, {tag, ": CAP_WPTR"});
+    $display("INFO %s: %0d bits taken, STATUS 0x%04h, FLAGS 0x%04h, CAP_WPTR 0x%02h from 0x%02h",
+             tag, bits_taken, status[15:0], flags[15:0], v[7:0], wptr0[7:0]);
+    apb_wr_ok(proc_addr(PROC_CAP_ADDR), wptr0);
+    apb_rd_ok(proc_addr(PROC_CAP_DATA), v);
+    check_eq(v, unload[31:0], {tag, ": capture word"});
+  endtask
+
+  task automatic t_shift_abort();
+    int unsigned p;
+    int unsigned c31;
+    watchdog_limit = 200_000;
+    boot(1'b0);
+    p   = rnd_range(0, NUM_CHAIN_PORTS - 1);
+    c31 = rnd_range(0, SA_DIV - 1);
+    shift_abort_case(p, 31, $sformatf("chain %0d, abort seen with bit 31", p));
+    shift_abort_case(p, 32, $sformatf("chain %0d, abort seen one cycle after bit 31", p));
+    shift_abort_case(-1, 31 * SA_DIV + c31,
+                     $sformatf("external, abort seen in cycle %0d of TCK period 31", c31));
+    shift_abort_case(-1, 32 * SA_DIV, "external, abort seen in the first cycle of TCK period 32");
+  endtask
+
+  // ===========================================================================
   // APB
   // ===========================================================================
   task automatic apb_xfer(input logic write, input logic [15:0] addr, input logic [31:0] wdata,
