@@ -219,12 +219,13 @@
 
   // A SHIFT whose expected values are the defect-free response of the lowest
   // addressed endpoint, or of endpoint rep_ep; length_delta makes a
-  // deliberate format error, and s_force sets stimulus bits in every slice
+  // deliberate format error, and s_force sets stimulus bits in every slice.
+  // Without emit the op is planned but no program words are written.
   function automatic void p_shift(input dest_mode_e dm, input int unsigned id, input bit s,
                                   input bit e, input bit m, input bit cap,
                                   input int unsigned mask_pct, input int length_delta = 0,
                                   input bit fetched = 1, input int rep_ep = -1,
-                                  input slice_t s_force = '0);
+                                  input slice_t s_force = '0, input bit emit = 1'b1);
     scan_op      op = new();
     pkt_spec_t   sp = mkspec(dm, id, PSEL_SHIFT, s, e, m, cap);
     int unsigned rep;
@@ -274,8 +275,8 @@
     op.payload = pl;
     op.length  = op.payload.size();
     op.fetched = fetched;
-    if (fetched) emit_fetch(op, sp);
-    else emit_send(op, sp);
+    if (emit && fetched) emit_fetch(op, sp);
+    else if (emit) emit_send(op, sp);
     ops.push_back(op);
     apply_good(op);
   endfunction
@@ -1143,6 +1144,183 @@
   endtask
 
   // ===========================================================================
+  // SEND stopped after its execute cycle
+  // ===========================================================================
+  // SYNCO on MARK_PIN is seen on o_sync in the cycle after its execute
+  // (test processor, 3.5), and every instruction between the second SYNCO
+  // and SEND takes 3 cycles (3.1). A CTRL write with APB setup in cycle s
+  // reaches the processor in s+3 (control path, 5.3 and 6.3), and a read
+  // error beat in cycle b raises the fetch error in b+1 (fetch and network,
+  // 2.4). The processor sees either cause one cycle later (test processor,
+  // 7.3).
+  localparam int unsigned MARK_PIN         = 2;
+  localparam int unsigned WAIT_MARKS       = 20;
+  localparam int unsigned MARK_TO_MARK     = 3 + WAIT_MARKS + 3;
+  localparam int unsigned MARK_TO_SEND     = 4 * 3;
+  localparam int unsigned APB_TO_SEEN      = 3 + 1;
+  localparam int unsigned BEAT_TO_SEEN     = 1 + 1;
+  localparam int unsigned SEND_WORDS       = 12;
+
+  // APB pins are taken at the rising edge, because the APB model drives them
+  // at the falling edge; everything is read at the falling edge, where cycle
+  // is the number of the current cycle
+  logic            mark_psel_q     = 1'b0;
+  logic            mark_penable_q  = 1'b0;
+  logic            mark_q          = 1'b0;
+  longint unsigned mark_apb_setup  = 0;
+  longint unsigned mark_rise       = 0;
+  longint unsigned mark_fall       = 0;
+  longint unsigned mark_err_beat   = 0;
+
+  always @(posedge clk) begin
+    mark_psel_q    <= psel;
+    mark_penable_q <= penable;
+  end
+
+  always @(negedge clk) begin
+    if (mark_psel_q && !mark_penable_q) mark_apb_setup = cycle - 1;
+    if (sync_out[MARK_PIN] && !mark_q) mark_rise = cycle;
+    if (!sync_out[MARK_PIN] && mark_q) mark_fall = cycle;
+    mark_q = sync_out[MARK_PIN];
+    if (rvalid && rready && rresp != AXI_RESP_OKAY) mark_err_beat = cycle;
+  end
+
+  // One run of the marked program: a CTRL abort (or, with by_fetch, a read
+  // error of a pending descriptor) seen in cycle fetch + seen_at of SEND. The
+  // program first clears the endpoints' logs and counts and loads their
+  // chains, so each run starts from a state the reference knows.
+  task automatic send_stop_case(input int unsigned seen_at, input bit by_fetch);
+    string             tag;
+    scan_op            send_op;
+    pkt_spec_t         sp;
+    int unsigned       send_pc;
+    int                fetch_idx;
+    longint unsigned   send_fetch;
+    longint unsigned   setup;
+    longint unsigned   t0;
+    logic [31:0]       status;
+    logic [31:0]       v;
+    logic [NUM_EPS-1:0] read_mask;
+    bit                fetch_cut;
+    if (by_fetch) tag = $sformatf("fetch error seen at SEND fetch + %0d", seen_at);
+    else tag = $sformatf("CTRL ABORT seen at SEND fetch + %0d", seen_at);
+
+    // Program
+    p_begin();
+    p_config(DEST_BROADCAST, 0, pair(32'(EP_REG_CTRL), 32'h3));
+    p_shift(DEST_BROADCAST, 0, 1, 0, 0, 1, 100, 0, 0);
+    fetch_idx = -1;
+    if (by_fetch) begin
+      fetch_idx = ops.size();
+      p_config(DEST_UNICAST, NUM_EPS - 1, pair(32'(EP_REG_DEAD), 32'h0), 1'b1);
+      axi_knobs(4, 0, 100, 0);
+      u_axi.arm_error(ops[fetch_idx].addr);
+    end
+    void'(a_synco(4'(1) << MARK_PIN, 4'(1) << MARK_PIN));
+    void'(a_waiti(WAIT_MARKS));
+    void'(a_synco(4'(1) << MARK_PIN, 4'h0));
+    void'(a_ldi(4, 16'(SEND_WORDS)));
+    void'(a_lui(4, 16'h0));
+    void'(a_ldi(5, 16'h0));
+    void'(a_lui(5, 16'h0));
+    p_shift(DEST_BROADCAST, 0, 1, 1, 1, 1, 100, 0, 0, -1, '0, 1'b0);
+    send_op = ops[$];
+    check_eq(send_op.length, SEND_WORDS, {tag, ": SEND payload words"});
+    sp      = mkspec(DEST_BROADCAST, 0, PSEL_SHIFT, 1, 1, 1, 1);
+    send_pc = a_word(enc(OP_SEND, 4, 5, 0, sp));
+    foreach (send_op.payload[i]) void'(a_word(send_op.payload[i]));
+    void'(a_halt(MAIN_HALT));
+
+    // Run, with the stop placed from the first mark
+    load_program();
+    mon_clear();
+    mark_rise     = 0;
+    mark_fall     = 0;
+    mark_err_beat = 0;
+    start_at(MAIN_PC);
+    t0 = cycle;
+    while (mark_rise == 0) begin
+      @(negedge clk);
+      if (cycle - t0 > 5000) begin
+        fail({tag, ": o_sync mark never rose"});
+        finish_test();
+      end
+    end
+    send_fetch = mark_rise + MARK_TO_MARK + MARK_TO_SEND;
+    if (by_fetch) begin
+      setup = send_fetch + seen_at - BEAT_TO_SEEN;
+      while (cycle < setup - 1) @(negedge clk);
+      u_axi.rvalid_pct = 100;
+    end else begin
+      setup = send_fetch + seen_at - APB_TO_SEEN;
+      while (cycle < setup - 1) @(negedge clk);
+      apb_wr(ra(BLOCK_PROC, PROC_CTRL), 32'h1 << CTRL_ABORT_BIT);
+      check_eq(mark_apb_setup, setup, {tag, ": cycle of the abort's APB setup"});
+    end
+    wait_stop(status);
+    u_axi.rvalid_pct = 100;
+
+    // Placement at the pins
+    check_eq(mark_fall, mark_rise + MARK_TO_MARK, {tag, ": cycle of the second mark"});
+    if (by_fetch) check_eq(mark_err_beat, setup, {tag, ": cycle of the error beat"});
+
+    // Processor
+    check_eq(status[15:0], by_fetch ? 16'h0073 : 16'h00A3, {tag, ": STATUS"});
+    apb_rd(ra(BLOCK_PROC, PROC_ERR_PC), v);
+    check_eq(v, send_pc, {tag, ": ERR_PC"});
+
+    // Root links: the whole SEND after the execute cycle, nothing of it
+    // before. The pending descriptor's packet, if the root opened it, ends
+    // with an abort flit; otherwise it never appears.
+    wait_quiet();
+    fetch_cut = by_fetch && link_pkts[NUM_ROUTERS - 1].size() > fetch_idx &&
+                link_pkts[NUM_ROUTERS - 1][fetch_idx].aborted;
+    $display("INFO %s: STATUS 0x%04h, packets on the links %0d %0d %0d %0d, fetched packet cut %0d",
+             tag, status[15:0], link_pkts[0].size(), link_pkts[1].size(), link_pkts[2].size(),
+             link_pkts[3].size(), fetch_cut);
+    if (by_fetch && !fetch_cut) ops.delete(fetch_idx);
+    if (seen_at <= 2) begin
+      check_links(ops.size() - 1, -1);
+      apply_ops(ops.size() - 1, -1);
+    end else if (fetch_cut) begin
+      check_links(ops.size(), fetch_idx);
+      apply_ops(fetch_idx, fetch_idx);
+      apply_ops(ops.size(), -1, fetch_idx + 1);
+    end else begin
+      check_links(ops.size(), -1);
+      apply_ops(ops.size(), -1);
+    end
+
+    // Endpoints: chain states and captures of all, answers of one per router
+    core_compare();
+    if (by_fetch) begin
+      do apb_rd(ra(BLOCK_FETCH, FETCH_STATUS), v); while (v[FST_DRAINING_BIT]);
+      clear_fetch_error();
+    end
+    read_mask = '0;
+    for (int r = 0; r < NUM_ROUTERS; r++) read_mask[8 * r + $urandom % 8] = 1'b1;
+    sync_check(read_mask);
+  endtask
+
+  task automatic t_send_stop();
+    logic [31:0] status;
+    stall_pct = 0;
+    axi_knobs(4, 0, 100, 100);
+    bcast_setup(8, 16, 0);
+    p_begin();
+    p_config_ep(DEST_BROADCAST, 0, 8, 16, 0, 0, 0, 1);
+    p_end();
+    run_main(status);
+    expect_halt(status, MAIN_HALT);
+    wait_quiet();
+    check_links(ops.size(), -1);
+    apply_ops(ops.size(), -1);
+    for (int unsigned j = 3; j <= 5; j++) send_stop_case(j, 1'b0);
+    for (int unsigned j = 3; j <= 4; j++) send_stop_case(j, 1'b1);
+    send_stop_case(2, 1'b0);
+  endtask
+
+  // ===========================================================================
   // Dispatcher
   // ===========================================================================
   `include "kd_test_case.svh"
@@ -1158,6 +1336,7 @@
   `KD_TEST_CASE("format",           t_format())
   `KD_TEST_CASE("perf",             t_perf())
   `KD_TEST_CASE("long",             t_long())
+  `KD_TEST_CASE("send_stop",        t_send_stop())
   `KD_TEST_CASE("comp_bcast",       t_comp_bcast())
   `KD_TEST_CASE("comp_mode",        t_comp_mode())
   `KD_TEST_CASE("comp_mixed",       t_comp_mixed())

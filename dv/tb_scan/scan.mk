@@ -15,7 +15,7 @@ PYTHON     ?= python3
 SCAN_DIR   ?= $(BUILD)/vscan
 SCAN_SEEDS ?= 1
 SCAN_TESTS := matrix deliver axi_err fetch_dest_mask rsp_drop bcast_read inline_read tlr \
-              format
+              format send_stop
 SCAN_COMP_TESTS := comp_bcast comp_mode comp_mixed comp_sizes comp_axi_err comp_frame comp_lock \
               comp_reset_func comp_reset_por comp_reset_tap comp_encode perf_comp_short
 SCAN_LBIST_TESTS := lbist_bcast lbist_subset lbist_stop lbist_lock lbist_reset lbist_por \
