@@ -24,7 +24,8 @@ Both models were written from ``doc/interface/control.rst`` sections 2 and 4,
 section 7.3, and the RTL files ``rtl/tap/kd_tap.sv``,
 ``rtl/tap/kd_tap_bridge.sv``, ``rtl/net/kd_net_root.sv``,
 ``rtl/net/kd_pfetch.sv`` and ``rtl/net/kd_pfetch_unpack.sv``. The REGACC
-model follows the RTL with the busy bit and the falling-edge request.
+model follows the RTL with the arm flag, the request toggle at the falling
+edge in Update-DR, and the host view cleared through ``xing_live``.
 
 ``make -f model/model.mk model`` runs every model configuration and prints
 one PASS or FAIL line each. ``make -f model/model.mk model-mutants`` runs the
@@ -46,95 +47,133 @@ is an error, so a pass is not vacuous.
 
 TCK side (``kd_tap``):
 
-* The request toggle and the held request word (operation, write data id and
-  a ghost tag naming the Update-DR that started it). Both move at the falling
-  edge in Update-DR.
-* The two-flop acknowledge synchronizer and the acknowledge-seen flop.
+* The request word (operation, write data id and a ghost tag naming the
+  Update-DR that started it) and the arm flag, both loaded at the rising
+  edge that enters Update-DR when the capture-busy flag is clear. The word
+  is held in functional reset. The arm flag is cleared by TRST and by a
+  functional reset and is cleared again at the next rising edge.
+* The request toggle, which flips at the falling edge in Update-DR from the
+  arm flag alone and is cleared by a functional reset.
+* The synchronizers of ``kd_tap``, each two flops at rising edges and reset
+  by TRST only: ``u_sent_sync`` (request toggle), ``u_ack_sync``
+  (acknowledge toggle), the acknowledge-seen flop and ``u_live_sync``
+  (``xing_rst_n``, giving ``xing_live``). The first stage of ``u_live_sync``
+  or ``u_sent_sync`` may keep its old value at the first rising edge after a
+  functional reset asserts, so ``xing_live`` falls at the second or third
+  edge.
 * The host view: pending, done, overrun, rdata and the ghost tag of the
-  answer, and the capture-busy flag.
-* The rules of control.rst 4.3 in their order. At Capture-DR busy is
-  ``in_flight | pending | xing_rst`` and capture-busy loads it. At the falling
-  edge in Update-DR a start flips the toggle and loads the word. At the rising
-  edge that leaves Update-DR a start sets pending and clears the rest, and
-  capture-busy set sets overrun. An acknowledge edge with pending set loads
-  done and the answer, and with pending clear it is discarded. Update-DR is
-  two rule firings, so i_clk edges fall between its falling edge and the
-  next rising edge.
-* Test-Logic-Reset by TMS at any rising edge: it clears the host view and the
+  answer, and the capture-busy flag. Busy is ``in_flight | pending |
+  !xing_live`` with ``in_flight`` the difference of the two synchronized
+  toggles.
+* The rules of control.rst 4.3 in their order. At Capture-DR capture-busy
+  loads busy. At the rising edge that leaves Update-DR capture-busy clear
+  sets pending and clears the rest, and capture-busy set sets overrun. An
+  acknowledge edge with pending set loads done and the answer, and with
+  pending clear it is discarded. While ``xing_live`` is low the view is
+  cleared at every rising edge and capture-busy is held set.
+* Test-Logic-Reset by TMS at any rising edge clears the host view and the
   capture-busy flag and touches neither toggle nor word. TRST at any time
-  clears the host view and holds capture-busy set.
-* Functional reset at any time: both sides are cleared together and
-  capture-busy is held set. The TCK side and the i_clk side leave reset at
-  independent later edges, the TCK side never between the falling edge in
-  Update-DR and the next rising edge. An Update-DR while the TCK side is in
-  reset starts nothing.
+  clears the host view, the arm flag and the synchronizers and holds
+  capture-busy set. TRST between the edge that arms an access and the
+  falling edge may leave part of a word loaded, so the model makes the word
+  undefined.
+* Functional reset at any time. The toggle, the word and the arm flag clear
+  at once. The TCK side leaves reset right after a rising edge, at the
+  second rising edge after the assertion or later, and never between the
+  falling edge in Update-DR and the next rising edge.
 
 i_clk side (``kd_tap_bridge``):
 
 * The two-flop request synchronizer, the last toggle served, the states
   idle, request and wait, the held answer and the acknowledge toggle.
+* The synchronous reset: the bridge, the target register and the
+  acknowledge toggle clear at the first i_clk edge after the functional
+  reset asserts, and the held answer keeps its value. At most one TCK edge
+  falls between the assertion and that i_clk edge (decision 8).
 * The register bus and target: the arbiter grants at any later edge; the
   target acts when it takes the request (write updates its one register,
   read returns it) and answers at any later edge.
 
-Host: at each TCK edge it idles, selects a DR scan, captures, exits to
-Update-DR, updates with a command (read, write 0 or write 1), leaves
-Update-DR, or enters Test-Logic-Reset. It takes a command as started when
-its capture showed busy 0.
+Host: at each TCK edge it idles, selects a DR scan, captures, enters
+Update-DR with a command (read, write 0 or write 1), takes the falling edge
+in Update-DR, leaves Update-DR, or enters Test-Logic-Reset. It takes a
+command as started when its capture showed busy 0.
 
 2.2 Properties
 --------------
 
 * No replay and no phantom: the target takes an access only while the last
   started access is untaken, and only with that access's word (ghost tag).
-* One access at a time: Update-DR starts an access only when none is in
-  flight and the previous one has been taken.
-* Fresh answer: a Capture-DR showing done 1 reports the answer of the last
-  started access, which has executed, with the data the target returned, and
-  never an access started before the last Test-Logic-Reset or reset.
-* Host rule (control.rst 4.4): at Update-DR the scan's command starts if
-  and only if its Capture-DR showed busy 0. The "if" half is not checked
-  when a functional reset fell between the capture and the update (section
-  2.3, decision 2).
-* Host attribution: a capture showing done 1 reports the command the host
-  last took as started. A capture showing done 0 and busy 0 after such a
-  command comes only after a Test-Logic-Reset, TRST or functional reset
-  since that command's capture.
+* One access at a time: the toggle flips only when the previous access has
+  been taken or lost, and the word is loaded only when the bridge has
+  registered the word last sent.
+* Fresh answer: a Capture-DR showing done 1 and busy 0 reports the answer of
+  the last started access, which has executed, with the data the target
+  returned, and never an access started before the last Test-Logic-Reset or
+  TRST.
+* Whole capture: no bit that Capture-DR loads changes between rising edges
+  when a functional reset asserts.
+* Host rule (control.rst 4.4): at the falling edge in Update-DR the scan's
+  command starts if and only if its Capture-DR showed busy 0. The "if" half
+  is not checked when a functional reset asserted after the capture, or
+  before it without yet having brought ``xing_live`` low (decision 2).
+* Host attribution: a capture showing done 1 and busy 0 reports the command
+  the host last took as started. A capture showing done 0 and busy 0 after
+  such a command comes only after a Test-Logic-Reset, TRST or functional
+  reset since that command's capture.
 * Quasi-static word: the bridge reads the request word once per toggle; the
-  model undefines it after that read, so a second read fails.
+  model undefines it after that read and after a reset, so a second read,
+  or a read of a word that TRST may have torn, fails.
 * Progress (Rumur ``liveness``, from every reachable state some path
-  reaches it): done 1 is reachable, and the crossing can drain (toggles
-  equal, synchronizers settled, bridge idle, nothing pending).
+  reaches it): done 1 is reachable, and the crossing can drain (toggles and
+  their copies equal, synchronizers settled, ``xing_live`` high, bridge
+  idle, nothing pending).
 * Deadlock: no state without a successor that changes it (Rumur default,
   stuttering).
+
+Switch ``ARM_IDLE`` also checks the premise of the RTL assertion
+``a_arm_idle``: an access is armed only with nothing in flight and pending
+clear while ``xing_live`` is high.
 
 2.3 What the writer had to decide
 ---------------------------------
 
 1. The first host rule (taken if and only if the capture showed done 1)
-   does not hold after Test-Logic-Reset or TRST with an access in flight
-   (counterexample in 2.6). The capture now reports busy, and the rule is
-   stated on busy. Switch ``DONE_RULE`` checks the first rule.
-2. A functional reset that asserts between Capture-DR and Update-DR stops a
-   command whose capture showed busy 0 (counterexample in 2.7). REGACC
-   cannot foresee it. The host sees it afterwards as done 0 with busy 0, and
-   the attribution property checks that this reading always means a reset.
-   Switch ``STRICT_BUSY`` checks the rule without this exception.
-3. Busy includes the reset of the TCK side of the crossing and capture-busy
-   is held set in reset, so a capture in reset shows busy 1 and its update
-   is dropped even when the reset ends before it. Without the reset term the
-   host rule fails (seeded fault ``mut-busy-ignores-reset``).
+   does not hold after Test-Logic-Reset or TRST (counterexample in 2.6). The
+   capture reports busy, and the rule is stated on busy. Switch
+   ``DONE_RULE`` checks the first rule.
+2. A functional reset stops a command whose capture showed busy 0 when it
+   asserts after the capture, or before it but less than two or three edges
+   before (counterexample in 2.7). REGACC cannot foresee it. The host sees
+   it afterwards as done 0 with busy 0, and the attribution property checks
+   that this reading always means a reset. Switch ``STRICT_BUSY`` checks the
+   rule without this exception.
+3. Busy includes ``!xing_live`` and capture-busy is held set while it is
+   low, so a capture in that time shows busy 1 and its update is dropped.
+   Without the term the host rule fails (seeded fault
+   ``mut-busy-ignores-reset``).
 4. The two clocks are unrelated, so the model interleaves TCK and i_clk
    edges in every order. A synchronizer is two flops; its delay is any
    number of the other clock's edges. A flop that goes metastable and
    settles to the old value is the same as the other clock's edge coming
-   first, so it needs no rule of its own.
+   first. Within the TCK domain this does not hold for a functional reset,
+   which two first stages can sample apart at one edge, so each has its own
+   choice.
 5. The target acts when the arbiter grants. A functional reset after the
    grant leaves the effect; before it the access is lost (control.rst 2.2).
 6. After Test-Logic-Reset the instruction is IDCODE and a real host scans
    REGACC in again. That scan only adds TCK edges, which the model already
    allows, so the model keeps REGACC selected.
 7. Three ghost tags tell the last access from the two before it.
+8. i_clk runs during reset and is eight times faster than TCK (interface
+   section 2), so the model lets at most one TCK edge pass before the i_clk
+   side clears. Without this bound the TCK side can leave reset, see its
+   own new toggle against the old acknowledge and start a second access
+   (switch ``ICLK_STALL``, 2.8).
+9. A capture before ``xing_live`` falls may show done 1 for an answer that
+   arrived before the reset. Its data is right, so the model checks it as
+   any other answer. The fresh-answer property holds only for captures
+   with busy 0 (2.9), which are the only ones whose done the host reads.
 
 2.4 What it leaves out
 ----------------------
@@ -150,60 +189,61 @@ its capture showed busy 0.
   is the one register; the ghost tag tells accesses apart.
 * The recommended wait of 8 TCK cycles. The model allows any timing.
 * Falling edges outside Update-DR, which move no crossing state.
+* Power-on reset, which the start state stands for.
+* The TCK edge that TRST's synchronized release holds in reset. The model
+  releases TRST at once, which is the same as TRST asserting one edge
+  later.
+* A word torn by TRST at an edge other than the arming edge, where the
+  word's load enable is low.
 
 2.5 Results
 -----------
 
-``make -f model/model.mk model`` gave the following results.
+``make -f model/model.mk model`` gave the following results on one thread.
 
-===================================  ======  ============  ==================
-Configuration                        Result  States        Run time
-===================================  ======  ============  ==================
-regacc (functional reset on)         PASS    19,394        under 1 s
-regacc-no-func-reset                 PASS    14,146        under 1 s
-regacc-done-rule                     error   838 to error  under 1 s
-regacc-busy-strict                   error   41 to error   under 1 s
-===================================  ======  ============  ==================
+=========================  =============  =================  ==========
+Configuration              Result         States             Run time
+=========================  =============  =================  ==========
+regacc                     PASS           742,604            44 s
+regacc-no-func-reset       PASS           11,612             under 1 s
+regacc-done-rule           error          286 to error       under 1 s
+regacc-busy-strict         error          158 to error       under 1 s
+regacc-fresh-any-busy      error          36,567 to error    under 1 s
+regacc-iclk-stall          error          80,165 to error    1 s
+regacc-arm-idle            error (FAIL)   20,402 to error    under 1 s
+=========================  =============  =================  ==========
 
-The two "error" lines are the counterexamples of sections 2.6 and 2.7. They
-break the host rule in the form the switch selects and no other property of
-section 2.2. ``make model`` expects these two configurations to keep finding
-their errors, so they print PASS when the error is found. No other property
-fails in any configuration.
+The first four "error" lines are the counterexamples of sections 2.6 to
+2.9. Each breaks the property that its switch selects and no other, and
+``make model`` prints PASS when the error is found. ``regacc-arm-idle`` is
+expected to pass and prints FAIL (section 2.10). No other property fails in
+any configuration, and every cover is reached in ``regacc``.
 
-2.6 Counterexample: done rule after Test-Logic-Reset
-----------------------------------------------------
+2.6 Counterexample: done rule after TRST
+----------------------------------------
 
-Configuration ``regacc-done-rule``. The case, written as scans:
+Configuration ``regacc-done-rule``. The shortest trace found:
 
 ==  ======  =============================================================
 #   Clock   Event and effect
 ==  ======  =============================================================
-1   TCK     Scan A (read): Capture-DR, Update-DR. A starts: toggle flips,
-            pending 1.
-2   TCK     Test-Logic-Reset. Host view cleared. A stays in flight.
-3   TCK     Scan B: Capture-DR with A in flight. Capture-busy 1, captured
-            done 0.
-4   i_clk   The bridge sees the toggle, the target executes A, answers;
-            the acknowledge toggle flips.
-5   TCK     Update-DR of B: dropped, overrun 1.
-6   TCK     The acknowledge reaches TCK. Pending is 0, so the answer is
-            discarded. Nothing is in flight.
-7   TCK     Scan C: Capture-DR shows done 0, overrun 1. Capture-busy 0.
-8   TCK     Update-DR of C: C starts.
+1   async   TRST. Host view cleared, ``xing_live`` low, capture-busy set.
+2   TCK     Scan A: Capture-DR with ``xing_live`` low. Busy 1, done 0.
+3   TCK     Update-DR of A: nothing armed, overrun 1.
+4   TCK     Scan B: Capture-DR shows busy 0, done 0.
+5   TCK     Update-DR of B: B is armed and starts.
 ==  ======  =============================================================
 
-After the host's own command B, C's capture showed done 0, yet C started.
-Under the done rule the host takes C as dropped and scans C again, so C
-executes twice, B never executes, and the host files C's answer as B's. The
-captures at steps 3 and 7 show busy 1 and busy 0, so the busy rule tells
-them apart. The shortest trace of the current model is the same case with
-TRST in place of Test-Logic-Reset.
+After the host's own command A, B's capture showed done 0, yet B started.
+Under the done rule the host takes B as dropped and scans it again. The
+case with Test-Logic-Reset and an access in flight (scan A started, TLR,
+scan B dropped while A is in flight, scan C taken with done 0) fails the
+same way. The busy rule tells both apart.
 
-This case is the unit test ``regacc_busy_tlr`` of ``ctl-tap`` (Test-Logic-Reset
-and TRST with write A in flight, write B repeated while busy reads 1, then
-A and B each executed once) and the ``tlr_resync`` case of the quadrant
-tests.
+These cases are the unit test ``regacc_busy_tlr`` of ``ctl-tap``
+(Test-Logic-Reset and TRST with write A in flight, write B repeated while
+busy reads 1, then A and B each executed once) and the ``tlr_resync`` case
+of the quadrant tests.
 
 2.7 Counterexample: functional reset between capture and update
 ---------------------------------------------------------------
@@ -214,21 +254,95 @@ Configuration ``regacc-busy-strict``. The shortest trace found:
 #   Clock   Event and effect
 ==  ======  =============================================================
 1   TCK     Scan B: Capture-DR shows busy 0. Capture-busy 0.
-2   both    Functional reset: toggles, words and host view cleared,
-            capture-busy held set. The TCK side of the crossing is in
-            reset.
-3   TCK     Update-DR of B: the crossing is in reset, so B starts nothing
-            and sets nothing (control.rst 2.2).
+2   TCK     Rising edge into Update-DR: B's word loaded, B armed.
+3   async   Functional reset: toggle, word and arm flag cleared.
+4   TCK     Falling edge in Update-DR: not armed, nothing sent.
 ==  ======  =============================================================
 
-The host saw busy 0 and takes B as started. B never executes. The next
+The host saw busy 0 and takes B as started. B never executes. A later
 capture shows done 0 and busy 0, which by control.rst 4.4 tells the host
-that B's answer was lost to a reset and its effect is unknown. The
-attribution property of 2.2 holds on this trace.
+that B's answer was lost to a reset and its effect is unknown. The same
+holds when the reset asserts one or two edges before the capture, while
+``xing_live`` is still high. The attribution property holds on these
+traces.
 
 The unit test ``func_reset`` of ``ctl-tap`` covers the neighbouring case: a
-capture during the reset shows busy 1, and an update after the reset ends
-whose capture fell in it is dropped with overrun.
+capture while ``xing_live`` is low shows busy 1, and an update after it is
+dropped with overrun.
+
+2.8 Counterexample: i_clk stalled through a functional reset
+------------------------------------------------------------
+
+Configuration ``regacc-iclk-stall``. Outside the stated clocking, the
+shortest trace found is:
+
+==  ======  =============================================================
+#   Clock   Event and effect
+==  ======  =============================================================
+1   both    Access A executes and answers; the acknowledge toggle is 1.
+            Test-Logic-Reset.
+2   async   Functional reset. The TCK side clears its toggle. The i_clk
+            side takes no edge.
+3   TCK     Capture shows busy 0 (``xing_live`` still high). The TCK side
+            leaves reset. Access B is armed and sent; toggle 1.
+4   TCK     Both synchronized toggles read 1, so nothing is in flight. The
+            next capture shows busy 0 and arms C, reloading the word
+            before the bridge has registered B's.
+==  ======  =============================================================
+
+Once the i_clk side clears, its acknowledge falls and the TCK side would
+count it as an answer. The bound of decision 8 rules this out, and it
+holds only while i_clk runs during reset.
+
+2.9 Counterexample: stale answer with busy 1
+--------------------------------------------
+
+Configuration ``regacc-fresh-any-busy`` checks the fresh answer on every
+capture showing done 1. The shortest trace found:
+
+==  ======  =============================================================
+#   Clock   Event and effect
+==  ======  =============================================================
+1   both    Access A executes and answers. Test-Logic-Reset. Scan B
+            captures busy 0.
+2   async   Functional reset before B enters Update-DR. B is not armed.
+3   i_clk   The bridge clears; the acknowledge toggle returns to 0.
+4   TCK     B leaves Update-DR: pending set. ``xing_live`` falls at the
+            third edge.
+5   TCK     The acknowledge edge from the reset meets pending: done 1 with
+            A's held answer.
+6   TCK     Capture shows done 1, busy 1, with A's answer.
+==  ======  =============================================================
+
+This is the case of control.rst 4.5: the word is whole and busy reads 1,
+so the host repeats its command and reads no answer from this capture.
+
+2.10 Finding: premise of a_arm_idle
+-----------------------------------
+
+Configuration ``regacc-arm-idle`` fails. The shortest trace found:
+
+==  ======  =============================================================
+#   Clock   Event and effect
+==  ======  =============================================================
+1   both    Access A executes and answers. Test-Logic-Reset.
+2   async   Functional reset, shorter than one TCK period, asserting just
+            before rising edge E1.
+3   TCK     E1: the first stage of ``u_live_sync`` keeps its old value;
+            the acknowledge first stage takes 1 before the i_clk side
+            clears.
+4   TCK     E2: Capture-DR shows busy 0. ``xing_rst_n`` is released.
+5   TCK     E3 enters Update-DR. ``xing_live`` is still high, the request
+            copy reads 0 and the acknowledge copy 1, so ``in_flight`` is 1
+            while the access is armed.
+==  ======  =============================================================
+
+The RTL assertion ``a_arm_idle`` fires on this timing. The access is sent
+whole, the bridge has already cleared, and the view is cleared at the next
+edges, so no functional property fails (configuration ``regacc``). The
+assertion's disable condition does not cover the edges in which the two
+synchronized toggles settle after a functional reset; it needs to be
+changed in the RTL, or the timing shown to be unreachable.
 
 3. Network root order (DR-5, BS-2)
 ==================================
@@ -374,13 +488,17 @@ table to a copy of a model and runs it. Each must be caught.
 ===============================  ========================================  =============================================
 Fault                            Change                                    Caught by
 ===============================  ========================================  =============================================
-mut-tlr-clears-toggle            TLR clears the request toggle (DR-4       one access at a time (replay follows)
+mut-tlr-clears-toggle            TLR clears the request toggle (DR-4       one access at a time (word reloaded)
                                  before its fix)
 mut-busy-ignores-pending         busy without pending                      host attribution
-mut-busy-ignores-reset           busy without the crossing reset           host rule
-mut-update-ignores-busy          Update-DR ignores capture-busy            host rule
+mut-busy-ignores-reset           busy without ``!xing_live``               host rule
+mut-update-ignores-busy          arming ignores capture-busy               host rule
+mut-toggle-from-update           toggle flips from Update-DR and           quasi-static word (reset word sent)
+                                 capture-busy, not from the arm flag
+mut-view-reset-direct            functional reset clears the host view     whole capture
+                                 at once
 mut-ack-taken-when-not-pending   acknowledge loads done with pending 0     fresh answer (access before TLR)
-mut-ack-sync-stuck               acknowledge synchronizer stuck            cover not reached; done unreachable
+mut-ack-sync-stuck               acknowledge synchronizer stuck            cover not reached
 mut-inline-ignores-idle          inline rule without fetch idle (DR-5)     order
 mut-idle-ignores-desc-queue      fetch idle ignores the descriptor queue   order
 mut-no-flush-on-error            queues not flushed on error               deadlock
@@ -391,9 +509,18 @@ mut-drain-ignores-inline         drain flag clears with an inline request  order
                                  waiting
 ===============================  ========================================  =============================================
 
-The first ten were caught in the run of this target. The two scheduler
-faults, run on the ``root-order-sched`` configuration, were caught when
-they were added.
+The first three REGACC faults keep their lines. ``mut-busy-ignores-pending``
+and ``mut-busy-ignores-reset`` edit the new busy line, whose reset term is
+now ``!xing_live``, and the second no longer edits the capture taken in
+reset, which the model no longer has. ``mut-update-ignores-busy`` edits the
+arming line, because the falling edge no longer reads capture-busy.
+``mut-toggle-from-update`` and ``mut-view-reset-direct`` undo the two
+changes of the new structure. With the first, an update that spans a short
+functional reset flips the toggle with the word still in reset and sends
+it; with the second, a capture just after the reset asserts loads a view
+that is being cleared.
+
+All fourteen faults were caught in one run of this target.
 
 5. Commands
 ===========

@@ -14,14 +14,16 @@ MODEL_THREADS ?= 2
 
 # Configurations: a model source with some const values changed
 MODEL_CONFIGS ?= regacc regacc-no-func-reset regacc-done-rule \
-                 regacc-busy-strict root-order root-order-no-error root-order-large \
+                 regacc-busy-strict regacc-fresh-any-busy regacc-iclk-stall \
+                 regacc-arm-idle root-order root-order-no-error root-order-large \
                  root-order-sched
-# The done-rule and strict busy-rule configurations keep the counterexamples
-# of the host rule: each must still find its error
+# The done-rule, strict busy-rule, fresh-answer and i_clk stall
+# configurations keep their counterexamples: each must still find its error.
+# regacc-arm-idle checks the premise of the RTL assertion a_arm_idle.
 
 # Seeded faults: each must be caught (the verifier reports an error)
 MODEL_MUTANTS ?= mut-tlr-clears-toggle mut-busy-ignores-pending mut-busy-ignores-reset \
-                 mut-update-ignores-busy \
+                 mut-update-ignores-busy mut-toggle-from-update mut-view-reset-direct \
                  mut-ack-taken-when-not-pending mut-ack-sync-stuck mut-inline-ignores-idle \
                  mut-idle-ignores-desc-queue mut-no-flush-on-error mut-abort-flit-not-last \
                  mut-sched-ignores-drain mut-drain-ignores-inline
@@ -70,6 +72,12 @@ model:
 	      's/DONE_RULE : false/DONE_RULE : true/; s/FUNC_RESET : true/FUNC_RESET : false/' 1 error;; \
 	    regacc-busy-strict) run_cfg $$cfg regacc \
 	      's/STRICT_BUSY : false/STRICT_BUSY : true/' 1 error;; \
+	    regacc-fresh-any-busy) run_cfg $$cfg regacc \
+	      's/FRESH_ANY_BUSY : false/FRESH_ANY_BUSY : true/' 1 error;; \
+	    regacc-iclk-stall) run_cfg $$cfg regacc \
+	      's/ICLK_STALL : false/ICLK_STALL : true/' 1 error;; \
+	    regacc-arm-idle) run_cfg $$cfg regacc \
+	      's/ARM_IDLE : false/ARM_IDLE : true/' 1 pass;; \
 	    root-order) run_cfg $$cfg root_order '' $(MODEL_THREADS) pass;; \
 	    root-order-no-error) run_cfg $$cfg root_order \
 	      's/READ_ERROR : true/READ_ERROR : false/' $(MODEL_THREADS) pass;; \
@@ -90,11 +98,15 @@ model-mutants:
 	    mut-tlr-clears-toggle) run_cfg $$mut regacc \
 	      's/^        clear_view();$$/        clear_view(); req_tgl := false;/' 1 error;; \
 	    mut-busy-ignores-pending) run_cfg $$mut regacc \
-	      's/busy      := in_flight | pend | xing_rst;/busy      := in_flight | xing_rst;/' 1 error;; \
+	      's/busy      := in_flight | pend | !xing_live;/busy      := in_flight | !xing_live;/' 1 error;; \
 	    mut-busy-ignores-reset) run_cfg $$mut regacc \
-	      's/busy      := in_flight | pend | xing_rst;/busy      := in_flight | pend;/; s/seen_busy := true;/seen_busy := false;/' 1 error;; \
+	      's/busy      := in_flight | pend | !xing_live;/busy      := in_flight | pend;/' 1 error;; \
 	    mut-update-ignores-busy) run_cfg $$mut regacc \
-	      's/start := !cap_busy \& !xing_rst;/start := !xing_rst;/' 1 error;; \
+	      's/armed := !cap_busy \& !xing_rst;/armed := !xing_rst;/' 1 error;; \
+	    mut-toggle-from-update) run_cfg $$mut regacc \
+	      's/start := arm;/start := !cap_busy \& !xing_rst;/' 1 error;; \
+	    mut-view-reset-direct) run_cfg $$mut regacc \
+	      's/^  rst_unseen := true;$$/  rst_unseen := true; clear_view(); cap_busy := true;/' 1 error;; \
 	    mut-ack-taken-when-not-pending) run_cfg $$mut regacc \
 	      's/if ack_edge \& pend \& /if ack_edge \& /' 1 error;; \
 	    mut-ack-sync-stuck) run_cfg $$mut regacc \

@@ -17,8 +17,16 @@ const
   -- first rule, taken iff the capture showed done 1 after any own command
   DONE_RULE : false;
   -- Busy rule checked even when a functional reset falls between the
-  -- capture and the update
+  -- capture and the update, or asserts before a capture that cannot show it
   STRICT_BUSY : false;
+  -- Fresh answer checked on every capture showing done 1, busy 1 included
+  FRESH_ANY_BUSY : false;
+  -- i_clk may stall while the functional reset is held. Off: i_clk runs
+  -- through reset (interface 2) and is eight times faster than TCK, so the
+  -- i_clk side clears before a second TCK edge.
+  ICLK_STALL : false;
+  -- Premise of the RTL assertion a_arm_idle checked at every arming edge
+  ARM_IDLE : false;
   -- Ghost tags told apart; three tell the last access from the two before it
   NTAG : 3;
 
@@ -38,16 +46,26 @@ type
   -- T_UPDLO is Update-DR after its falling edge.
   tap_t  : enum { T_RTI, T_CAPDR, T_SHIFT, T_UPDDR, T_UPDLO };
   brg_t  : enum { BRG_IDLE, BRG_REQ, BRG_WAIT };
+  -- i_clk side reset: asserted, then cleared at the next i_clk edge
+  brst_t : enum { BR_OFF, BR_HELD, BR_CLEAR };
 
 var
   -- TCK side, xing_rst_n domain
   xing_rst  : boolean;
+  xing_cnt  : 0..2;      -- rising edges seen in reset, 0 outside it
   req_tgl   : boolean;
   req_word  : word_t;    -- undefined once the bridge has registered it
+  arm       : boolean;   -- also reset by TRST
+  -- TCK side, tap_rst_n domain: synchronizers
+  live_s1   : boolean;
+  live_rst  : boolean;   -- ghost: live_s1 low from a sample of the reset
+  xing_live : boolean;
+  sent_s1   : boolean;
+  req_sent  : boolean;
   ack_s1    : boolean;
   ack_sync  : boolean;
   ack_seen  : boolean;
-  -- TCK side, host view (tap_rst_n & xing_rst_n)
+  -- TCK side, host view (tap_rst_n, and xing_live at rising edges)
   pend      : boolean;
   done      : boolean;
   ovr       : boolean;
@@ -55,10 +73,9 @@ var
   rtag      : tag_t;     -- ghost, undefined unless done
   cap_busy  : boolean;
   tap       : tap_t;
-  upd_start : boolean;   -- access started at the falling edge, undefined
-                         -- outside T_UPDLO
   -- i_clk side
-  brg_rst   : boolean;
+  brg_rst   : brst_t;
+  held_tck  : boolean;   -- a TCK edge has passed while BR_HELD
   rq_s1     : boolean;
   rq_sync   : boolean;
   req_seen  : boolean;
@@ -66,23 +83,27 @@ var
   brg_word  : word_t;    -- undefined while idle
   bus_rdata : val_t;     -- target answer, undefined unless BRG_WAIT
   ack_tgl   : boolean;
-  ack_rdata : val_t;
+  ack_rdata : val_t;     -- held answer, no reset
   ack_tag   : tag_t;     -- ghost
   target    : val_t;     -- the one register of the target
   -- Host and ghosts
   seen_done : boolean;   -- done captured in this scan, undefined outside it
   seen_busy : boolean;   -- busy captured in this scan, undefined outside it
   host_ok   : boolean;   -- done rule: host has scanned a command
-  rst_cap   : boolean;   -- functional reset since this scan's capture
+  rst_cap   : boolean;   -- reset this scan's capture could not show
+  rst_unseen : boolean;  -- functional reset not yet shown by xing_live
+  rst_async : boolean;   -- functional reset asserted since the last rising edge
+  view_async : boolean;  -- captured bits changed since the last rising edge
   h_valid   : boolean;   -- host has a command it takes as started
   h_tag     : tag_t;     -- its tag, undefined when it was not started
   h_reset   : boolean;   -- TLR, TRST or reset since that command
-  c_busy_old : boolean;  -- cover: busy 1 captured after TLR, access in flight
+  w_sent    : boolean;   -- request word sent and not yet registered
   g_open    : boolean;   -- last started access not yet executed
   g_tag     : tag_t;     -- tag of the last started access
   g_exec    : boolean;   -- last started access executed
   g_rdata   : val_t;     -- its expected answer, undefined until executed
   g_old     : boolean;   -- last started access began before the last TLR
+                         -- or TRST
 
 -- =============================================================================
 -- Helpers
@@ -92,7 +113,6 @@ begin
   pend     := false;
   done     := false;
   ovr      := false;
-  cap_busy := false;
   undefine rdata;
   undefine rtag;
 end;
@@ -106,21 +126,34 @@ begin
   h_reset := true;
 end;
 
+function busy_now() : boolean;
+begin
+  return (req_sent != ack_sync) | pend | !xing_live;
+end;
+
 -- =============================================================================
 -- Start state: after power-on reset, both sides released
 -- =============================================================================
 startstate "por"
 begin
   xing_rst := false;
+  xing_cnt := 0;
   req_tgl  := false;
   undefine req_word;
+  arm      := false;
+  live_s1  := true;
+  live_rst := false;
+  xing_live := true;
+  sent_s1  := false;
+  req_sent := false;
   ack_s1   := false;
   ack_sync := false;
   ack_seen := false;
   clear_view();
+  cap_busy := false;
   tap      := T_RTI;
-  undefine upd_start;
-  brg_rst  := false;
+  brg_rst  := BR_OFF;
+  held_tck := false;
   rq_s1    := false;
   rq_sync  := false;
   req_seen := false;
@@ -128,13 +161,16 @@ begin
   undefine brg_word;
   undefine bus_rdata;
   ack_tgl  := false;
-  ack_rdata := 0;
-  ack_tag  := 0;
+  undefine ack_rdata;
+  undefine ack_tag;
   target   := 0;
   host_reset_seen();
+  rst_unseen := false;
+  rst_async := false;
+  view_async := false;
   h_valid  := false;
   undefine h_tag;
-  c_busy_old := false;
+  w_sent   := false;
   g_open   := false;
   g_tag    := 0;
   g_exec   := false;
@@ -145,10 +181,13 @@ end;
 -- =============================================================================
 -- TCK edges: kd_tap flops from the values before the edge
 -- =============================================================================
--- act: 0 idle, 1 select (RTI to Capture-DR), 2 capture, 3 exit (to
--- Update-DR), 4 falling edge in Update-DR with command cmd_op/cmd_val,
--- 5 TMS into TLR, 6 rising edge that leaves Update-DR
-ruleset act : 0..6; cmd_op : op_t; cmd_val : val_t do
+-- act: 0 idle, 1 select (RTI to Capture-DR), 2 capture, 3 rising edge that
+-- enters Update-DR with command cmd_op/cmd_val, 4 falling edge in Update-DR,
+-- 5 TMS into TLR, 6 rising edge that leaves Update-DR.
+-- slow_live, slow_sent: the first stage of u_live_sync or u_sent_sync keeps
+-- its old value when a functional reset asserted inside its window.
+ruleset act : 0..6; cmd_op : op_t; cmd_val : val_t;
+        slow_live : boolean; slow_sent : boolean do
 rule "tck"
   (act = 0 -> (tap = T_RTI | tap = T_SHIFT))
   & (act = 1 -> tap = T_RTI)
@@ -157,23 +196,30 @@ rule "tck"
   & (act = 4 -> tap = T_UPDDR)
   & (act = 5 -> tap != T_UPDLO)
   & (act = 6 -> tap = T_UPDLO)
-  & ((act != 4 & cmd_op = OP_RD & cmd_val = 0)
-     | (act = 4 & !(cmd_op = OP_RD & cmd_val = 1)))
+  & ((act != 3 & cmd_op = OP_RD & cmd_val = 0)
+     | (act = 3 & !(cmd_op = OP_RD & cmd_val = 1)))
+  & ((slow_live | slow_sent) -> (act != 4 & rst_async))
+  & (ICLK_STALL | !held_tck)
 ==>
 var
   in_flight : boolean;
   ack_edge  : boolean;
   busy      : boolean;
+  armed     : boolean;
   start     : boolean;
+  start_upd : boolean;
   nw        : word_t;
 begin
-  in_flight := (req_tgl != ack_sync);
+  in_flight := (req_sent != ack_sync);
   ack_edge  := (ack_sync != ack_seen);
-  busy      := in_flight | pend | xing_rst;
+  busy      := in_flight | pend | !xing_live;
+  start_upd := (act = 6) & !cap_busy;
 
   if act = 4 then
-    -- Falling edge: only the request toggle and word move
-    start := !cap_busy & !xing_rst;
+    -- Falling edge: only the request toggle moves, from the arm flag
+    start := arm;
+    cover "functional reset disarms an access"
+      !FUNC_RESET | (!start & !seen_busy & xing_rst);
 
     if DONE_RULE then
       if host_ok then
@@ -187,19 +233,15 @@ begin
     end;
 
     if start then
-      -- One access at a time, else the bridge can miss a toggle (a_one_in_flight)
-      assert !in_flight "start while an access is in flight";
+      -- The bridge would miss a toggle or replay a word
       assert !g_open "start before the previous access executed";
-      g_tag  := (g_tag + 1) % NTAG;
+      g_tag  := req_word.tag;
       g_open := true;
       g_exec := false;
       g_old  := false;
       undefine g_rdata;
-      nw.op  := cmd_op;
-      nw.val := cmd_val;
-      nw.tag := g_tag;
-      req_tgl  := !req_tgl;
-      req_word := nw;
+      w_sent := true;
+      req_tgl := !req_tgl;
     end;
 
     -- The host takes its command as started when it captured busy 0
@@ -213,14 +255,15 @@ begin
       end;
     end;
 
-    upd_start := start;
-    host_ok   := true;
+    host_ok := true;
+    held_tck := (brg_rst = BR_HELD);
     tap := T_UPDLO;
   else
     -- Rising edge
-    if act = 2 & !xing_rst then
+    if act = 2 then
       -- Capture: the host sees the view before this edge
-      if done then
+      assert !view_async "capture of a view that a reset is changing";
+      if done & (FRESH_ANY_BUSY | !busy) then
         assert !g_old "done 1 for an access started before TLR";
         assert g_exec "done 1 for an access not executed";
         assert rtag = g_tag "done 1 with a stale answer";
@@ -233,39 +276,58 @@ begin
       if !DONE_RULE & !done & !busy & h_valid then
         assert h_reset "done 0, busy 0 after a taken command, no reset";
       end;
-      if busy & g_old & in_flight then
-        c_busy_old := true;
-      end;
+      cover "busy 1 captured after Test-Logic-Reset with an access in flight"
+        busy & g_old & in_flight;
+      cover "busy 0 captured after a functional reset asserted"
+        !FUNC_RESET | (!busy & rst_unseen);
       seen_done := done;
       seen_busy := busy;
-      rst_cap   := false;
-    elsif act = 2 then
-      -- Crossing held in reset: the view reads zero, busy reads 1
-      seen_done := false;
-      seen_busy := true;
-      rst_cap   := false;
+      rst_cap   := rst_unseen;
     end;
 
-    -- Host view (view_rst_n released)
-    if !xing_rst then
+    -- Arm and request word at the edge that enters Update-DR, both held
+    -- in reset by xing_rst_n
+    if act = 3 then
+      armed := !cap_busy & !xing_rst;
+      if armed then
+        if ARM_IDLE & xing_live then
+          assert !in_flight & !pend "armed while an access is in flight";
+        end;
+        assert !w_sent "request word reloaded before the bridge took it";
+        nw.op  := cmd_op;
+        nw.val := cmd_val;
+        nw.tag := (g_tag + 1) % NTAG;
+        req_word := nw;
+      end;
+      arm := armed;
+    else
+      arm := false;
+    end;
+
+    -- Host view: cleared while xing_live is low, and at TLR
+    if !xing_live then
+      clear_view();
+      cap_busy := true;
+    else
       if act = 5 then
         clear_view();
+        cap_busy := false;
       else
         if act = 2 then
           cap_busy := busy;
         end;
         if act = 6 then
-          if upd_start then
+          if start_upd then
             pend  := true;
             done  := false;
             ovr   := false;
             undefine rdata;
             undefine rtag;
-          elsif cap_busy then
+          else
             ovr := true;
           end;
         end;
-        if ack_edge & pend & !(act = 6 & upd_start) then
+        if ack_edge & pend & !start_upd then
           pend  := false;
           done  := true;
           rdata := ack_rdata;
@@ -274,11 +336,32 @@ begin
       end;
     end;
 
-    -- Crossing flops (xing_rst_n): Test-Logic-Reset never touches them
-    if !xing_rst then
-      ack_seen := ack_sync;
-      ack_sync := ack_s1;
-      ack_s1   := ack_tgl;
+    -- Synchronizers (tap_rst_n): a functional reset reaches none of them
+    ack_seen := ack_sync;
+    ack_sync := ack_s1;
+    ack_s1   := ack_tgl;
+    req_sent := sent_s1;
+    if !slow_sent then
+      sent_s1 := req_tgl;
+    end;
+    if live_rst then
+      rst_unseen := false;
+    end;
+    cover "xing_live falls at the third edge"
+      !FUNC_RESET | (slow_live & live_s1);
+    xing_live := live_s1;
+    if !slow_live then
+      live_s1  := !xing_rst;
+      live_rst := xing_rst;
+    else
+      live_rst := false;
+    end;
+    rst_async  := false;
+    view_async := false;
+    held_tck   := (brg_rst = BR_HELD);
+
+    if xing_rst & xing_cnt < 2 then
+      xing_cnt := xing_cnt + 1;
     end;
 
     -- TAP position and host bookkeeping
@@ -287,7 +370,6 @@ begin
     elsif act = 3 then tap := T_UPDDR;
     elsif act = 6 then
       tap := T_RTI;
-      undefine upd_start;
       undefine seen_done;
       undefine seen_busy;
       rst_cap := false;
@@ -300,24 +382,41 @@ begin
 end;
 end;
 
--- TRST: asynchronous, clears the TAP and the host view, no TCK edge
+-- TRST: asynchronous, clears the TAP, the host view and its synchronizers
+-- and the arm flag, no TCK edge
 rule "trst"
 begin
+  if arm & tap = T_UPDDR then
+    -- TRST at the arming edge can leave a part of the word loaded
+    undefine req_word;
+  end;
+  cover "TRST with an access armed"
+    arm & tap = T_UPDDR;
+  arm := false;
   clear_view();
-  -- Held set while the view is in reset
-  cap_busy := true;
+  cap_busy  := true;
+  live_s1   := false;
+  live_rst  := false;
+  xing_live := false;
+  sent_s1   := false;
+  req_sent  := false;
+  ack_s1    := false;
+  ack_sync  := false;
+  ack_seen  := false;
+  rst_unseen := false;
   tap := T_RTI;
-  undefine upd_start;
   host_reset_seen();
   g_old := true;
 end;
 
--- Release of xing_rst_n at a TCK edge
+-- Release of xing_rst_n at a rising TCK edge, the second after the pins
+-- at the earliest
 rule "xing_release"
-  xing_rst & tap != T_UPDLO
+  xing_rst & xing_cnt = 2 & tap != T_UPDLO
 ==>
 begin
   xing_rst := false;
+  xing_cnt := 0;
 end;
 
 -- =============================================================================
@@ -326,56 +425,71 @@ end;
 -- go: the arbiter grants (BRG_REQ) or the target answers (BRG_WAIT) at this edge
 ruleset go : boolean do
 rule "iclk"
-  !brg_rst & (brg = BRG_IDLE -> !go)
+  brg_rst != BR_CLEAR & ((brg_rst = BR_HELD | brg = BRG_IDLE) -> !go)
 ==>
 var
   new_req : boolean;
 begin
-  new_req := (brg = BRG_IDLE) & (rq_sync != req_seen);
-  if brg = BRG_IDLE then
-    if new_req then
-      req_seen := rq_sync;
-      -- Quasi-static word: reading it undefined means it was not held
-      brg_word := req_word;
-      undefine req_word;
-      brg := BRG_REQ;
-    end;
-  elsif brg = BRG_REQ then
-    if go then
-      -- The target acts when it takes the request
-      assert g_open "phantom or replayed access";
-      assert brg_word.tag = g_tag "access with another Update-DR's word";
-      g_open := false;
-      g_exec := true;
-      if brg_word.op = OP_WR then
-        target    := brg_word.val;
-        bus_rdata := 0;
-      else
-        bus_rdata := target;
-      end;
-      g_rdata := bus_rdata;
-      brg := BRG_WAIT;
-    end;
+  if brg_rst = BR_HELD then
+    -- Synchronous reset; the held answer keeps its value
+    rq_s1    := false;
+    rq_sync  := false;
+    req_seen := false;
+    brg      := BRG_IDLE;
+    undefine brg_word;
+    undefine bus_rdata;
+    ack_tgl  := false;
+    target   := 0;
+    brg_rst  := BR_CLEAR;
+    held_tck := false;
   else
-    if go then
-      ack_rdata := bus_rdata;
-      ack_tag   := brg_word.tag;
-      ack_tgl   := !ack_tgl;
-      undefine bus_rdata;
-      undefine brg_word;
-      brg := BRG_IDLE;
+    new_req := (brg = BRG_IDLE) & (rq_sync != req_seen);
+    if brg = BRG_IDLE then
+      if new_req then
+        req_seen := rq_sync;
+        -- Quasi-static word: reading it undefined means it was not held
+        brg_word := req_word;
+        undefine req_word;
+        w_sent := false;
+        brg := BRG_REQ;
+      end;
+    elsif brg = BRG_REQ then
+      if go then
+        -- The target acts when it takes the request
+        assert g_open "phantom or replayed access";
+        assert brg_word.tag = g_tag "access with another Update-DR's word";
+        g_open := false;
+        g_exec := true;
+        if brg_word.op = OP_WR then
+          target    := brg_word.val;
+          bus_rdata := 0;
+        else
+          bus_rdata := target;
+        end;
+        g_rdata := bus_rdata;
+        brg := BRG_WAIT;
+      end;
+    else
+      if go then
+        ack_rdata := bus_rdata;
+        ack_tag   := brg_word.tag;
+        ack_tgl   := !ack_tgl;
+        undefine bus_rdata;
+        undefine brg_word;
+        brg := BRG_IDLE;
+      end;
     end;
+    rq_sync := rq_s1;
+    rq_s1   := req_tgl;
   end;
-  rq_sync := rq_s1;
-  rq_s1   := req_tgl;
 end;
 end;
 
 rule "brg_release"
-  brg_rst
+  brg_rst = BR_CLEAR
 ==>
 begin
-  brg_rst := false;
+  brg_rst := BR_OFF;
 end;
 
 -- =============================================================================
@@ -384,34 +498,41 @@ end;
 rule "func_reset"
   FUNC_RESET
 ==>
+var
+  old_done : boolean;
+  old_busy : boolean;
+  old_ovr  : boolean;
 begin
+  old_done := done;
+  old_busy := busy_now();
+  old_ovr  := ovr;
+
   -- An access not yet taken by the target is lost; a taken one stands
   g_open   := false;
+  w_sent   := false;
+
+  -- TCK side: xing_rst_n flops at once, the host view through xing_live
+  if !xing_rst then
+    rst_async := true;
+  end;
   xing_rst := true;
+  xing_cnt := 0;
   req_tgl  := false;
   undefine req_word;
-  ack_s1   := false;
-  ack_sync := false;
-  ack_seen := false;
-  clear_view();
-  cap_busy := true;
-  if tap = T_SHIFT | tap = T_UPDDR | tap = T_UPDLO then
-    rst_cap := true;
-  end;
-  brg_rst  := true;
-  rq_s1    := false;
-  rq_sync  := false;
-  req_seen := false;
-  brg      := BRG_IDLE;
-  undefine brg_word;
-  undefine bus_rdata;
-  ack_tgl  := false;
-  ack_rdata := 0;
-  ack_tag  := 0;
-  target   := 0;
-  g_old    := true;
+  arm      := false;
+
+  -- i_clk side: held until its next edge
+  brg_rst  := BR_HELD;
+  held_tck := false;
+
+  rst_cap  := true;
+  rst_unseen := true;
   -- REGACC shows the host nothing of the reset; only the ghost knows
   h_reset  := true;
+
+  if done != old_done | busy_now() != old_busy | ovr != old_ovr then
+    view_async := true;
+  end;
 end;
 
 -- =============================================================================
@@ -419,7 +540,8 @@ end;
 -- =============================================================================
 invariant "in flight implies pending or toggle in transit"
   (req_tgl != ack_sync) -> (g_open | brg != BRG_IDLE | rq_sync != req_seen
-                            | ack_tgl != ack_sync | xing_rst | brg_rst);
+                            | ack_tgl != ack_sync | xing_rst
+                            | brg_rst != BR_OFF);
 
 -- From every state the host can still see an answer
 liveness "done reachable"
@@ -427,8 +549,10 @@ liveness "done reachable"
 
 -- From every state the crossing can drain
 liveness "crossing drains"
-  req_tgl = ack_sync & ack_sync = ack_seen & ack_s1 = ack_sync
-  & brg = BRG_IDLE & rq_sync = req_seen & !pend & !xing_rst & !brg_rst;
+  req_tgl = req_sent & sent_s1 = req_tgl & req_tgl = ack_sync
+  & ack_sync = ack_seen & ack_s1 = ack_sync & brg = BRG_IDLE
+  & rq_sync = req_seen & !pend & !xing_rst & brg_rst = BR_OFF
+  & xing_live & live_s1;
 
 -- Reached situations, so a pass is not vacuous (a cover not hit is an error)
 cover "command dropped with overrun"
@@ -439,5 +563,3 @@ cover "ack in transit while the next scan has captured"
   ack_tgl != ack_sync & tap = T_SHIFT;
 cover "functional reset with an access taken by the target"
   !FUNC_RESET | (xing_rst & g_exec & !g_open);
-cover "busy 1 captured after Test-Logic-Reset with an access in flight"
-  c_busy_old;
