@@ -133,7 +133,8 @@ command as started when its capture showed busy 0.
 
 Switch ``ARM_IDLE`` also checks the premise of the RTL assertion
 ``a_arm_idle``: an access is armed only with nothing in flight and pending
-clear while ``xing_live`` is high.
+clear while ``xing_live`` is high and ``xing_rst_n`` has been high at the
+three rising edges before.
 
 2.3 What the writer had to decide
 ---------------------------------
@@ -204,20 +205,20 @@ clear while ``xing_live`` is high.
 =========================  =============  =================  ==========
 Configuration              Result         States             Run time
 =========================  =============  =================  ==========
-regacc                     PASS           742,604            44 s
+regacc                     PASS           754,522            46 s
 regacc-no-func-reset       PASS           11,612             under 1 s
 regacc-done-rule           error          286 to error       under 1 s
 regacc-busy-strict         error          158 to error       under 1 s
 regacc-fresh-any-busy      error          36,567 to error    under 1 s
 regacc-iclk-stall          error          80,165 to error    1 s
-regacc-arm-idle            error (FAIL)   20,402 to error    under 1 s
+regacc-arm-idle            PASS           754,522            48 s
 =========================  =============  =================  ==========
 
 The first four "error" lines are the counterexamples of sections 2.6 to
 2.9. Each breaks the property that its switch selects and no other, and
-``make model`` prints PASS when the error is found. ``regacc-arm-idle`` is
-expected to pass and prints FAIL (section 2.10). No other property fails in
-any configuration, and every cover is reached in ``regacc``.
+``make model`` prints PASS when the error is found. ``regacc-arm-idle``
+passes with the premise of section 2.10. No other property fails in any
+configuration, and every cover is reached in ``regacc``.
 
 2.6 Counterexample: done rule after TRST
 ----------------------------------------
@@ -317,10 +318,11 @@ capture showing done 1. The shortest trace found:
 This is the case of control.rst 4.5: the word is whole and busy reads 1,
 so the host repeats its command and reads no answer from this capture.
 
-2.10 Finding: premise of a_arm_idle
------------------------------------
+2.10 Premise of a_arm_idle
+--------------------------
 
-Configuration ``regacc-arm-idle`` fails. The shortest trace found:
+Without the three edges after the release of ``xing_rst_n`` the check
+fails, and the shortest trace found is given in the following table.
 
 ==  ======  =============================================================
 #   Clock   Event and effect
@@ -337,12 +339,12 @@ Configuration ``regacc-arm-idle`` fails. The shortest trace found:
             while the access is armed.
 ==  ======  =============================================================
 
-The RTL assertion ``a_arm_idle`` fires on this timing. The access is sent
-whole, the bridge has already cleared, and the view is cleared at the next
-edges, so no functional property fails (configuration ``regacc``). The
-assertion's disable condition does not cover the edges in which the two
-synchronized toggles settle after a functional reset; it needs to be
-changed in the RTL, or the timing shown to be unreachable.
+The access is sent whole, the bridge has already cleared, and the view is
+cleared at the next edges, so no functional property fails (configuration
+``regacc``). The RTL assertion therefore holds only once ``xing_rst_n`` has
+been high at the three rising edges before the arming edge, by which time
+both synchronized toggles have settled, and the model checks it in that
+form.
 
 3. Network root order (DR-5, BS-2)
 ==================================

@@ -53,6 +53,7 @@ var
   -- TCK side, xing_rst_n domain
   xing_rst  : boolean;
   xing_cnt  : 0..2;      -- rising edges seen in reset, 0 outside it
+  rel_cnt   : 0..3;      -- rising edges seen out of reset, up to 3
   req_tgl   : boolean;
   req_word  : word_t;    -- undefined once the bridge has registered it
   arm       : boolean;   -- also reset by TRST
@@ -138,6 +139,7 @@ startstate "por"
 begin
   xing_rst := false;
   xing_cnt := 0;
+  rel_cnt  := 3;
   req_tgl  := false;
   undefine req_word;
   arm      := false;
@@ -290,7 +292,7 @@ begin
     if act = 3 then
       armed := !cap_busy & !xing_rst;
       if armed then
-        if ARM_IDLE & xing_live then
+        if ARM_IDLE & xing_live & rel_cnt = 3 then
           assert !in_flight & !pend "armed while an access is in flight";
         end;
         assert !w_sent "request word reloaded before the bridge took it";
@@ -362,6 +364,9 @@ begin
 
     if xing_rst & xing_cnt < 2 then
       xing_cnt := xing_cnt + 1;
+    end;
+    if !xing_rst & rel_cnt < 3 then
+      rel_cnt := rel_cnt + 1;
     end;
 
     -- TAP position and host bookkeeping
@@ -517,6 +522,7 @@ begin
   end;
   xing_rst := true;
   xing_cnt := 0;
+  rel_cnt  := 0;
   req_tgl  := false;
   undefine req_word;
   arm      := false;
