@@ -42,4 +42,4 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 # Repair margins (ps). Hold is fixed with a little room because the
 # post-route parasitics differ from the global-route estimate it is fixed on.
 export SETUP_SLACK_MARGIN   = 0
-export HOLD_SLACK_MARGIN    = 15
+export HOLD_SLACK_MARGIN    = $(if $(KD_HOLD),$(KD_HOLD),15)

@@ -32,6 +32,11 @@ PNR_UTIL_kd_net_hub  ?= 30
 # killed for memory, so the die is made smaller to route fewer tracks.
 PNR_UTIL_kd_proc_top ?= 55
 
+# Hold repair margin (ps) per run where the default of 15 does not fit. The
+# write address pins of kd_ict's code RAM macro ended at -3.6 ps at the fast
+# corner after routing with 15 ps, because the routed parasitics differ from
+# the estimate that hold is repaired on.
+PNR_HOLD_kd_ict      ?= 30
 
 .PHONY: pnr pnr-report
 pnr:
@@ -41,11 +46,13 @@ pnr:
 	  flist=rtl/$$top.f; [ -f $$flist ] || flist=rtl/kd_top.f; \
 	  util=$$(printf '%s\n' $(foreach s,$(PNR_RUNS),$(firstword $(subst :, ,$(s)))=$(PNR_UTIL_$(firstword $(subst :, ,$(s))))) \
 	          | sed -n "s|^$$run=||p"); \
+	  hold=$$(printf '%s\n' $(foreach s,$(PNR_RUNS),$(firstword $(subst :, ,$(s)))=$(PNR_HOLD_$(firstword $(subst :, ,$(s))))) \
+	          | sed -n "s|^$$run=||p"); \
 	  start=$$(date +%s); \
 	  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp NUM_CORES=$(PNR_CORES) \
 	    make -C $(FLOW_HOME) DESIGN_CONFIG=$(SYNTH_ROOT)/syn/pnr/config.mk \
 	      WORK_HOME=$(SYNTH_ROOT)/$(PNR_DIR)/orfs KD_ROOT=$(SYNTH_ROOT) KD_TOP=$$top \
-	      KD_FLIST=$(SYNTH_ROOT)/$$flist KD_RUN=$$run KD_PARAMS="$$params" KD_UTIL="$$util" \
+	      KD_FLIST=$(SYNTH_ROOT)/$$flist KD_RUN=$$run KD_PARAMS="$$params" KD_UTIL="$$util" KD_HOLD="$$hold" \
 	      POST_FINAL_REPORT_TCL=$(SYNTH_ROOT)/syn/pnr/signoff.tcl \
 	      finish > $(PNR_DIR)/$$run.log 2>&1 || echo "layout failed: $(PNR_DIR)/$$run.log"; \
 	  echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$$run.seconds; \
