@@ -782,7 +782,7 @@ sticky boot CRC error, then ``PROG_ERR_CRC`` once unblocked).
 
 The boot and program results of the cases boot_overrun, prog_changed,
 prog_void and boot_void are compared with a reference walk of the fuse image
-(``ref_boot`` in ``kd_fuse_ref_pkg``). boot_overrun boots headers whose
+(``boot_walk`` in ``kd_fuse_ref_pkg``, also used by the quadrant fuse cases). boot_overrun boots headers whose
 length runs past the region, including lengths of 1,024 and 2,048 words and
 one behind a good block, and one that ends exactly at word 511. prog_changed
 adds a spare between the program command's walks and, in a second command,
@@ -1355,3 +1355,77 @@ The first version of ``meet`` gave its stopped job a timeout of 38 cycles,
 below the 134-cycle stop time of its two endpoints, so the job was lost as
 the specification requires and the case failed on its own expectation of
 TIMED_OUT. The case now uses a timeout of 158 cycles.
+
+7. Aborts, fuse regions and crossings
+=====================================
+
+7.1 Cases
+---------
+
+Each case below reaches a fault in which an abort left state that the next
+run read, an abort discarded work that had already happened, a fuse length
+or NEXT_FREE was wrong, a failed program command left the region unusable,
+or a crossing sampled a pair of bits, or a reset and an edge, apart. Each
+failed on the RTL before its fix and passes on the current RTL. The unit
+cases come from the units' own benches and the quadrant cases were written
+from the specification at the ports of ``kd_top``. They are given in the
+following table.
+
+=====================  ==================  ====================================================
+Target                 Case                Checks
+=====================  ==================  ====================================================
+``ict-ci``             abort_cmp,          CTRL and scheduler aborts 1 to 8 cycles before the
+                       toomany_last        end of a run, and too-many stops on the last lanes,
+                                           each followed by a run with a short, against the
+                                           reference model
+``test-ict-top``       abort_compare_end   An abort from L - 8 to L - 1 of a measured run at
+                                           N = 16 and 17, then a short: STATUS 0x6, COUNTS,
+                                           window and remap
+``test-mbist``         abort_ack           Aborts 3 to 20 cycles after a start on half the
+                                           collars, then runs on the others and two repair
+                                           runs (seeds 212 and 213)
+``test-mem``           mem_abort_partial   The same at the quadrant: STATUS 0x2, LATE_MASK 0,
+                                           and every APPLY of a repair run
+``test-proc``          abort_send,         ABORT, fetch error and lock at the SEND's execute
+                       abort_chunk         cycle and one and two cycles later, and aborts at
+                                           the last bit of a chunk on a chain port and at
+                                           divider 8
+``test-scan``          send_stop           The whole SEND on every link after an ABORT or read
+                                           error seen at fetch + 3 and + 4, none at fetch + 2
+``test-top-ctl``       shift_abort         One capture word and flag 2 after an ABORT at bit 31
+``test-fuse``          boot_overrun,       Full length check, NEXT_FREE after
+                       prog_changed,       ``PROG_ERR_CHANGED``, the void marking, a boot of
+                       prog_void,          void and damaged blocks, and STATUS polled through
+                       boot_void,          the end of a command
+                       status_poll
+``test-lock``          fuse_len_overrun,   The same at the quadrant, with a weak eFuse bit,
+                       fuse_changed_retry, a collar reset between the walks, BIST_PASS and the
+                       fuse_void_recover   TAP's BIST_STATUS after each boot
+``ctl-regbus``         bist_pass           ``o_bist_status`` watched every cycle while the
+                                           inputs change every one to three cycles: a done
+                                           bit of 1 has its pass bit held the cycle before and
+                                           after
+``ctl-xing``           bist_cross,         See 7.2
+                       reset_edge
+=====================  ==================  ====================================================
+
+7.2 Crossing model
+------------------
+
+A two-state simulation cannot show a flop that samples a changing input, so
+the crossing cases run the TAP bench on a Yosys netlist of ``kd_tap`` made at
+build time (``dv/unit/ctl/kd_tap_window.ys``), in which every flop is
+replaced by ``kd_flop_window``. That model samples its D input at a random
+time within a window before the clock edge, chosen per flop and per edge, so
+the bits of one word, or a reset and the data it clears, can resolve apart
+at one edge. ``bist_cross`` uses a window of 2,604 ps, the bound that the
+constraints put on the paths into the BIST_STATUS first stages, and changes
+the pairs at random times against TCK. ``reset_edge`` places TRST or the
+functional reset 1 to 16 ps before a TCK edge in every state of a REGACC
+access and checks that every register-bus access is a whole command the host
+offered, that every capture showing busy 0 shows the right answer, and that
+TRST at the request edge both sent and dropped an access. Seeds 1 to 3
+failed on the RTL before the fix in all three ways. The REGACC Murphi model
+(model report, section 2) covers the same crossing at the level of its
+rules, and the regbus case covers the i_clk side of the BIST_STATUS pairs,
+which the netlist bench drives directly.
