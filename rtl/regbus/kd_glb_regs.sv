@@ -161,38 +161,36 @@ module kd_glb_regs
 
   logic [BIST_PAIRS-1:0] pair_done_nxt;
   logic [BIST_PAIRS-1:0] pair_pass_nxt;
-  logic [BIST_PAIRS-1:0] pair_done_r;
-  logic [BIST_PAIRS-1:0] pair_pass_r;
-  logic [BIST_PAIRS-1:0] pair_done_d_r;
-  logic [BIST_PAIRS-1:0] pair_pass_d_r;
-  logic [BIST_PAIRS-1:0] tap_done_r;
-  logic [BIST_PAIRS-1:0] tap_pass_r;
+  logic [BIST_PAIRS-1:0] pair_done;
+  logic [BIST_PAIRS-1:0] pair_pass;
+  logic [BIST_PAIRS-1:0] bist_done_d_r;
+  logic [BIST_PAIRS-1:0] bist_pass_d_r;
+  logic [BIST_PAIRS-1:0] bist_tap_done_r;
   bist_status_t          tap_bist;
 
   assign pair_done_nxt = {bist_nxt.fuse_boot_done, bist_nxt.ict_done, bist_nxt.mbist_done};
   assign pair_pass_nxt = {bist_nxt.fuse_boot_ok, bist_nxt.ict_pass, bist_nxt.mbist_pass};
-  assign pair_done_r   = {bist_r.fuse_boot_done, bist_r.ict_done, bist_r.mbist_done};
-  assign pair_pass_r   = {bist_r.fuse_boot_ok, bist_r.ict_pass, bist_r.mbist_pass};
+  assign pair_done     = {bist_r.fuse_boot_done, bist_r.ict_done, bist_r.mbist_done};
+  assign pair_pass     = {bist_r.fuse_boot_ok, bist_r.ict_pass, bist_r.mbist_pass};
 
+  // The delayed pass bits are the TAP's pass bits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pair_done_d_r <= '0;
-      pair_pass_d_r <= '0;
-      tap_done_r    <= '0;
-      tap_pass_r    <= '0;
+      bist_done_d_r   <= '0;
+      bist_pass_d_r   <= '0;
+      bist_tap_done_r <= '0;
     end else begin
-      pair_done_d_r <= pair_done_r;
-      pair_pass_d_r <= pair_pass_r;
-      tap_pass_r    <= pair_pass_r;
-      tap_done_r    <= pair_done_nxt & pair_done_r & pair_done_d_r
-                       & ~(pair_pass_nxt ^ pair_pass_r) & ~(pair_pass_r ^ pair_pass_d_r);
+      bist_done_d_r   <= pair_done;
+      bist_pass_d_r   <= pair_pass;
+      bist_tap_done_r <= pair_done_nxt & pair_done & bist_done_d_r
+                         & ~(pair_pass_nxt ^ pair_pass) & ~(pair_pass ^ bist_pass_d_r);
     end
   end
 
   always_comb begin
     tap_bist = '0;
-    {tap_bist.fuse_boot_done, tap_bist.ict_done, tap_bist.mbist_done} = tap_done_r;
-    {tap_bist.fuse_boot_ok, tap_bist.ict_pass, tap_bist.mbist_pass}   = tap_pass_r;
+    {tap_bist.fuse_boot_done, tap_bist.ict_done, tap_bist.mbist_done} = bist_tap_done_r;
+    {tap_bist.fuse_boot_ok, tap_bist.ict_pass, tap_bist.mbist_pass}   = bist_pass_d_r;
   end
 
   assign o_irq         = irq_r;
@@ -269,7 +267,7 @@ module kd_glb_regs
   // the cycle before to the cycle after
   for (genvar p = 0; p < BIST_PAIRS; p++) begin : g_pair_order
     a_done_beside_pass : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $changed(tap_pass_r[p]) |-> !tap_done_r[p] && !$past(tap_done_r[p]));
+      $changed(bist_pass_d_r[p]) |-> !bist_tap_done_r[p] && !$past(bist_tap_done_r[p]));
   end
 `endif
 
