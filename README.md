@@ -191,12 +191,15 @@ failures.
 - Mutant rows M023 and M054 survive and are waived, with the reasons in `dv/mutants/waivers.tsv` (10.12).
 - The analyser's repair record depends on the order of the failing reads, although its verdict and spare count do not (10.13).
 - A processor abort or fetch error completes an inline SEND or NSYNC in progress, because only lock withdraws it at once (10.14).
+- A lock whose cause arrives in the cycle in which a SEND is checked raises the processor's inline request for one cycle before it is withdrawn, because the check sees the lock one cycle late; the root turns a packet under lock into an abort, and no test covers the case.
+- The interconnect quadrant bench stops at 1 ns on seeds 2 and 3 with a random initial state, because `a_sum_fits` and `a_vectors_bound` fire before the first reset reaches their units; CI runs seed 1.
+- The layout constraints give `i_por_n` and `i_rst_n` i_clk input delays into the TCK reset synchronizers too, which times their assertion as a synchronous path; it is safe, because both synchronizers assert asynchronously, but it is not the asynchronous treatment that TRST has.
 - The interconnect engine's unit reference model was written by its designer, so only the quadrant interconnect tests check the engine against an independent model (10.15).
 - Lost March and interconnect jobs are reached at quadrant level only with timeouts of one or two cycles, because an abort ends either run within three cycles (10.16).
 - Mutant row M091 is killed only by the packet builder's own assertion, not by the bench's reference model (10.18).
 - `make regress`, `perf-sched` and `sched-top-long` were not run on this revision, because the layouts and the CI measurement held the machine, so their figures predate it; only `sched-schedule` was run again (10.21).
-- Neither kd_mem_collar layout was made again with the analyser finish fix, because one layout runs at a time and the 4,096×72 run was still in detailed routing when this revision was handed over; both netlists pass at gate level (7.2, 8).
-- The kd_bist_sched and kd_fuse_ctrl layouts predate the STOP_TIMEOUT register and the gated eFuse strobes, because neither was laid out again; kd_bist_sched was synthesized (+690.2 ps) (7.2).
+- The kd_mem_collar 16,384×144 layout was not made again with the analyser finish fix, because the machine's layout time went to the units that this revision changed; its netlist passes at gate level, and the 4,096×72 collar was laid out again (7.3, 8).
+- The kd_bist_sched layout predates the STOP_TIMEOUT register, because it was not laid out again; kd_bist_sched was synthesized (+690.2 ps) (7.2).
 - The collar gate-level runs cannot see the analyser finish in March mode, because no March unit bench case reads the analyser's done bit after a March pass; the quadrant memory bench checks it in RTL (`mem_march_analyser`) (8).
 - The logic BIST stop time of 1,620 cycles is checked only to within 12 cycles, because the last counted answer always comes before the last stop answer, so the unit bench reaches at most 1,608 (10.23).
 - The quadrant budget monitor charges the lightest of several table entries of one kind, target and mask, holds a charge 5 cycles after its engine's last activity, and charges no lost job whose engine has gone quiet and no direct run, because the ports do not show more (10.19).
