@@ -1022,16 +1022,24 @@ difference comes from the rewrite. kd_net_router and the collars were
 synthesized on the revision in which the data registers lost their reset,
 before the compressed mode, and not again since.
 
+kd_top was synthesized again with the abort, fuse and crossing fixes of
+this revision (``make synth SYNTH_RUNS=kd_top:kd_top:``, 426 s). Its worst
+path is still the scheduler's answer job register to its load register.
+
 The results are given in the following table. The columns headed before
 give the revision in which every data register had a synchronous reset. For
 kd_top with the scheduler they give the row below it, the revision without
-the scheduler. For kd_scan_ep with logic BIST they give the revision that the
+the scheduler, and for kd_top with the fixes the row below it. For
+kd_scan_ep with logic BIST they give the revision that the
 logic BIST work started from, which already sent the 11-word answer, and for
 the rewritten kind functions the row above.
 
 +--------------------------+---------+-------------------+------------------+--------------+-------------------------+
 | Top                      | Cells   | Area (µm²)        | Worst slack (ps) | Cells before | Worst slack before (ps) |
 +==========================+=========+===================+==================+==============+=========================+
+| kd_top with the abort,   | 190,813 | 43,041.2 (17,250  | +873.8           | 190,673      | +887.6                  |
+| fuse and crossing fixes  |         | in 18 RAM macros) |                  |              |                         |
++--------------------------+---------+-------------------+------------------+--------------+-------------------------+
 | kd_top with the BIST     | 190,673 | 42,938.0 (17,250  | +887.6           | 156,766      | +1,379.2                |
 | scheduler                |         | in 18 RAM macros) |                  |              |                         |
 +--------------------------+---------+-------------------+------------------+--------------+-------------------------+
@@ -1075,32 +1083,36 @@ crossing path belongs to no listed section, or a path from an asynchronous
 input is still timed. ``make synth-sta`` repeats the timing and the crossing
 report on the last netlists.
 
-The kd_top crossings are given in the following table. The first seven rows
-have the same figures as on the release RTL. On the same netlist, the
-constraints of before leave 8 timed paths from ``i_sync`` and 2 from ``i_xtdo``
-(setup and hold of each bit), which the report fails, and give the same
-worst slack of +1,379.2 ps.
+The REGACC request word, the BIST status pairs and TRST are constrained as
+the crossing fixes require. The request word is loaded half a TCK period
+before its toggle and is bounded by one i_clk period. The BIST status paths
+into the first stages of ``u_bist_sync`` are bounded by one i_clk period, so
+the bits of a pair reach them within that time of each other, instead of
+being false paths. TRST is asynchronous and a false path, and it enters only
+the TCK reset synchronizer. The kd_top crossings of the synthesis of this
+revision are given in the following table, as ``crossings.rpt`` gives them.
 
 +-------------------------------+---------------+----------------------------+-------+-------------------------------+
 | Crossing                      | Direction     | Constraint                 | Paths | Worst slack (ps)              |
 |                               |               |                            | or    |                               |
 |                               |               |                            | flops |                               |
 +===============================+===============+============================+=======+===============================+
-| REGACC request word           | TCK to i_clk  | max 2,604 ps               | 49    | +2,445.0                      |
+| REGACC request word           | TCK to i_clk  | max 2,604 ps               | 49    | +2,453.6                      |
 +-------------------------------+---------------+----------------------------+-------+-------------------------------+
-| REGACC answer word            | i_clk to TCK  | max 20,833 ps              | 33    | +20,482.9                     |
+| REGACC answer word            | i_clk to TCK  | max 20,833 ps              | 33    | +20,568.5                     |
++-------------------------------+---------------+----------------------------+-------+-------------------------------+
+| BIST status pairs into        | i_clk to TCK  | max 2,604 ps               | 12    | +2,465.0                      |
+| ``u_bist_sync``               |               |                            |       |                               |
 +-------------------------------+---------------+----------------------------+-------+-------------------------------+
 | Instance strap into IDCODE    | i_clk to TCK  | max 20,833 ps              | 2     | +20,224.2                     |
 +-------------------------------+---------------+----------------------------+-------+-------------------------------+
-| Lock set into the TCK lock    | i_clk to TCK  | max 20,833 ps              | 2     | +20,519.9                     |
+| Lock set into the TCK lock    | i_clk to TCK  | max 20,833 ps              | 2     | +20,308.6                     |
 | copy                          |               |                            |       |                               |
 +-------------------------------+---------------+----------------------------+-------+-------------------------------+
 | Request toggle,               | TCK to i_clk  | false into the first stage | 1     | +2,458.3 (first to second     |
 | ``u_req_sync``                |               |                            |       | stage)                        |
 +-------------------------------+---------------+----------------------------+-------+-------------------------------+
 | Answer toggle, ``u_ack_sync`` | i_clk to TCK  | false into the first stage | 1     | +20,703.8                     |
-+-------------------------------+---------------+----------------------------+-------+-------------------------------+
-| BIST status, ``u_bist_sync``  | i_clk to TCK  | false into the first stage | 12    | +20,703.8                     |
 +-------------------------------+---------------+----------------------------+-------+-------------------------------+
 | Die-to-die receive lanes,     | pins to i_clk | false into the first stage | 528   | +2,458.3 (first to second     |
 | ``u_rx_sync``                 |               |                            |       | stage)                        |
@@ -1111,16 +1123,16 @@ worst slack of +1,379.2 ps.
 | External TAP master TDO,      | pins to i_clk | false into the first stage | 1     | +2,458.3 (first to second     |
 | ``u_tdo_sync``                |               |                            |       | stage)                        |
 +-------------------------------+---------------+----------------------------+-------+-------------------------------+
+| TRST into ``u_tap_rst_sync``  | pin to TCK    | false                      | 1     | +20,703.8 (first to second    |
+|                               |               |                            |       | stage)                        |
++-------------------------------+---------------+----------------------------+-------+-------------------------------+
 
 No layout run has both clocks, so the exceptions between i_clk and TCK are
-checked only in the synthesis of kd_top. The sync inputs and TDO are ports of
-the kd_proc_top layout. It was laid out on the release RTL with both timed
-as i_clk inputs, which checks every path that the new constraints check and
-more, so its figures stand, and it was not laid out again. Timing of its
-synthesis netlist (``make synth SYNTH_RUNS=kd_proc_top:kd_proc_top:``, 16,868
-cells) with the layout constraint file applies both exceptions, leaves no
-timed path from the two ports and gives +1,367.7 ps, as the constraints of
-before do.
+checked only in the synthesis of kd_top. In the kd_tap layout the BIST
+status inputs have no input delay and are bounded by half an i_clk period
+to the first stages, and TRST is a false path. kd_proc_top was laid out
+again in this revision with the sync inputs and TDO declared asynchronous
+(section 7.3).
 
 7. Layout
 =========
@@ -1349,6 +1361,42 @@ following table. The worst path is ``i_lock`` to ``o_d2d_tx`` in both.
 
 After the changes, kd_ict's global route at 40% utilization ended with no
 overflow, and its layout passed (section 7.2).
+
+7.4 Runs of the Abort, Fuse and Crossing Fixes
+----------------------------------------------
+
+Every unit that the abort, fuse and crossing fixes changed was laid out
+again from the same configuration and constraint file, on this machine with
+one or two layouts at a time beside testbench builds. The 4,096×72 collar,
+which the analyser finish fix of the closure revision had changed, was laid
+out again as well. The runs are given in the following table, as ``make
+pnr-report`` prints them. Slacks are in ps.
+
+========================  ======  ==========  ========  =======  ========  =======  =====  ====
+Run                       Cells   Area (µm²)  WC setup  WC hold  BC setup  BC hold  Wall   Peak
+                                                                                    (s)    (GB)
+========================  ======  ==========  ========  =======  ========  =======  =====  ====
+kd_tap                    1,495   201.5       +1,254.5  +59.5    +1,279.4  +26.4    237    1.9
+kd_tap_bridge             423     62.5        +1,842.7  +63.8    +1,971.1  +49.7    155    1.4
+kd_glb_regs               533     71.2        +1,764.9  +64.8    +1,945.3  +45.4    173    1.5
+kd_fuse_ctrl              6,746   930.9       +1,170.8  +35.3    +1,449.5  +44.5    761    3.5
+kd_mbist_ctrl             16,566  2,349.9     +1,204.2  +44.6    +1,393.7  +35.6    1,114  6.2
+kd_proc_top, 6 macros     17,840  16,458.0    +1,120.6  +98.1    +1,612.6  +11.0    1,657  10.4
+kd_ict, margin 15 ps      41,791  7,192.1     +624.1    +59.1    +1,076.1  -3.6     3,346  14.8
+KD_ICT_SECOND_ROW
+kd_mem_collar 4,096×72    27,123  3,669.8     +608.4    +61.1    +1,374.5  +28.8    2,808  10.3
+========================  ======  ==========  ========  =======  ========  =======  =====  ====
+
+Every run has every net routed and no router DRC violation. The first kd_ict
+run ended with -3.6 ps of hold slack at the fast corner on a write address
+pin of its code RAM macro, where the release run had +3.0 ps on the same kind
+of pin. Hold is repaired before routing on estimated parasitics, so kd_ict
+now repairs to a margin of 30 ps (``PNR_HOLD_kd_ict`` in
+``syn/pnr/pnr.mk``) KD_ICT_SECOND_TEXT The kd_tap setup slack is lower than on
+the release RTL because its BIST status inputs are now bounded to half an
+i_clk period. kd_glb_regs was laid out twice, because the first run had a
+duplicate TAP pass register that synthesis merged under another name; the
+table gives the second run.
 
 8. Gate-level Simulation
 ========================

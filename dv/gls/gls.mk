@@ -43,7 +43,7 @@ GLS_BENCH_kd_proc_top   := kd_proc_tb
 GLS_FILES_kd_proc_top   := -Idv/unit/proc rtl/pkg/kd_pkg.sv rtl/pkg/kd_proc_pkg.sv \
                            dv/unit/proc/kd_proc_asm_pkg.sv dv/unit/proc/kd_proc_tb_tapdev.sv \
                            dv/unit/proc/kd_proc_tb_chain.sv dv/unit/proc/kd_proc_tb.sv
-GLS_TESTS_kd_proc_top   := flow pc_overflow chain net ext_div8
+GLS_TESTS_kd_proc_top   := flow pc_overflow chain net ext_div8 abort_send abort_chunk
 GLS_ARGS_kd_proc_top    := +TEST=$$t +SEED=$$s
 
 # The collars stay RTL around the controller netlist

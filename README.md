@@ -142,10 +142,15 @@ The current figure of each target is given in the following table with the
 make target that measured it and the section of the results document that
 gives its detail. The release RTL is that of revision `c5026a5`, the logic
 BIST revision is `50a8426`, and the scheduler revision's RTL is that of
-`d16fe44`. The scheduler closure revision, the current code, differs from
-`d16fe44` in the collar's analyser finish, the eFuse strobes gated by the
-reset, and the scheduler's STOP_TIMEOUT register and clean-up (results
-document, section 1).
+`d16fe44`. The scheduler closure revision differs from `d16fe44` in the
+collar's analyser finish, the eFuse strobes gated by the reset, and the
+scheduler's STOP_TIMEOUT register and clean-up (results document, section
+1). The fixes revision, the current code, differs from the closure revision
+in state that an abort left behind in the interconnect engine and the March
+controller, the processor's SEND and capture word under an abort, the fuse
+boot's length check, NEXT_FREE and void blocks after a failed program
+command, the fuse program busy bit, and the TCK crossings of BIST_STATUS and
+REGACC with their constraints.
 
 | Figure | Target | Current figure | RTL | Make target | Results section |
 |---|---|---|---|---|---|
@@ -166,7 +171,7 @@ document, section 1).
 | Quadrant scheduler cases, with the budget monitor charged from the engines' ports | pass, and a budget overrun caught | 18 of 18; the fit compare without job 0's weight (M099, assertions off) fails `release_next` at load 110 of 100 | closure | `test-sched-top` | 1.3, test plan 6.5 |
 | Line and branch coverage | at least 90% each | 98.9% and 98.2%, 239 of 239 cover points | `d16fe44` | `ci` (`cov-report`) | 4.3 |
 | Mutants of the CI subset | killed or proved, at most two waived | 37 of 37 (35 killed, 2 proved), three in a rerun after their lines moved | `d16fe44` | `mutants-ci` | 1.3, 3.2 |
-| Synthesis of kd_top at 2,604 ps | no negative slack | +887.6 ps, 190,673 cells | scheduler | `synth` | 6.1 |
+| Synthesis of kd_top at 2,604 ps | no negative slack | +873.8 ps, 190,813 cells, every crossing bounded or declared | fixes | `synth` | 6.1, 6.2 |
 | Synthesis of kd_bist_sched at 2,604 ps | no negative slack | +690.2 ps, 33,470 cells | closure | `synth` (`SYNTH_RUNS=kd_bist_sched:kd_bist_sched:`) | 6.1 |
 | Layout at 2,604 ps, WC and BC | routed, no DRC, no negative slack | 23 of 23 runs pass, kd_scan_ep of this revision +697.4 ps WC | release, logic BIST, scheduler, closure | `pnr` | 7.2 |
 | Gate-level simulation | pass | 21 of 21 runs pass, both collar netlists and kd_scan_ep of this revision among them | release, logic BIST, scheduler, closure | `gls` | 8 |
@@ -198,7 +203,7 @@ failures.
 - Lost March and interconnect jobs are reached at quadrant level only with timeouts of one or two cycles, because an abort ends either run within three cycles (10.16).
 - Mutant row M091 is killed only by the packet builder's own assertion, not by the bench's reference model (10.18).
 - `make regress`, `perf-sched` and `sched-top-long` were not run on this revision, because the layouts and the CI measurement held the machine, so their figures predate it; only `sched-schedule` was run again (10.21).
-- The kd_mem_collar 16,384×144 layout was not made again with the analyser finish fix, because the machine's layout time went to the units that this revision changed; its netlist passes at gate level, and the 4,096×72 collar was laid out again (7.3, 8).
+- The kd_mem_collar 16,384×144 layout was not made again with the analyser finish fix, because the machine's layout time went to the units that this revision changed; its netlist passes at gate level, and the 4,096×72 collar was laid out again (7.4, 8).
 - The kd_bist_sched layout predates the STOP_TIMEOUT register, because it was not laid out again; kd_bist_sched was synthesized (+690.2 ps) (7.2).
 - The collar gate-level runs cannot see the analyser finish in March mode, because no March unit bench case reads the analyser's done bit after a March pass; the quadrant memory bench checks it in RTL (`mem_march_analyser`) (8).
 - The logic BIST stop time of 1,620 cycles is checked only to within 12 cycles, because the last counted answer always comes before the last stop answer, so the unit bench reaches at most 1,608 (10.23).
