@@ -18,7 +18,7 @@ GLS_VFLAGS   := --binary --timing --assert -j 2 --timescale 1ns/1ps -Wno-fatal -
 
 # Unit runs: bench top, bench files, tests, plusargs per test ($$t) and seed ($$s)
 GLS_UNITS ?= kd_net_router kd_scan_ep kd_scan_ep-lbist kd_proc_top kd_mbist_ctrl kd_ict kd_net_hub \
-             kd_bist_sched kd_fuse_ctrl kd_regbus kd_glb_regs kd_tap kd_tap_bridge \
+             kd_bist_sched kd_fuse_ctrl kd_regbus kd_glb_regs kd_tap_bridge \
              kd_mem_collar-4096x72 kd_mem_collar-16384x144
 GLS_BENCH_kd_net_router := tb_kd_net_router
 GLS_FILES_kd_net_router := rtl/pkg/kd_pkg.sv rtl/pkg/kd_ep_pkg.sv dv/unit/far/tb_far_pkg.sv \
@@ -139,10 +139,10 @@ GLS_FILES_kd_regbus      := $(GLS_CTL_RTL) rtl/regbus/kd_glb_regs.sv dv/unit/ctl
 GLS_BENCH_kd_glb_regs    := tb_kd_regbus
 GLS_FILES_kd_glb_regs    := $(GLS_CTL_RTL) rtl/regbus/kd_regbus.sv dv/unit/ctl/tb_kd_regbus.sv
 
-# The TAP bench likewise, with the TAP or the bridge as the netlist
+# The TAP bench likewise with the bridge as the netlist. It reads the TAP's
+# state and instruction registers by name, so the TAP itself stays RTL here
+# and is simulated at gate level only inside the kd_top netlist.
 GLS_CTL_BUS              := rtl/regbus/kd_regbus.sv rtl/regbus/kd_glb_regs.sv
-GLS_BENCH_kd_tap         := tb_kd_tap
-GLS_FILES_kd_tap         := $(GLS_CTL_RTL) $(GLS_CTL_BUS) rtl/tap/kd_tap_bridge.sv dv/unit/ctl/tb_kd_tap.sv
 GLS_BENCH_kd_tap_bridge  := tb_kd_tap
 GLS_FILES_kd_tap_bridge  := $(GLS_CTL_RTL) $(GLS_CTL_BUS) rtl/tap/kd_tap.sv dv/unit/ctl/tb_kd_tap.sv
 
