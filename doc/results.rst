@@ -599,6 +599,12 @@ run in ``make regress``. They are listed in the following table.
 3.5 CI Headroom Measurement
 ---------------------------
 
+The fixes revision was run the same way on a fresh clone with an empty HOME,
+as ``taskset -c 0-3 bash .ci/run`` beside a kd_ict layout on the other
+cores. It took 27 minutes 14 s of wall time, 97 minutes 45 s of user and 4
+minutes 52 s of system time in all, 6,156 CPU-seconds in the suites, and
+printed 753 passed, 0 failed. No two-core run of this revision was made.
+
 The CI run of revision ``c3c1246`` was measured on a fresh clone with HOME
 set to an empty folder, as ``taskset -c 0,1 bash .ci/run`` under
 ``/usr/bin/time -v``, on the 8-core machine of this revision while a layout
@@ -1599,6 +1605,28 @@ in which one AND2 cell of the LOAD adder had been changed to OR2, to show
 that its comparison sees the netlist. ``basic`` failed at cycle 2,071
 (``o_ict_start_valid`` 0, model 1), ``meet`` passed, and ``random`` was stopped
 after 335 s with no result. The changed netlist is not kept.
+
+The gate-level runs of this revision use the synthesis netlists of the
+layout runs of section 7.4 and of ``make synth`` for kd_top, and are given
+in the following table. The unit fuse and processor lists now include the
+new fuse cases and ``abort_send`` and ``abort_chunk``. The TAP bench reads
+the TAP's state and instruction registers by name, so the kd_tap netlist is
+simulated only inside the kd_top netlist, and the bridge's netlist runs
+under the TAP bench with the TAP in RTL.
+
+=================  ===================================  =====  ==================
+Target             Netlist and tests                    Seeds  Result
+=================  ===================================  =====  ==================
+``gls-top``        kd_top, ``kd_gls_top``               1      PASS, 56 checks in
+                                                               7,891 cycles
+GLS_XCHECK_ROW
+``gls-units``      kd_fuse_ctrl, 14 cases               1, 2   28 of 28 PASS
+``gls-units``      kd_proc_top, 7 cases                 1, 2   14 of 14 PASS
+``gls-units``      kd_mbist_ctrl, 10 cases              1, 2   20 of 20 PASS
+``gls-units``      kd_tap_bridge, tb_kd_tap             1, 2   2 of 2 PASS
+``gls-units``      kd_glb_regs, tb_kd_regbus            1, 2   2 of 2 PASS
+GLS_ICT_ROW
+=================  ===================================  =====  ==================
 
 9. Formal Proofs
 ================

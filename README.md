@@ -169,13 +169,13 @@ REGACC with their constraints.
 | Scheduler budget proof | proved | proved at 4 jobs, sum bound at 16 | scheduler | `formal` | 9.1 |
 | Concurrency, budget 475 of 950 | at most 105,274 cycles | 104,894 cycles | scheduler, before its last fixes | `perf-sched` | 1.3 |
 | Quadrant scheduler cases, with the budget monitor charged from the engines' ports | pass, and a budget overrun caught | 18 of 18; the fit compare without job 0's weight (M099, assertions off) fails `release_next` at load 110 of 100 | closure | `test-sched-top` | 1.3, test plan 6.5 |
-| Line and branch coverage | at least 90% each | 98.9% and 98.2%, 239 of 239 cover points | `d16fe44` | `ci` (`cov-report`) | 4.3 |
-| Mutants of the CI subset | killed or proved, at most two waived | 37 of 37 (35 killed, 2 proved), three in a rerun after their lines moved | `d16fe44` | `mutants-ci` | 1.3, 3.2 |
+| Line and branch coverage | at least 90% each | 99.2% and 98.6%, 239 of 239 cover points | fixes | `ci` (`cov-report`) | 4.3 |
+| Mutants of the CI subset | killed or proved, at most two waived | 38 of 38 (36 killed, 2 proved) | fixes | `mutants-ci` | 1.3, 3.2 |
 | Synthesis of kd_top at 2,604 ps | no negative slack | +873.8 ps, 190,813 cells, every crossing bounded or declared | fixes | `synth` | 6.1, 6.2 |
 | Synthesis of kd_bist_sched at 2,604 ps | no negative slack | +690.2 ps, 33,470 cells | closure | `synth` (`SYNTH_RUNS=kd_bist_sched:kd_bist_sched:`) | 6.1 |
 | Layout at 2,604 ps, WC and BC | routed, no DRC, no negative slack | 23 of 23 runs pass, kd_scan_ep of this revision +697.4 ps WC | release, logic BIST, scheduler, closure | `pnr` | 7.2 |
 | Gate-level simulation | pass | 21 of 21 runs pass, both collar netlists and kd_scan_ep of this revision among them | release, logic BIST, scheduler, closure | `gls` | 8 |
-| CI time on two cores | under 120 minutes, 100 with headroom | `c3c1246` on this machine, two cores: 1 hour 54 minutes, 13,471 CPU-seconds (a miss). `f08481c`, four cores: 1 hour 13 minutes, 12,016 CPU-seconds, about 12,370 with the five mutant rows moved after it, peak 2.6 GB against 10.1 GB | `c3c1246`, `f08481c` | `ci` (`.ci/run`) | 3.2, 3.5 |
+| CI time on two cores | under 120 minutes, 100 with headroom | The fixes revision, clean clone on this machine, four cores (`taskset -c 0-3`) beside a layout: 27 minutes 14 seconds, 6,156 CPU-seconds in the suites, 753 passed, 0 failed; a two-core run was not made. `c3c1246` on this machine, two cores: 1 hour 54 minutes, 13,471 CPU-seconds (a miss). `f08481c`, four cores: 1 hour 13 minutes, 12,016 CPU-seconds, about 12,370 with the five mutant rows moved after it, peak 2.6 GB against 10.1 GB | fixes, `c3c1246`, `f08481c` | `ci` (`.ci/run`) | 3.2, 3.5 |
 
 ## Known issues
 
