@@ -1619,7 +1619,8 @@ Target             Netlist and tests                    Seeds  Result
 =================  ===================================  =====  ==================
 ``gls-top``        kd_top, ``kd_gls_top``               1      PASS, 56 checks in
                                                                7,891 cycles
-GLS_XCHECK_ROW
+``gls-xcheck``     kd_top from X, every control output  1      PASS
+                   known after reset
 ``gls-units``      kd_fuse_ctrl, 14 cases               1, 2   28 of 28 PASS
 ``gls-units``      kd_proc_top, 7 cases                 1, 2   14 of 14 PASS
 ``gls-units``      kd_mbist_ctrl, 10 cases              1, 2   20 of 20 PASS

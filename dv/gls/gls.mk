@@ -92,7 +92,7 @@ GLS_FILES_kd_ict        := -Idv/unit/ict rtl/pkg/kd_pkg.sv rtl/pkg/kd_ict_pkg.sv
                            dv/unit/ict/kd_ict_ref_pkg.sv dv/unit/ict/kd_ict_d2d_model.sv \
                            dv/unit/ict/kd_ict_reg_bfm.sv dv/unit/ict/kd_ict_tb.sv
 GLS_TESTS_kd_ict        := thesis regs directed spare unrep toomany abort reset reset_first \
-                           random perf sched_port sched_own
+                           random perf sched_port sched_own abort_cmp toomany_last
 GLS_ARGS_kd_ict         := +TEST=$$t +SEED=$$s +CASES=$(GLS_ICT_CASES)
 GLS_OPT_kd_ict          := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
