@@ -1626,7 +1626,7 @@ Target             Netlist and tests                    Seeds  Result
 ``gls-units``      kd_mbist_ctrl, 10 cases              1, 2   20 of 20 PASS
 ``gls-units``      kd_tap_bridge, tb_kd_tap             1, 2   2 of 2 PASS
 ``gls-units``      kd_glb_regs, tb_kd_regbus            1, 2   2 of 2 PASS
-GLS_ICT_ROW
+``gls-units``      kd_ict, 15 cases                     1, 2   30 of 30 PASS
 =================  ===================================  =====  ==================
 
 9. Formal Proofs
