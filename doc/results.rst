@@ -1389,7 +1389,7 @@ kd_fuse_ctrl              6,746   930.9       +1,170.8  +35.3    +1,449.5  +44.5
 kd_mbist_ctrl             16,566  2,349.9     +1,204.2  +44.6    +1,393.7  +35.6    1,114  6.2
 kd_proc_top, 6 macros     17,840  16,458.0    +1,120.6  +98.1    +1,612.6  +11.0    1,657  10.4
 kd_ict, margin 15 ps      41,791  7,192.1     +624.1    +59.1    +1,076.1  -3.6     3,346  14.8
-KD_ICT_SECOND_ROW
+kd_ict, margin 30 ps      42,007  7,207.9     +604.1    +84.9    +1,065.3  +8.4     3,986  14.7
 kd_mem_collar 4,096×72    27,123  3,669.8     +608.4    +61.1    +1,374.5  +28.8    2,808  10.3
 ========================  ======  ==========  ========  =======  ========  =======  =====  ====
 
@@ -1398,7 +1398,8 @@ run ended with -3.6 ps of hold slack at the fast corner on a write address
 pin of its code RAM macro, where the release run had +3.0 ps on the same kind
 of pin. Hold is repaired before routing on estimated parasitics, so kd_ict
 now repairs to a margin of 30 ps (``PNR_HOLD_kd_ict`` in
-``syn/pnr/pnr.mk``) KD_ICT_SECOND_TEXT The kd_tap setup slack is lower than on
+``syn/pnr/pnr.mk``), and its second run passes at both corners with +8.4 ps
+of fast-corner hold on a write data pin of the same macro. The kd_tap setup slack is lower than on
 the release RTL because its BIST status inputs are now bounded to half an
 i_clk period. kd_glb_regs was laid out twice, because the first run had a
 duplicate TAP pass register that synthesis merged under another name; the

@@ -1371,43 +1371,43 @@ cases come from the units' own benches and the quadrant cases were written
 from the specification at the ports of ``kd_top``. They are given in the
 following table.
 
-=====================  ==================  ====================================================
-Target                 Case                Checks
-=====================  ==================  ====================================================
-``ict-ci``             abort_cmp,          CTRL and scheduler aborts 1 to 8 cycles before the
-                       toomany_last        end of a run, and too-many stops on the last lanes,
-                                           each followed by a run with a short, against the
-                                           reference model
-``test-ict-top``       abort_compare_end   An abort from L - 8 to L - 1 of a measured run at
-                                           N = 16 and 17, then a short: STATUS 0x6, COUNTS,
-                                           window and remap
-``test-mbist``         abort_ack           Aborts 3 to 20 cycles after a start on half the
-                                           collars, then runs on the others and two repair
-                                           runs (seeds 212 and 213)
-``test-mem``           mem_abort_partial   The same at the quadrant: STATUS 0x2, LATE_MASK 0,
-                                           and every APPLY of a repair run
-``test-proc``          abort_send,         ABORT, fetch error and lock at the SEND's execute
-                       abort_chunk         cycle and one and two cycles later, and aborts at
-                                           the last bit of a chunk on a chain port and at
-                                           divider 8
-``test-scan``          send_stop           The whole SEND on every link after an ABORT or read
-                                           error seen at fetch + 3 and + 4, none at fetch + 2
-``test-top-ctl``       shift_abort         One capture word and flag 2 after an ABORT at bit 31
-``test-fuse``          boot_overrun,       Full length check, NEXT_FREE after
-                       prog_changed,       ``PROG_ERR_CHANGED``, the void marking, a boot of
-                       prog_void,          void and damaged blocks, and STATUS polled through
-                       boot_void,          the end of a command
+=====================  ====================  ====================================================
+Target                 Case                  Checks
+=====================  ====================  ====================================================
+``ict-ci``             abort_cmp,            CTRL and scheduler aborts 1 to 8 cycles before the
+                       toomany_last          end of a run, and too-many stops on the last lanes,
+                                             each followed by a run with a short, against the
+                                             reference model
+``test-ict-top``       abort_compare_end     An abort from L - 8 to L - 1 of a measured run at
+                                             N = 16 and 17, then a short: STATUS 0x6, COUNTS,
+                                             window and remap
+``test-mbist``         abort_ack             Aborts 3 to 20 cycles after a start on half the
+                                             collars, then runs on the others and two repair
+                                             runs (seeds 212 and 213)
+``test-mem``           mem_abort_partial     The same at the quadrant: STATUS 0x2, LATE_MASK 0,
+                                             and every APPLY of a repair run
+``test-proc``          abort_send,           ABORT, fetch error and lock at the SEND's execute
+                       abort_chunk           cycle and one and two cycles later, and aborts at
+                                             the last bit of a chunk on a chain port and at
+                                             divider 8
+``test-scan``          send_stop             The whole SEND on every link after an ABORT or read
+                                             error seen at fetch + 3 and + 4, none at fetch + 2
+``test-top-ctl``       shift_abort           One capture word and flag 2 after an ABORT at bit 31
+``test-fuse``          boot_overrun,         Full length check, NEXT_FREE after
+                       prog_changed,         ``PROG_ERR_CHANGED``, the void marking, a boot of
+                       prog_void,            void and damaged blocks, and STATUS polled through
+                       boot_void,            the end of a command
                        status_poll
-``test-lock``          fuse_len_overrun,   The same at the quadrant, with a weak eFuse bit,
-                       fuse_changed_retry, a collar reset between the walks, BIST_PASS and the
-                       fuse_void_recover   TAP's BIST_STATUS after each boot
-``ctl-regbus``         bist_pass           ``o_bist_status`` watched every cycle while the
-                                           inputs change every one to three cycles: a done
-                                           bit of 1 has its pass bit held the cycle before and
-                                           after
-``ctl-xing``           bist_cross,         See 7.2
+``test-lock``          fuse_len_overrun,     The same at the quadrant, with a weak eFuse bit,
+                       fuse_changed_retry,   a collar reset between the walks, BIST_PASS and the
+                       fuse_void_recover     TAP's BIST_STATUS after each boot
+``ctl-regbus``         bist_pass             ``o_bist_status`` watched every cycle while the
+                                             inputs change every one to three cycles: a done
+                                             bit of 1 has its pass bit held the cycle before and
+                                             after
+``ctl-xing``           bist_cross,           See 7.2
                        reset_edge
-=====================  ==================  ====================================================
+=====================  ====================  ====================================================
 
 7.2 Crossing model
 ------------------

@@ -173,8 +173,8 @@ REGACC with their constraints.
 | Mutants of the CI subset | killed or proved, at most two waived | 38 of 38 (36 killed, 2 proved) | fixes | `mutants-ci` | 1.3, 3.2 |
 | Synthesis of kd_top at 2,604 ps | no negative slack | +873.8 ps, 190,813 cells, every crossing bounded or declared | fixes | `synth` | 6.1, 6.2 |
 | Synthesis of kd_bist_sched at 2,604 ps | no negative slack | +690.2 ps, 33,470 cells | closure | `synth` (`SYNTH_RUNS=kd_bist_sched:kd_bist_sched:`) | 6.1 |
-| Layout at 2,604 ps, WC and BC | routed, no DRC, no negative slack | 23 of 23 runs pass, kd_scan_ep of this revision +697.4 ps WC | release, logic BIST, scheduler, closure | `pnr` | 7.2 |
-| Gate-level simulation | pass | 21 of 21 runs pass, both collar netlists and kd_scan_ep of this revision among them | release, logic BIST, scheduler, closure | `gls` | 8 |
+| Layout at 2,604 ps, WC and BC | routed, no DRC, no negative slack | Every unit the fixes changed passes: kd_tap, kd_tap_bridge, kd_glb_regs, kd_fuse_ctrl, kd_mbist_ctrl, kd_proc_top, kd_ict (second run, hold margin 30 ps; the first ended at -3.6 ps BC hold) and kd_mem_collar 4,096×72; the other runs of the table stand | release, logic BIST, scheduler, closure, fixes | `pnr` | 7.2, 7.4 |
+| Gate-level simulation | pass | Fixes revision: `gls-top` and `gls-xcheck` on kd_top, and 96 of 96 unit runs on the kd_ict, kd_fuse_ctrl, kd_proc_top, kd_mbist_ctrl, kd_tap_bridge and kd_glb_regs netlists; earlier runs 21 of 21 | release, logic BIST, scheduler, closure, fixes | `gls` | 8 |
 | CI time on two cores | under 120 minutes, 100 with headroom | The fixes revision, clean clone on this machine, four cores (`taskset -c 0-3`) beside a layout: 27 minutes 14 seconds, 6,156 CPU-seconds in the suites, 753 passed, 0 failed; a two-core run was not made. `c3c1246` on this machine, two cores: 1 hour 54 minutes, 13,471 CPU-seconds (a miss). `f08481c`, four cores: 1 hour 13 minutes, 12,016 CPU-seconds, about 12,370 with the five mutant rows moved after it, peak 2.6 GB against 10.1 GB | fixes, `c3c1246`, `f08481c` | `ci` (`.ci/run`) | 3.2, 3.5 |
 
 ## Known issues
