@@ -38,16 +38,18 @@ PNR_UTIL_kd_proc_top ?= 55
 # the estimate that hold is repaired on.
 PNR_HOLD_kd_ict      ?= 30
 
+# Shell expression for the PNR_<1>_<run> setting of the run in $$run
+pnr_run_value = $$(printf '%s\n' $(foreach s,$(PNR_RUNS),$(firstword $(subst :, ,$(s)))=$(PNR_$(1)_$(firstword \
+                  $(subst :, ,$(s))))) | sed -n "s|^$$run=||p")
+
 .PHONY: pnr pnr-report
 pnr:
 	@mkdir -p $(PNR_DIR)
 	@for spec in $(PNR_RUNS); do \
 	  run=$${spec%%:*}; rest=$${spec#*:}; top=$${rest%%:*}; params=$$(echo $${rest#*:} | tr ',=' '  '); \
 	  flist=rtl/$$top.f; [ -f $$flist ] || flist=rtl/kd_top.f; \
-	  util=$$(printf '%s\n' $(foreach s,$(PNR_RUNS),$(firstword $(subst :, ,$(s)))=$(PNR_UTIL_$(firstword $(subst :, ,$(s))))) \
-	          | sed -n "s|^$$run=||p"); \
-	  hold=$$(printf '%s\n' $(foreach s,$(PNR_RUNS),$(firstword $(subst :, ,$(s)))=$(PNR_HOLD_$(firstword $(subst :, ,$(s))))) \
-	          | sed -n "s|^$$run=||p"); \
+	  util=$(call pnr_run_value,UTIL); \
+	  hold=$(call pnr_run_value,HOLD); \
 	  start=$$(date +%s); \
 	  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp NUM_CORES=$(PNR_CORES) \
 	    make -C $(FLOW_HOME) DESIGN_CONFIG=$(SYNTH_ROOT)/syn/pnr/config.mk \
