@@ -209,8 +209,8 @@ regacc                     PASS           754,522            46 s
 regacc-no-func-reset       PASS           11,612             under 1 s
 regacc-done-rule           error          286 to error       under 1 s
 regacc-busy-strict         error          158 to error       under 1 s
-regacc-fresh-any-busy      error          36,567 to error    under 1 s
-regacc-iclk-stall          error          80,165 to error    1 s
+regacc-fresh-any-busy      error          37,222 to error    under 1 s
+regacc-iclk-stall          error          82,335 to error    1 s
 regacc-arm-idle            PASS           754,522            48 s
 =========================  =============  =================  ==========
 

@@ -132,6 +132,19 @@ begin
   return (req_sent != ack_sync) | pend | !xing_live;
 end;
 
+-- Bridge and target in reset; the held answer is not touched
+procedure clear_bridge();
+begin
+  rq_s1    := false;
+  rq_sync  := false;
+  req_seen := false;
+  brg      := BRG_IDLE;
+  undefine brg_word;
+  undefine bus_rdata;
+  ack_tgl  := false;
+  target   := 0;
+end;
+
 -- =============================================================================
 -- Start state: after power-on reset, both sides released
 -- =============================================================================
@@ -156,16 +169,9 @@ begin
   tap      := T_RTI;
   brg_rst  := BR_OFF;
   held_tck := false;
-  rq_s1    := false;
-  rq_sync  := false;
-  req_seen := false;
-  brg      := BRG_IDLE;
-  undefine brg_word;
-  undefine bus_rdata;
-  ack_tgl  := false;
+  clear_bridge();
   undefine ack_rdata;
   undefine ack_tag;
-  target   := 0;
   host_reset_seen();
   rst_unseen := false;
   rst_async := false;
@@ -437,14 +443,7 @@ var
 begin
   if brg_rst = BR_HELD then
     -- Synchronous reset; the held answer keeps its value
-    rq_s1    := false;
-    rq_sync  := false;
-    req_seen := false;
-    brg      := BRG_IDLE;
-    undefine brg_word;
-    undefine bus_rdata;
-    ack_tgl  := false;
-    target   := 0;
+    clear_bridge();
     brg_rst  := BR_CLEAR;
     held_tck := false;
   else
