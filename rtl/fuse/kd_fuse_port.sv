@@ -4,6 +4,7 @@
 
 module kd_fuse_port
   import kd_pkg::*;
+  import kd_fuse_pkg::T_RECOVER_DEFAULT;
 (
   input  logic                      i_clk,
   input  logic                      i_rst_n,
@@ -61,10 +62,13 @@ module kd_fuse_port
 
   // Address and bit stay stable from the command to the end of its gap or
   // recovery, so the macro sees no change while read or program is high.
+  // A reset enters the recovery with its default length, because the reset
+  // may have cut a pulse and the macro then needs the full recovery before
+  // the boot's first read.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r     <= PORT_IDLE;
-      count_r     <= '0;
+      state_r     <= PORT_RECOVER;
+      count_r     <= T_RECOVER_DEFAULT;
       addr_r      <= '0;
       bit_r       <= '0;
       rsp_valid_r <= 1'b0;
