@@ -28,7 +28,11 @@ module kd_efuse_model #(
   int unsigned               bits_programmed;
   int unsigned               weak_pulses;
   int unsigned               repeat_pulses;
+  int unsigned               cut_pulses;
+  int unsigned               recover_min;
+  bit                        cut_allowed;
   bit                        after_prog;
+  bit                        after_read;
   logic                      prog_q;
   logic                      read_q;
   logic [kd_pkg::FUSE_AW-1:0]    addr_q;
@@ -46,7 +50,11 @@ module kd_efuse_model #(
     bits_programmed = 0;
     weak_pulses     = 0;
     repeat_pulses   = 0;
+    cut_pulses      = 0;
+    recover_min     = RECOVER_MIN;
+    cut_allowed     = 1'b0;
     after_prog      = 1'b0;
+    after_read      = 1'b0;
     prog_q          = 1'b0;
     read_q          = 1'b0;
     addr_q          = '0;
@@ -66,10 +74,14 @@ module kd_efuse_model #(
       violation("read and program together");
     end
     if ((i_read && !read_q) || (i_prog && !prog_q)) begin
-      if (after_prog && (idle_cycles < RECOVER_MIN)) begin
+      if (after_prog && (idle_cycles < recover_min)) begin
         violation($sformatf("recovery %0d cycles", idle_cycles));
       end
+      if (after_read && (idle_cycles == 0)) begin
+        violation("no idle cycle after a read");
+      end
       after_prog = 1'b0;
+      after_read = 1'b0;
     end
     if (i_read && read_q && (i_addr != addr_q)) begin
       violation("address changed during read");
@@ -82,9 +94,17 @@ module kd_efuse_model #(
     pulse_cycles <= i_prog ? pulse_cycles + 1 : 0;
     idle_cycles  <= (i_read || i_prog) ? 0 : idle_cycles + 1;
 
+    if (!i_read && read_q) begin
+      after_read = 1'b1;
+    end
+
+    // A pulse cut short by a reset blows nothing, and is a violation unless
+    // the bench expects cuts
     if (!i_prog && prog_q) begin
       after_prog = 1'b1;
-      if (pulse_cycles < PULSE_MIN || pulse_cycles > PULSE_MAX) begin
+      if (cut_allowed && (pulse_cycles < PULSE_MIN)) begin
+        cut_pulses++;
+      end else if (pulse_cycles < PULSE_MIN || pulse_cycles > PULSE_MAX) begin
         violation($sformatf("pulse width %0d cycles", pulse_cycles));
       end else if (weak_mask[addr_q][bit_q]) begin
         weak_pulses++;
@@ -115,6 +135,16 @@ module kd_efuse_model #(
 
   function automatic void set_weak_bit(input int unsigned addr, input int unsigned bitpos);
     weak_mask[addr][bitpos] = 1'b1;
+  endfunction
+
+  // Run-time recovery minimum, for benches whose controller timing differs
+  // from the instance parameter
+  function automatic void set_recover_min(input int unsigned cycles);
+    recover_min = cycles;
+  endfunction
+
+  function automatic void allow_cut(input bit allowed);
+    cut_allowed = allowed;
   endfunction
 
   function automatic void clear_weak();
