@@ -180,8 +180,9 @@ mutants:
 
 # Two control and two data rows of every unit's share, the four rows of the
 # compressed-mode generator and compactor, the March scheduler start row, a
-# network root row, the root's scheduler source row and the sink's tap row, less the ten slow rows that run in
-# `make regress`: 38 rows, 21 in control logic
+# network root row, the root's scheduler source row, the sink's tap row and the
+# fuse port's reset row, less the ten slow rows that run in `make regress`:
+# 39 rows, 22 in control logic
 mutants-ci:
 	@$(PYTHON) dv/mutants/run_mutants.py --ci
 

@@ -28,6 +28,14 @@ one idle cycle. After a program pulse it leaves ``T_RECOVER`` idle cycles
 before the next read or pulse. A blank fuse reads 0 and programming sets a bit
 to 1, once.
 
+A reset ends a read or a pulse at once, because the strobes are gated by it.
+The controller enters its recovery at every functional or power-on reset, so
+after the release it leaves 8 idle cycles (the default of ``T_RECOVER``)
+before its first read or pulse, whatever ``T_RECOVER`` held before the reset.
+A pulse or read that a reset cuts is therefore followed by the cycles in reset
+and then at least 8 idle cycles. A cut pulse may leave its fuse blown or
+blank.
+
 10.F.2 Fuse map
 ---------------
 
@@ -76,7 +84,9 @@ row for a spare row or an 8-bit data bit for a spare column.
 10.F.3 Boot
 -----------
 
-The boot starts one cycle after the functional reset is released. It reads
+The boot starts one cycle after the functional reset is released, and its
+first read waits for the recovery that follows the reset (10.F.1), so
+``o_fuse_read`` first rises in the ninth cycle after the release. It reads
 the four lifecycle copies and reports the result to the lock logic (see the
 lock section of the control path). It then walks the repair region block by
 block. For each block it reads the header, the payload and the CRC word and

@@ -66,7 +66,9 @@ LIGHT_VFLAGS = '-fno-dfg -fno-gate -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLO
 # scheduler start handshake, the root rows of the scheduler source and the sink's tap row
 # were drawn after their units' first shares and would otherwise never be picked. M096 is
 # proved equivalent, so M098, killed by the hub bench's scheduler case, tests the source.
-CI_EXTRA_ROWS = ("M065", "M066", "M067", "M068", "M095", "M096", "M097", "M098")
+# M100 puts the fuse port back into idle at reset, which lets a read follow a
+# pulse cut by the reset before the recovery.
+CI_EXTRA_ROWS = ("M065", "M066", "M067", "M068", "M095", "M096", "M097", "M098", "M100")
 
 # Rows of that subset that run in `make regress` instead of CI. Each builds
 # an endpoint bench of its own or proves its survivor in context, and its
@@ -75,7 +77,7 @@ REGRESS_ROWS = ("M025", "M026", "M030", "M057", "M065", "M066", "M067", "M068", 
 
 # The CI subset must keep this many rows, half of them in control logic,
 # and a row of every unit
-CI_MIN_ROWS = 38
+CI_MIN_ROWS = 39
 
 
 RESULT = re.compile(r"^\s*(PASS|FAIL)\b", re.M)
