@@ -131,6 +131,24 @@ module kd_fuse_port
     (o_fuse_read && $past(o_fuse_read)) |-> $stable(o_fuse_addr));
   a_addr_stable_prog : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_fuse_prog && $past(o_fuse_prog)) |-> ($stable(o_fuse_addr) && $stable(o_fuse_bit)));
+
+  // Idle cycles before the first strobe after a reset. The count includes
+  // the last cycle in reset, so the release is followed by one cycle fewer.
+  logic [15:0] idle_after_reset_r;
+  logic        after_reset_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_after_reset_r <= '0;
+      after_reset_r      <= 1'b1;
+    end else if (o_fuse_read || o_fuse_prog) begin
+      after_reset_r <= 1'b0;
+    end else if (idle_after_reset_r != '1) begin
+      idle_after_reset_r <= idle_after_reset_r + 16'd1;
+    end
+  end
+
+  a_recover_after_reset : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (after_reset_r && (o_fuse_read || o_fuse_prog)) |-> (idle_after_reset_r > T_RECOVER_DEFAULT));
 `endif
 
 endmodule
