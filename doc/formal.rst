@@ -104,6 +104,15 @@ sched-budget        Scheduler registers,   A start is taken only when LOAD plus
                     job states and         the job's weight is within BUDGET,
                     admission, 4 jobs      LOAD equals the sum of the charged
                                            weights, and LOAD never exceeds BUDGET
+fuse-port           ``kd_fuse_port``,      Read and program never high together
+                    package widths,        or in reset, address and bit stable
+                    timing inputs free     while a strobe is high, each strobe of
+                                           the last command taken and high for
+                                           its length unless a reset cuts it, one
+                                           idle cycle after a read, the recovery
+                                           after a pulse, and at least
+                                           ``T_RECOVER_DEFAULT`` idle cycles after
+                                           every reset release. See section 2.7
 ==================  =====================  ========================================
 
 The reduced fetch sizes are set through the ``MAX_OUTSTANDING`` and
@@ -118,32 +127,35 @@ table. ``make formal`` prints the CPU time of each proof, the user and
 system time of sby and every process it started. The run was pinned to two
 cores of the shared 8-core machine while other builds were running.
 
-==================  =======  ====================  =================  =======
-Proof               Mode     Depth                 Engine             CPU (s)
-==================  =======  ====================  =================  =======
-fifo-d1             prove    induction             abc pdr            1
-fifo-d3             prove    induction             abc pdr            2
-skid                prove    induction             abc pdr            1
-net-router          prove    k-induction, depth 3  smtbmc bitwuzla    16
-net-router-bound    prove    k-induction, depth 3  smtbmc bitwuzla    15
-net-router-gap3     prove    k-induction, depth 3  smtbmc bitwuzla    14
-net-router-cover    cover    30 cycles             smtbmc yices       14
-regbus              prove    induction             abc pdr            11
-regacc              prove    induction             abc pdr            39
-rsp-sink            prove    k-induction, depth 3  smtbmc yices       3
-pfetch              prove    k-induction, depth 4  smtbmc yices       4
-pfetch-cover        cover    24 cycles             smtbmc yices       15
-pfetch-small        prove    k-induction, depth 4  smtbmc yices       2
-pfetch-small-cover  cover    45 cycles             smtbmc yices       32
-collar-repair       prove    induction             abc pdr            1
-ict-clear           prove    induction             abc pdr            34
-sched-pkt           prove    induction             smtbmc yices       1
-sched-sum           prove    induction             smtbmc boolector   13
-sched-sum-small     prove    induction             smtbmc boolector   5
-sched-budget        prove    induction             smtbmc yices       32
-==================  =======  ====================  =================  =======
+==================  =======  =====================  =================  =======
+Proof               Mode     Depth                  Engine             CPU (s)
+==================  =======  =====================  =================  =======
+fifo-d1             prove    induction              abc pdr            1
+fifo-d3             prove    induction              abc pdr            2
+skid                prove    induction              abc pdr            1
+net-router          prove    k-induction, depth 3   smtbmc bitwuzla    16
+net-router-bound    prove    k-induction, depth 3   smtbmc bitwuzla    15
+net-router-gap3     prove    k-induction, depth 3   smtbmc bitwuzla    14
+net-router-cover    cover    30 cycles              smtbmc yices       14
+regbus              prove    induction              abc pdr            11
+regacc              prove    induction              abc pdr            39
+rsp-sink            prove    k-induction, depth 3   smtbmc yices       3
+pfetch              prove    k-induction, depth 4   smtbmc yices       4
+pfetch-cover        cover    24 cycles              smtbmc yices       15
+pfetch-small        prove    k-induction, depth 4   smtbmc yices       2
+pfetch-small-cover  cover    45 cycles              smtbmc yices       32
+collar-repair       prove    induction              abc pdr            1
+ict-clear           prove    induction              abc pdr            34
+sched-pkt           prove    induction              smtbmc yices       1
+sched-sum           prove    induction              smtbmc boolector   13
+sched-sum-small     prove    induction              smtbmc boolector   5
+sched-budget        prove    induction              smtbmc yices       32
+fuse-port           prove    k-induction, depth 12  smtbmc yices       1
+==================  =======  =====================  =================  =======
 
-The whole run took 257 CPU-seconds. Each SMT proof uses the solver that was
+The whole run took 257 CPU-seconds. fuse-port was added after that run and
+was measured on its own with ``make formal FORMAL_PROOFS=fuse-port``, not
+pinned, while a layout and a synthesis were running. Each SMT proof uses the solver that was
 fastest on it among yices, Boolector and Bitwuzla, each run on the same
 harness, depth and task. The solver decides the same queries, so the choice
 changes the run time only. The alternatives measured in the same conditions
@@ -162,6 +174,7 @@ pfetch-small-cover  26     94         173
 sched-sum           137    7          94
 sched-sum-small     5      3          11
 sched-budget        17     20         28
+fuse-port           1      1          2
 ==================  =====  =========  ========
 
 With yices for every SMT proof the same run took 624 CPU-seconds.
@@ -203,6 +216,10 @@ these:
   of a run and a start right after reset are covered. Registers without a
   reset start from any value. The proof needs the sequencer to be idle with
   its compare stages empty while the clear is owed, and asserts that as well.
+* fuse-port: none beyond the first reset. The reset, the command, the three
+  timing inputs and the read data are free in every cycle afterwards, so
+  resets of one cycle, resets during a read, a pulse or a recovery, and
+  timing that changes during a command are covered.
 
 2.4 Router delivery
 -------------------
@@ -348,6 +365,74 @@ given in 2.2.
 The properties are also concurrent assertions of ``kd_bist_sched`` and
 ``kd_bist_sched_admit`` (``a_load_is_sum``, ``a_load_le_budget``,
 ``a_take_fits``), checked in every simulation with assertions on.
+
+2.7 Fuse port timing
+--------------------
+
+The harness ``formal/kd_fuse_port_formal.sv`` checks the macro interface
+rules of the fuse controller specification, section 10.F.1, at the pins of
+``kd_fuse_port``. It observes ``o_fuse_read`` and ``o_fuse_prog`` after
+their reset gating, as the macro sees them, so a reset ends a read or a
+pulse in the cycle it is asserted. The timing inputs need no tie to their
+defaults during or after a reset, because the port takes its recovery at
+reset from the constant ``T_RECOVER_DEFAULT`` and not from ``i_t_recover``.
+
+The lengths used by the properties are given in the following table. A
+value of 0 acts as 1 in each of them.
+
+==============  ======================  =================================
+Length          Value                   Sampled in
+==============  ======================  =================================
+Read            ``i_t_read``            The cycle the command is taken
+Pulse           ``i_t_pulse``           The cycle the command is taken
+Recovery        ``i_t_recover``         The last cycle of the pulse
+Reset recovery  ``T_RECOVER_DEFAULT``   Constant, 8 cycles
+==============  ======================  =================================
+
+The harness counts the idle cycles still owed before a strobe may rise. A
+read that falls with the reset high owes one cycle and a pulse that falls
+with the reset high owes its recovery. Every cycle with the reset low sets
+the count to ``T_RECOVER_DEFAULT``, and the count falls by one in each idle
+cycle with the reset high. The cycles in reset therefore do not count
+towards the recovery, which is the stronger of the two possible readings.
+A read or pulse cut by a reset, and a recovery that a reset interrupts, are
+followed by the cycles in reset and then by at least 8 idle cycles,
+whatever ``i_t_recover`` held before. The port leaves 9, because it spends
+one idle cycle before it takes the next command. A strobe that falls with
+the reset high must have been high for exactly its length.
+
+The induction reads the port's ``state_r`` and ``count_r`` by hierarchical
+name and compares the state by code. The harness asserts that the count
+equals the strobe cycles left, or the idle cycles owed during a recovery,
+and that the command's address, bit and length are held until its strobe
+rises. With these invariants the induction closes in one step. The depth is
+12, so that the base case runs through a reset and the whole default
+recovery after it, and a port that breaks a rule there fails with a
+counterexample rather than with an undecided induction. Without the
+invariants, ``abc pdr`` had no result after 10 minutes.
+
+On the port before it entered the recovery at reset (``81e6feb``), the proof
+fails in step 1, the first cycle after the release, where the port is idle
+while 8 cycles are still owed. With the invariants removed, a bounded run of
+the properties fails in step 2: the port takes a program command in step 1
+and ``o_fuse_prog`` rises after one idle cycle. Limited to strobes after a
+cut pulse, the same run fails in step 5. A pulse with ``T_PULSE`` of 2
+rises in step 2, a reset in step 3 cuts it, the port takes a new program
+command in step 4 and ``o_fuse_prog`` rises in step 5, again after one idle
+cycle.
+
+Seven differences planted in scratch copies of the present port each made the
+proof fail with a counterexample of at most 12 steps: a reset recovery of 7
+cycles, a recovery one cycle short, a read one cycle short, a read strobe
+held through the gap cycle, a recovery loaded from ``i_t_pulse``, a program
+strobe not gated by the reset, and a pulse length of 0 not raised to 1.
+
+For simulation, ``kd_fuse_port`` asserts exclusivity and address stability
+(``a_read_prog_exclusive``, ``a_addr_stable_read``, ``a_addr_stable_prog``).
+The eFuse macro model of the testbench checks the idle cycle after a read
+and the recovery after every pulse, counting cycles in reset as idle. The
+strobe lengths and the recovery after a reset release, with the cycles in
+reset left out, have no concurrent assertion.
 
 3. Mutant proofs
 ================

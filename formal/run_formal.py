@@ -41,6 +41,7 @@ PROOFS = [
     ("sched-sum",          "sched_sum.sby",     "full"),
     ("sched-sum-small",    "sched_sum.sby",     "small"),
     ("sched-budget",       "sched_budget.sby",  None),
+    ("fuse-port",          "fuse_port.sby",     None),
 ]
 
 

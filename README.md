@@ -110,7 +110,7 @@ The main make targets are listed in the following table.
 | `comp-tables`, `lbist-example` | Checks of the scan compression tables against the specification, and the worked example of the endpoint specification, section 4.6, computed from the document |
 | `comp-ci`, `lbist-ci` | Seeded subsets of the compressed-mode and logic BIST endpoint targets |
 | `perf-net`, `perf-march` | Network utilization and March C- timing |
-| `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch, collar repair, the interconnect table clear and the scheduler budget (formal proofs document) |
+| `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch, collar repair, the interconnect table clear, the scheduler budget and the fuse port timing (formal proofs document) |
 | `mutants-ci` | The CI subset of the planted-bug table: 38 rows, 21 in control logic, every unit |
 | `coverage`, `cov-report` | Every suite of `test` built with coverage, then the report, and the report alone on data already made |
 
