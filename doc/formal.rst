@@ -411,28 +411,19 @@ recovery after it, and a port that breaks a rule there fails with a
 counterexample rather than with an undecided induction. Without the
 invariants, ``abc pdr`` had no result after 10 minutes.
 
-On the port before it entered the recovery at reset (``81e6feb``), the proof
-fails in step 1, the first cycle after the release, where the port is idle
-while 8 cycles are still owed. With the invariants removed, a bounded run of
-the properties fails in step 2: the port takes a program command in step 1
-and ``o_fuse_prog`` rises after one idle cycle. Limited to strobes after a
-cut pulse, the same run fails in step 5. A pulse with ``T_PULSE`` of 2
-rises in step 2, a reset in step 3 cuts it, the port takes a new program
-command in step 4 and ``o_fuse_prog`` rises in step 5, again after one idle
-cycle.
-
 Seven differences planted in scratch copies of the present port each made the
 proof fail with a counterexample of at most 12 steps: a reset recovery of 7
 cycles, a recovery one cycle short, a read one cycle short, a read strobe
 held through the gap cycle, a recovery loaded from ``i_t_pulse``, a program
 strobe not gated by the reset, and a pulse length of 0 not raised to 1.
 
-For simulation, ``kd_fuse_port`` asserts exclusivity and address stability
-(``a_read_prog_exclusive``, ``a_addr_stable_read``, ``a_addr_stable_prog``).
-The eFuse macro model of the testbench checks the idle cycle after a read
-and the recovery after every pulse, counting cycles in reset as idle. The
-strobe lengths and the recovery after a reset release, with the cycles in
-reset left out, have no concurrent assertion.
+For simulation, ``kd_fuse_port`` asserts exclusivity, address stability and
+at least ``T_RECOVER_DEFAULT`` idle cycles with the reset high before the
+first strobe after a reset (``a_read_prog_exclusive``, ``a_addr_stable_read``,
+``a_addr_stable_prog``, ``a_recover_after_reset``). The eFuse macro model of
+the testbench checks the idle cycle after a read and the recovery after every
+pulse, counting cycles in reset as idle. The strobe lengths have no
+concurrent assertion.
 
 3. Mutant proofs
 ================

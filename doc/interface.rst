@@ -122,7 +122,8 @@ of ``kd_top`` (``o_pready``, ``o_arvalid``, ``o_rready``, ``o_net_valid`` and
 ``o_ring_ready``) are gated by the synchronizer output and fall as soon as
 reset asserts. So do ``o_d2d_test_en``, ``o_d2d_tx`` and
 ``o_d2d_remap_valid``, so the die-to-die lanes return to the mission path at
-once. In ``kd_scan_ep`` the scan enable, shift enable, capture enable and
+once, and the eFuse strobes ``o_fuse_read`` and ``o_fuse_prog``, so a reset
+cuts a read or a program pulse (fuse section 10.F.1). In ``kd_scan_ep`` the scan enable, shift enable, capture enable and
 scan-in outputs are gated by its own synchronizer output in the same way.
 Every other output takes its reset value at the first i_clk edge of reset.
 

@@ -990,13 +990,15 @@ the CPU time of its build, tests and proofs, and ``MUTANT_SPLIT=1`` runs each
 row's suite a second time in its built copy to give the tests' part. Rows are
 drawn by ``dv/mutants/draw_mutants.py``, and the rows of a change to a unit
 that already has rows (M093 to M098) only from the lines changed after the
-revision given with ``--since``.
+revision given with ``--since``. Rows M099 and M100 are written by hand,
+because no operator of the list reaches their lines. M100 puts the fuse port
+into idle at reset instead of into its recovery.
 
 The CI subset (``make mutants-ci``) holds two control and two data rows of
 every unit, the four compressed-mode rows, the March start handshake row
-M095, the root row M096 and the sink's tap row M097, less the ten rows of
-``make mutants-regress``. That is 37 rows, 20 of them in control logic, from
-every unit. ``make mutants-regress`` runs M025, M026, M030, M065 to M068,
+M095, the root rows M096 and M098, the sink's tap row M097 and the fuse port
+row M100, less the ten rows of ``make mutants-regress``. That is 39 rows, 22
+of them in control logic, from every unit. ``make mutants-regress`` runs M025, M026, M030, M065 to M068,
 M076 and M077, which each build an endpoint bench of their own, and M057,
 which is proved in context. The results of both are given in sections 1
 and 2.

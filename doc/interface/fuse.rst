@@ -85,8 +85,8 @@ row for a spare row or an 8-bit data bit for a spare column.
 -----------
 
 The boot starts one cycle after the functional reset is released, and its
-first read waits for the recovery that follows the reset (10.F.1), so
-``o_fuse_read`` first rises in the ninth cycle after the release. It reads
+first read waits for the recovery that follows the reset (10.F.1).
+``o_fuse_read`` first rises in the tenth cycle with the reset high. It reads
 the four lifecycle copies and reports the result to the lock logic (see the
 lock section of the control path). It then walks the repair region block by
 block. For each block it reads the header, the payload and the CRC word and

@@ -60,11 +60,10 @@ module kd_fuse_port
   assign o_fuse_read = (state_r == PORT_READ) && i_rst_n;
   assign o_fuse_prog = (state_r == PORT_PULSE) && i_rst_n;
 
-  // Address and bit stay stable from the command to the end of its gap or
-  // recovery, so the macro sees no change while read or program is high.
-  // A reset enters the recovery with its default length, because the reset
-  // may have cut a pulse and the macro then needs the full recovery before
-  // the boot's first read.
+  // Address and bit stay stable while read or program is high. A reset may
+  // have cut a pulse, so it loads the full default recovery before the
+  // boot's first read, not i_t_recover, which still holds the value from
+  // before the reset at the first edge.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r     <= PORT_RECOVER;
@@ -132,8 +131,7 @@ module kd_fuse_port
   a_addr_stable_prog : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_fuse_prog && $past(o_fuse_prog)) |-> ($stable(o_fuse_addr) && $stable(o_fuse_bit)));
 
-  // Idle cycles before the first strobe after a reset. The count includes
-  // the last cycle in reset, so the release is followed by one cycle fewer.
+  // Idle cycles with the reset high before the first strobe after a reset
   logic [15:0] idle_after_reset_r;
   logic        after_reset_r;
   always_ff @(posedge i_clk) begin
@@ -148,7 +146,7 @@ module kd_fuse_port
   end
 
   a_recover_after_reset : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (after_reset_r && (o_fuse_read || o_fuse_prog)) |-> (idle_after_reset_r > T_RECOVER_DEFAULT));
+    (after_reset_r && (o_fuse_read || o_fuse_prog)) |-> (idle_after_reset_r >= T_RECOVER_DEFAULT));
 `endif
 
 endmodule

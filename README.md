@@ -111,7 +111,7 @@ The main make targets are listed in the following table.
 | `comp-ci`, `lbist-ci` | Seeded subsets of the compressed-mode and logic BIST endpoint targets |
 | `perf-net`, `perf-march` | Network utilization and March C- timing |
 | `formal` | SymbiYosys proofs of buffers, router, register bus, REGACC crossing, response sink, fetch, collar repair, the interconnect table clear, the scheduler budget and the fuse port timing (formal proofs document) |
-| `mutants-ci` | The CI subset of the planted-bug table: 38 rows, 21 in control logic, every unit |
+| `mutants-ci` | The CI subset of the planted-bug table: 39 rows, 22 in control logic, every unit |
 | `coverage`, `cov-report` | Every suite of `test` built with coverage, then the report, and the report alone on data already made |
 
 The long runs stay outside CI and are listed in the following table.
