@@ -536,3 +536,366 @@
       fz_expect_boot($sformatf("variant %0d boot after the new command", v), 1'b1);
     end
   endtask
+
+  // ===========================================================================
+  // Macro strobe monitor
+  // ===========================================================================
+  // Strobes are sampled at the rising edge, as the macro model samples them,
+  // so a strobe that a reset ends in cycle c is low in the sample of cycle c.
+  typedef struct {
+    longint unsigned start;
+    int unsigned     width;
+    int unsigned     addr;
+    int unsigned     bitpos;
+  } fr_pulse_t;
+
+  bit                 fr_on          = 1'b0;
+  int unsigned        fr_t_read      = kd_fuse_pkg::T_READ_DEFAULT;
+  int unsigned        fr_t_pulse     = kd_fuse_pkg::T_PULSE_DEFAULT;
+  logic               fr_read_q      = 1'b0;
+  logic               fr_prog_q      = 1'b0;
+  longint unsigned    fr_read_start  = 0;
+  fr_pulse_t          fr_prog_now;
+  fr_pulse_t          fr_pulses [$];
+  bit                 fr_after_reset = 1'b0;
+  longint unsigned    fr_reset_last  = 0;
+  longint unsigned    fr_first_cycle = 0;
+  int unsigned        fr_first_gap   = 0;
+  bit                 fr_first_read  = 1'b0;
+  logic [FUSE_AW-1:0] fr_first_addr  = '0;
+
+  always @(posedge clk) begin
+    bit in_reset;
+    bit read_rise;
+    bit prog_rise;
+    in_reset  = rst_n !== 1'b1 || por_n !== 1'b1;
+    read_rise = fuse_read === 1'b1 && fr_read_q !== 1'b1;
+    prog_rise = fuse_prog === 1'b1 && fr_prog_q !== 1'b1;
+
+    if (fr_on && in_reset && (fuse_read !== 1'b0 || fuse_prog !== 1'b0))
+      fail($sformatf("o_fuse_read %b o_fuse_prog %b while a reset pin is low, expected both low",
+                     fuse_read, fuse_prog));
+
+    // Strobe widths
+    if (fuse_prog !== 1'b1 && fr_prog_q === 1'b1) begin
+      fr_prog_now.width = int'(cycle - fr_prog_now.start);
+      if (fr_on && !in_reset && fr_prog_now.width != fr_t_pulse)
+        fail($sformatf("pulse on word %0d bit %0d: expected %0d cycles, seen %0d", fr_prog_now.addr,
+                       fr_prog_now.bitpos, fr_t_pulse, fr_prog_now.width));
+      fr_pulses.push_back(fr_prog_now);
+    end
+    if (fuse_read !== 1'b1 && fr_read_q === 1'b1) begin
+      if (fr_on && !in_reset && cycle - fr_read_start != fr_t_read)
+        fail($sformatf("read ending in cycle %0d: expected %0d cycles, seen %0d", cycle, fr_t_read,
+                       cycle - fr_read_start));
+    end
+
+    // First access after a reset
+    if ((read_rise || prog_rise) && fr_after_reset) begin
+      fr_after_reset = 1'b0;
+      fr_first_cycle = cycle;
+      fr_first_gap   = int'(cycle - fr_reset_last - 1);
+      fr_first_read  = read_rise;
+      fr_first_addr  = fuse_addr;
+      if (fr_on && fr_first_gap < kd_fuse_pkg::T_RECOVER_DEFAULT)
+        fail($sformatf("first macro access after the reset (cycle %0d, last reset cycle %0d): expected at least %0d idle cycles after the release, seen %0d",
+                       cycle, fr_reset_last, kd_fuse_pkg::T_RECOVER_DEFAULT, fr_first_gap));
+    end
+    if (prog_rise) fr_prog_now = '{cycle, 0, int'(fuse_addr), int'(fuse_bit)};
+    if (read_rise) fr_read_start = cycle;
+
+    // Timing defaults at reset
+    if (in_reset) begin
+      fr_after_reset = 1'b1;
+      fr_reset_last  = cycle;
+      fr_t_read      = kd_fuse_pkg::T_READ_DEFAULT;
+      fr_t_pulse     = kd_fuse_pkg::T_PULSE_DEFAULT;
+      if (fr_on) u_fuse.set_recover_min(kd_fuse_pkg::T_RECOVER_DEFAULT);
+    end
+    fr_read_q = fuse_read;
+    fr_prog_q = fuse_prog;
+  end
+
+  // ===========================================================================
+  // Reset placements over a program pulse
+  // ===========================================================================
+  localparam int unsigned FR_COLLAR = 3;
+  localparam int unsigned FR_TARGET = 77;
+  localparam int unsigned FR_WORD   = REF_REGION_BASE + 1;
+
+  typedef struct {
+    bit          por;
+    int unsigned pulse;
+    int unsigned offset;
+    int unsigned length;
+    bit          timing;
+  } fr_place_t;
+
+  // Controller 0 collar 3 takes spare row 0 on row 77 from a SET_SPARE on
+  // its op bus, and a passing March run on controller 0 marks it checked
+  task automatic fr_changed_spare();
+    set_spare_arg_t a;
+    logic [31:0]    st;
+    logic [31:0]    v;
+    rb_spare_t      s;
+    a        = '0;
+    a.origin = ORIGIN_SOFT;
+    a.state  = SPARE_USED;
+    @(negedge clk);
+    while (mop[C_CTRL[FR_COLLAR]].cmd != MCMD_NOP) @(negedge clk);
+    mop_forced           = '0;
+    mop_forced.cmd       = MCMD_SET_SPARE;
+    mop_forced.collar    = COLLAR_ID_W'(C_SLOT[FR_COLLAR]);
+    mop_forced.addr      = MEM_ADDR_W'(FR_TARGET);
+    mop_forced.arg       = 16'(a);
+    mop_force[FR_COLLAR] = 1'b1;
+    @(negedge clk);
+    mop_force[FR_COLLAR] = 1'b0;
+    fz_set_spare(FR_COLLAR, 1'b0, 0, SPARE_USED, ORIGIN_SOFT, FR_TARGET);
+
+    apb_expect_wr_ok(mb(kd_mbist_pkg::MB_MODE), 32'(MMODE_MARCH), "March setup");
+    march_setup(64, 4);
+    march_start();
+    march_wait(st);
+    check(!st[kd_mbist_pkg::ST_FAIL_BIT], $sformatf("bench: March run STATUS 0x%08h fails", st));
+    fz_rows[FR_COLLAR][0].dirty = 1'b1;
+
+    fz_readback(FR_COLLAR, RB_SPARE_ROW0, v);
+    s = rb_spare_t'(v);
+    check(s.state == SPARE_USED && s.origin == ORIGIN_SOFT && s.dirty && s.target == FR_TARGET,
+          $sformatf("changed spare: read-back 0x%08h, expected used, soft, dirty, target %0d", v,
+                    FR_TARGET));
+  endtask
+
+  // One placement: a blank array and a boot, the changed spare, a program
+  // command, and a reset pin low at a cycle of a pulse on word 5 or of its
+  // recovery. Everything the boot after the reset shows is then checked.
+  task automatic fr_place(input fr_place_t pl);
+    string           pin;
+    string           note;
+    string           what;
+    ref_entry_t      chg [$];
+    logic [31:0]     blk [$];
+    logic [31:0]     image [];
+    logic [31:0]     expect_image [];
+    ref_boot_t       r;
+    ref_entry_t      applied [$];
+    logic [31:0]     d;
+    logic            err;
+    logic            prog_q;
+    int unsigned     index;
+    int unsigned     seen;
+    int unsigned     bitpos;
+    int unsigned     cuts0;
+    int unsigned     cuts;
+    int unsigned     pulse_len;
+    longint unsigned start;
+    longint unsigned cut_cycle;
+    longint unsigned release_cycle;
+    fr_pulse_t       last;
+    bit              found;
+
+    // Blank array and a clean boot
+    for (int w = 0; w < int'(FUSE_WORDS); w++) u_fuse.preload(w, '0);
+    fz_reboot();
+    apb_rd(fu(kd_fuse_pkg::FUSE_STATUS), d, err);
+    check_eq(d[3:0], 4'b0001, "boot of a blank array: FUSE STATUS bits 3:0");
+    fz_reset_all();
+    fr_changed_spare();
+    fz_changes(chg);
+    build_block(chg, blk);
+    check_eq(blk.size(), 3, "bench: words of the block of one changed spare");
+    index = pl.pulse % $countones(blk[1]);
+
+    // Timing registers away from their defaults, which the reset restores
+    pin       = pl.por ? "i_por_n" : "i_rst_n";
+    note      = "";
+    pulse_len = kd_fuse_pkg::T_PULSE_DEFAULT;
+    if (pl.timing) begin
+      note      = ", T_READ 2, T_PULSE 40, T_RECOVER 1";
+      pulse_len = 40;
+      apb_expect_wr_ok(fu(kd_fuse_pkg::FUSE_T_READ), 32'd2, "T_READ");
+      apb_expect_wr_ok(fu(kd_fuse_pkg::FUSE_T_PULSE), 32'(pulse_len), "T_PULSE");
+      apb_expect_wr_ok(fu(kd_fuse_pkg::FUSE_T_RECOVER), 32'd1, "T_RECOVER");
+      fr_t_read  = 2;
+      fr_t_pulse = pulse_len;
+      u_fuse.set_recover_min(1);
+    end
+    what = $sformatf("%s low %0d cycles at cycle %0d of pulse %0d on word %0d%s", pin, pl.length,
+                     pl.offset, index, FR_WORD, note);
+
+    // Program command up to the chosen pulse
+    fr_pulses.delete();
+    cuts0 = u_fuse.cut_pulses;
+    apb_expect_wr_ok(fu(kd_fuse_pkg::FUSE_CTRL), 32'(1 << kd_fuse_pkg::CTRL_CLEAR_BIT), "clear program status");
+    apb_expect_wr_ok(fu(kd_fuse_pkg::FUSE_CTRL), 32'(1 << kd_fuse_pkg::CTRL_PROGRAM_BIT), "program command");
+    seen   = 0;
+    prog_q = 1'b0;
+    found  = 1'b0;
+    for (int i = 0; i < 50_000 && !found; i++) begin
+      @(negedge clk);
+      if (fuse_prog === 1'b1 && !prog_q && fuse_addr == FR_WORD) begin
+        if (seen == index) found = 1'b1;
+        seen++;
+      end
+      prog_q = fuse_prog === 1'b1;
+    end
+    if (!found) begin
+      fail($sformatf("%s: pulse %0d on word %0d never came, %0d seen", what, index, FR_WORD, seen));
+      return;
+    end
+    start  = cycle;
+    bitpos = fuse_bit;
+    check(blk[1][bitpos], $sformatf("%s: pulse on word %0d bit %0d, which is a zero of the block",
+                                    what, FR_WORD, bitpos));
+
+    // Reset
+    repeat (pl.offset) @(negedge clk);
+    cut_cycle = cycle;
+    if (pl.por) por_n = 1'b0;
+    else rst_n = 1'b0;
+    fz_set_spares = 0;
+    repeat (pl.length) @(negedge clk);
+    por_n = 1'b1;
+    rst_n = 1'b1;
+    release_cycle = cycle;
+
+    // Access in the first cycle after the release
+    if (pl.por) begin
+      apb_rd(glb_addr(GLB_BIST_PASS), d, err);
+      check_eq({err, d[10]}, 2'b00, {what, ": PSLVERR and fuse_boot_done of BIST_PASS right after the release"});
+      u_jtag.assume_reset();
+      wait_unlock(4000);
+    end else begin
+      apb_rd(fu(kd_fuse_pkg::FUSE_STATUS), d, err);
+      check_eq({err, d[kd_fuse_pkg::ST_BOOT_DONE_BIT]}, 2'b00,
+               {what, ": PSLVERR and boot done of FUSE STATUS right after the release"});
+    end
+    fz_wait_boot();
+    repeat (20) @(posedge clk);
+
+    // First access of the boot, and the cycle figure
+    apb_rd(fu(kd_fuse_pkg::FUSE_BOOT_CYCLES), d, err);
+    $display("  %s: reset in cycles %0d to %0d, first read of word %0d in cycle %0d, %0d cycles after the release, BOOT_CYCLES %0d",
+             what, cut_cycle, release_cycle - 1, fr_first_addr, fr_first_cycle, fr_first_gap, d);
+    check(fr_first_read && fr_first_addr < LIFECYCLE_COPIES,
+          $sformatf("%s: first macro access after the reset: expected a read of a lifecycle copy, seen %s of word %0d",
+                    what, fr_first_read ? "a read" : "a pulse", fr_first_addr));
+    check(fr_first_cycle >= release_cycle + kd_fuse_pkg::T_RECOVER_DEFAULT,
+          $sformatf("%s: first read in cycle %0d, expected cycle %0d or later (release in cycle %0d)",
+                    what, fr_first_cycle, release_cycle + kd_fuse_pkg::T_RECOVER_DEFAULT, release_cycle));
+
+    // Chosen pulse, ended at once by the reset
+    last  = '{0, 0, 0, 0};
+    found = 1'b0;
+    foreach (fr_pulses[i])
+      if (fr_pulses[i].start == start) begin
+        last  = fr_pulses[i];
+        found = 1'b1;
+      end
+    if (pl.offset == 0) begin
+      check(!found, $sformatf("%s: the pulse reset in its first cycle is seen for %0d cycles",
+                              what, last.width));
+    end else begin
+      check(found && last.addr == FR_WORD && last.bitpos == bitpos &&
+            last.width == ((pl.offset < pulse_len) ? pl.offset : pulse_len),
+            $sformatf("%s: pulse from cycle %0d: expected %0d cycles on word %0d bit %0d, seen %0d cycles on word %0d bit %0d",
+                      what, start, (pl.offset < pulse_len) ? pl.offset : pulse_len, FR_WORD, bitpos,
+                      last.width, last.addr, last.bitpos));
+    end
+    foreach (fr_pulses[i])
+      check(fr_pulses[i].start == start || fr_pulses[i].start + fr_pulses[i].width < cut_cycle,
+            $sformatf("%s: pulse on word %0d bit %0d from cycle %0d after the reset", what,
+                      fr_pulses[i].addr, fr_pulses[i].bitpos, fr_pulses[i].start));
+
+    // Block as far as it was programmed. A bit is blown when its pulse
+    // reached the model's minimum width.
+    expect_image = new[FUSE_WORDS];
+    foreach (expect_image[w]) expect_image[w] = '0;
+    cuts = 0;
+    foreach (fr_pulses[i]) begin
+      int unsigned a = fr_pulses[i].addr;
+      check(a >= REF_REGION_BASE && a < REF_REGION_BASE + blk.size() &&
+            blk[a - REF_REGION_BASE][fr_pulses[i].bitpos],
+            $sformatf("%s: pulse on word %0d bit %0d, which is not a one of the block", what, a,
+                      fr_pulses[i].bitpos));
+      if (fr_pulses[i].width >= u_fuse.PULSE_MIN) expect_image[a][fr_pulses[i].bitpos] = 1'b1;
+      else cuts++;
+    end
+    check_eq(u_fuse.cut_pulses - cuts0, cuts, {what, ": pulses the macro model counts as cut"});
+    fz_image(image);
+    check_eq(image[REF_REGION_BASE], blk[0], {what, ": header word"});
+    foreach (image[w])
+      check_eq(image[w], expect_image[w], $sformatf("%s: fuse word %0d", what, w));
+
+    // Boot of the partial block
+    boot_walk(image, r, applied);
+    check(r.crc_error && !r.region_error && r.found == 1 && r.failed == 1 && r.applied == 0 &&
+          r.next_free == REF_REGION_BASE + blk.size(),
+          $sformatf("%s: the partial block walks with CRC error %0d, region error %0d, found %0d, failed %0d, next free %0d",
+                    what, r.crc_error, r.region_error, r.found, r.failed, r.next_free));
+    apb_expect_rd(glb_addr(GLB_LOCK), 32'h0, {what, ": LOCK"});
+    apb_expect_rd(fu(kd_fuse_pkg::FUSE_LIFECYCLE), 32'h7, {what, ": FUSE LIFECYCLE"});
+    apb_expect_rd(fu(kd_fuse_pkg::FUSE_T_READ), kd_fuse_pkg::T_READ_DEFAULT, {what, ": FUSE T_READ"});
+    apb_expect_rd(fu(kd_fuse_pkg::FUSE_T_PULSE), kd_fuse_pkg::T_PULSE_DEFAULT, {what, ": FUSE T_PULSE"});
+    apb_expect_rd(fu(kd_fuse_pkg::FUSE_T_RECOVER), kd_fuse_pkg::T_RECOVER_DEFAULT, {what, ": FUSE T_RECOVER"});
+
+    // Interrupt at the port
+    check_eq(irq, 1'b0, {what, ": o_irq with every cause disabled"});
+    apb_expect_wr_ok(glb_addr(GLB_IRQ_ENABLE), 32'(1 << IRQ_FUSE_CRC), "enable the fuse CRC cause");
+    repeat (3) @(posedge clk);
+    check_eq(irq, 1'b1, {what, ": o_irq with the fuse CRC cause enabled"});
+    apb_expect_wr_ok(glb_addr(GLB_IRQ_ENABLE), 32'h0, "disable the fuse CRC cause");
+    fz_expect_boot(what, 1'b0);
+
+    // Programming stays refused while the CRC error is sticky
+    u_apb.write(fu(kd_fuse_pkg::FUSE_CTRL), 32'(1 << kd_fuse_pkg::CTRL_PROGRAM_BIT), err);
+    check_eq(err, 1'b1, {what, ": PSLVERR of the program command after the boot"});
+    apb_rd(fu(kd_fuse_pkg::FUSE_STATUS), d, err);
+    check_eq(d[kd_fuse_pkg::ST_PROG_CODE_LSB +: 4], kd_fuse_pkg::PROG_ERR_CRC,
+             {what, ": code of the refused program command"});
+  endtask
+
+  task automatic fr_start();
+    u_fuse.allow_cut(1'b1);
+    u_fuse.set_recover_min(kd_fuse_pkg::T_RECOVER_DEFAULT);
+    region.delete();
+    fz_power_on();
+    fr_on = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // fuse_reset_recover: a functional reset over a pulse on word 5 and its
+  // recovery
+  // ===========================================================================
+  // The first placement is the reported one, 2 cycles inside a pulse. The
+  // sweep takes the first, middle and last cycles of a pulse and every
+  // recovery cycle. Each place gets two reset lengths of 1 to 4 cycles,
+  // rotated by the seed, so two consecutive seeds cover every pair.
+  task automatic t_fuse_reset_recover();
+    int unsigned offsets [$];
+    int unsigned pulse = kd_fuse_pkg::T_PULSE_DEFAULT;
+    fr_start();
+    fr_place('{1'b0, rnd(), rnd_range(1, pulse - 1), 2, 1'b0});
+    offsets = '{0, pulse / 2, pulse - 1};
+    for (int i = 0; i < int'(kd_fuse_pkg::T_RECOVER_DEFAULT); i++) offsets.push_back(pulse + i);
+    foreach (offsets[i])
+      for (int j = 0; j < 2; j++)
+        fr_place('{1'b0, rnd(), offsets[i], 1 + (i + 2 * (seed % 2) + j) % 4, 1'b0});
+    fr_place('{1'b0, rnd(), rnd_range(1, 40), rnd_range(1, 4), 1'b1});
+  endtask
+
+  // ===========================================================================
+  // fuse_por_recover: a power-on reset over a pulse on word 5 and its
+  // recovery
+  // ===========================================================================
+  task automatic t_fuse_por_recover();
+    int unsigned pulse = kd_fuse_pkg::T_PULSE_DEFAULT;
+    fr_start();
+    fr_place('{1'b1, rnd(), 0, 1, 1'b0});
+    fr_place('{1'b1, rnd(), pulse / 2, 2, 1'b0});
+    fr_place('{1'b1, rnd(), pulse - 1, 4, 1'b0});
+    fr_place('{1'b1, rnd(), pulse, 3, 1'b0});
+    fr_place('{1'b1, rnd(), pulse + 7, 1, 1'b0});
+    fr_place('{1'b1, rnd(), 40, rnd_range(1, 4), 1'b1});
+  endtask

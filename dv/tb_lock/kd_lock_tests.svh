@@ -885,6 +885,8 @@
   `KD_LOCK_TEST("fuse_len_overrun",   400_000,   t_fuse_len_overrun())
   `KD_LOCK_TEST("fuse_changed_retry", 1_500_000, t_fuse_changed_retry())
   `KD_LOCK_TEST("fuse_void_recover",  1_500_000, t_fuse_void_recover())
+  `KD_LOCK_TEST("fuse_reset_recover", 1_000_000, t_fuse_reset_recover())
+  `KD_LOCK_TEST("fuse_por_recover",   400_000,   t_fuse_por_recover())
 
 `undef KD_LOCK_TEST
 

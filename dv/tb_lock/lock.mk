@@ -8,7 +8,8 @@ VERILATOR ?= verilator
 
 LOCK_TESTS := checker_selftest locked_reset lc_inconsistent unlocked lock_inflight r1_crc r2_boot_lock r3_tck_stopped \
               r5_func_reset swlock_resets r6_window dr4_tlr reset_trst reset_func \
-              fuse_len_overrun fuse_changed_retry fuse_void_recover
+              fuse_len_overrun fuse_changed_retry fuse_void_recover fuse_reset_recover \
+              fuse_por_recover
 LOCK_SEEDS ?= 1
 
 VLOCK_DIR   := $(BUILD)/vlock
