@@ -86,7 +86,9 @@ row for a spare row or an 8-bit data bit for a spare column.
 
 The boot starts one cycle after the functional reset is released, and its
 first read waits for the recovery that follows the reset (10.F.1).
-``o_fuse_read`` first rises in the tenth cycle with the reset high. It reads
+``o_fuse_read`` first rises in the tenth cycle in which the synchronized
+reset is high, which is the twelfth cycle in which ``i_rst_n`` and
+``i_por_n`` are both high at the ports. It reads
 the four lifecycle copies and reports the result to the lock logic (see the
 lock section of the control path). It then walks the repair region block by
 block. For each block it reads the header, the payload and the CRC word and
