@@ -9,7 +9,7 @@ Measured Results
 ============
 
 Every figure below was measured on this repository by the make target named
-with it. The figures come from four states of the RTL, and each table or
+with it. The figures come from six states of the RTL, and each table or
 row says which one it was measured on:
 
 * The release RTL is that of revision ``c5026a5`` ("Run every case of the far
@@ -25,15 +25,21 @@ row says which one it was measured on:
   that of revision ``d16fe44``, on which the two-core CI run, the coverage and
   the mutant subset were measured. A few scheduler figures were taken on
   earlier commits of that work, as their rows say.
-
-* The closure revision, the current code, differs from ``d16fe44`` in the
-  collar, which gives the analyser its finish pulse only outside March mode,
+* The closure revision differs from ``d16fe44`` in the collar, which gives the analyser its finish pulse only outside March mode,
   the eFuse read and program strobes, which are gated by the reset, and the
   scheduler, which gained STOP_TIMEOUT and writes its held-charge release
   and its pick multiplexer once. Figures measured on it are marked closure:
   the kd_scan_ep layout, the gate-level runs of section 8 so marked, the
   synthesis of kd_bist_sched, ``sched-schedule`` and the CI runs of section
   3.5.
+* The fixes revision mends the port defects of the abort, fuse boot and
+  program, and TCK crossing paths. Its runs are given in sections 3.5, 6
+  and 7.4 and the fixes tables of section 8.
+* The fuse recovery revision, the current code, puts the fuse port into its
+  recovery at every reset, so a read never follows a pulse that a reset cut
+  before the default recovery. Its runs are the kd_fuse_ctrl layout of
+  section 7.5, the kd_top synthesis of section 6, the gate-level runs of
+  section 8 so marked and the CI run of section 3.5.
 
 1.1 Release
 -----------
@@ -1030,14 +1036,16 @@ difference comes from the rewrite. kd_net_router and the collars were
 synthesized on the revision in which the data registers lost their reset,
 before the compressed mode, and not again since.
 
-kd_top was synthesized again with the abort, fuse and crossing fixes of
-this revision (``make synth SYNTH_RUNS=kd_top:kd_top:``, 426 s). Its worst
-path is still the scheduler's answer job register to its load register.
+kd_top was synthesized again with the abort, fuse and crossing fixes
+(``make synth SYNTH_RUNS=kd_top:kd_top:``, 426 s) and with the fuse port's
+recovery at reset (427 s). Its worst path is still the scheduler's answer
+job register to its load register.
 
 The results are given in the following table. The columns headed before
 give the revision in which every data register had a synchronous reset. For
 kd_top with the scheduler they give the row below it, the revision without
-the scheduler, and for kd_top with the fixes the row below it. For
+the scheduler, and for kd_top with the fixes and with the fuse recovery
+the row below each. For
 kd_scan_ep with logic BIST they give the revision that the
 logic BIST work started from, which already sent the 11-word answer, and for
 the rewritten kind functions the row above.
@@ -1045,6 +1053,9 @@ the rewritten kind functions the row above.
 +--------------------------+---------+-------------------+------------------+--------------+-------------------------+
 | Top                      | Cells   | Area (µm²)        | Worst slack (ps) | Cells before | Worst slack before (ps) |
 +==========================+=========+===================+==================+==============+=========================+
+| kd_top with the fuse     | 191,634 | 43,110.8 (17,250  | +919.0           | 190,813      | +873.8                  |
+| port's reset recovery    |         | in 18 RAM macros) |                  |              |                         |
++--------------------------+---------+-------------------+------------------+--------------+-------------------------+
 | kd_top with the abort,   | 190,813 | 43,041.2 (17,250  | +873.8           | 190,673      | +887.6                  |
 | fuse and crossing fixes  |         | in 18 RAM macros) |                  |              |                         |
 +--------------------------+---------+-------------------+------------------+--------------+-------------------------+
@@ -1097,24 +1108,25 @@ before its toggle and is bounded by one i_clk period. The BIST status paths
 into the first stages of ``u_bist_sync`` are bounded by one i_clk period, so
 the bits of a pair reach them within that time of each other, instead of
 being false paths. TRST is asynchronous and a false path, and it enters only
-the TCK reset synchronizer. The kd_top crossings of the synthesis of this
-revision are given in the following table, as ``crossings.rpt`` gives them.
+the TCK reset synchronizer. The kd_top crossings of the synthesis of the
+fuse recovery revision are given in the following table, as
+``crossings.rpt`` gives them.
 
 +-------------------------------+---------------+----------------------------+-------+-------------------------------+
 | Crossing                      | Direction     | Constraint                 | Paths | Worst slack (ps)              |
 |                               |               |                            | or    |                               |
 |                               |               |                            | flops |                               |
 +===============================+===============+============================+=======+===============================+
-| REGACC request word           | TCK to i_clk  | max 2,604 ps               | 49    | +2,453.6                      |
+| REGACC request word           | TCK to i_clk  | max 2,604 ps               | 49    | +2,453.4                      |
 +-------------------------------+---------------+----------------------------+-------+-------------------------------+
-| REGACC answer word            | i_clk to TCK  | max 20,833 ps              | 33    | +20,568.5                     |
+| REGACC answer word            | i_clk to TCK  | max 20,833 ps              | 33    | +20,536.1                     |
 +-------------------------------+---------------+----------------------------+-------+-------------------------------+
 | BIST status pairs into        | i_clk to TCK  | max 2,604 ps               | 12    | +2,465.0                      |
 | ``u_bist_sync``               |               |                            |       |                               |
 +-------------------------------+---------------+----------------------------+-------+-------------------------------+
-| Instance strap into IDCODE    | i_clk to TCK  | max 20,833 ps              | 2     | +20,224.2                     |
+| Instance strap into IDCODE    | i_clk to TCK  | max 20,833 ps              | 2     | +20,224.1                     |
 +-------------------------------+---------------+----------------------------+-------+-------------------------------+
-| Lock set into the TCK lock    | i_clk to TCK  | max 20,833 ps              | 2     | +20,308.6                     |
+| Lock set into the TCK lock    | i_clk to TCK  | max 20,833 ps              | 2     | +20,266.5                     |
 | copy                          |               |                            |       |                               |
 +-------------------------------+---------------+----------------------------+-------+-------------------------------+
 | Request toggle,               | TCK to i_clk  | false into the first stage | 1     | +2,458.3 (first to second     |
@@ -1406,6 +1418,26 @@ the release RTL because its BIST status inputs are now bounded to half an
 i_clk period. kd_glb_regs was laid out twice, because the first run had a
 duplicate TAP pass register that synthesis merged under another name; the
 table gives the second run.
+
+7.5 Runs of the Fuse Recovery Revision
+--------------------------------------
+
+kd_fuse_ctrl was laid out again with the fuse port's recovery at reset
+(``make pnr PNR_RUNS=kd_fuse_ctrl:kd_fuse_ctrl:``), on RTL whose
+``kd_fuse_port`` differs from the present one only in its comments and in
+the assertion block that synthesis leaves out. A Yosys equivalence check
+(``equiv_make``, ``equiv_induct``) of the two ports found them equal. The
+run is given in the following table. Slacks are in ps.
+
+========================  ======  ==========  ========  =======  ========  =======  =====  ====
+Run                       Cells   Area (µm²)  WC setup  WC hold  BC setup  BC hold  Wall   Peak
+                                                                                    (s)    (GB)
+========================  ======  ==========  ========  =======  ========  =======  =====  ====
+kd_fuse_ctrl              6,839   931.1       +1,143.6  +38.6    +1,468.4  +47.0    649    3.5
+========================  ======  ==========  ========  =======  ========  =======  =====  ====
+
+Every net is routed and the router reports no DRC violation. It passed at the
+first attempt, so no ECO or metal change was made. No other unit changed.
 
 8. Gate-level Simulation
 ========================
