@@ -796,6 +796,17 @@ also covers a weak bit in the header's bits field (NEXT_FREE 512 and
 CRC error and ``PROG_ERR_CRC``). boot_void boots a block, two void blocks, a
 damaged block and a block, then the same with a wrong marker after them.
 
+reset_recover places a functional reset of one to four cycles at every cycle
+of a boot read and its idle cycle, of a payload pulse of a program command
+and its recovery, and of a lifecycle lock pulse and its recovery. A reset at
+one cycle of the first header pulse and of its recovery leaves a blank region
+or a header of one bit. T_PULSE is 32 and T_RECOVER is set below or above its
+default before each command. The eFuse model requires 8 idle cycles between
+the release and the next access, and the bench checks every strobe width and
+``o_busy``. Each boot is compared with the reference walk of the image that
+the reset left, together with BOOT_CYCLES, LIFECYCLE and the timing registers
+at their defaults.
+
 4.3 Running
 -----------
 

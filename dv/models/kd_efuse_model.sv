@@ -12,6 +12,7 @@ module kd_efuse_model #(
   parameter int unsigned RECOVER_MIN   = 4
 ) (
   input  logic                              i_clk,
+  input  logic                              i_rst_n,
   input  logic [kd_pkg::FUSE_AW-1:0]        i_addr,
   input  logic [kd_pkg::FUSE_BIT_W-1:0]     i_bit,
   input  logic                              i_read,
@@ -30,9 +31,12 @@ module kd_efuse_model #(
   int unsigned               repeat_pulses;
   int unsigned               cut_pulses;
   int unsigned               recover_min;
+  int unsigned               release_min;
+  int unsigned               release_idle;
   bit                        cut_allowed;
   bit                        after_prog;
   bit                        after_read;
+  bit                        after_reset;
   logic                      prog_q;
   logic                      read_q;
   logic [kd_pkg::FUSE_AW-1:0]    addr_q;
@@ -52,9 +56,12 @@ module kd_efuse_model #(
     repeat_pulses   = 0;
     cut_pulses      = 0;
     recover_min     = RECOVER_MIN;
+    release_min     = RECOVER_MIN;
+    release_idle    = 0;
     cut_allowed     = 1'b0;
     after_prog      = 1'b0;
     after_read      = 1'b0;
+    after_reset     = 1'b0;
     prog_q          = 1'b0;
     read_q          = 1'b0;
     addr_q          = '0;
@@ -73,6 +80,9 @@ module kd_efuse_model #(
     if (i_read && i_prog) begin
       violation("read and program together");
     end
+    if (!i_rst_n && (i_read || i_prog)) begin
+      violation("strobe high during reset");
+    end
     if ((i_read && !read_q) || (i_prog && !prog_q)) begin
       if (after_prog && (idle_cycles < recover_min)) begin
         violation($sformatf("recovery %0d cycles", idle_cycles));
@@ -80,8 +90,12 @@ module kd_efuse_model #(
       if (after_read && (idle_cycles == 0)) begin
         violation("no idle cycle after a read");
       end
-      after_prog = 1'b0;
-      after_read = 1'b0;
+      if (after_reset && (release_idle < release_min)) begin
+        violation($sformatf("recovery %0d cycles after reset release", release_idle));
+      end
+      after_prog  = 1'b0;
+      after_read  = 1'b0;
+      after_reset = 1'b0;
     end
     if (i_read && read_q && (i_addr != addr_q)) begin
       violation("address changed during read");
@@ -93,6 +107,7 @@ module kd_efuse_model #(
     read_cycles  <= i_read ? read_cycles + 1 : 0;
     pulse_cycles <= i_prog ? pulse_cycles + 1 : 0;
     idle_cycles  <= (i_read || i_prog) ? 0 : idle_cycles + 1;
+    release_idle <= (!i_rst_n || i_read || i_prog) ? 0 : release_idle + 1;
 
     if (!i_read && read_q) begin
       after_read = 1'b1;
@@ -114,6 +129,15 @@ module kd_efuse_model #(
         bits_programmed++;
       end
     end
+
+    // Reset recovery replaces that of a cut pulse or read and is counted
+    // from the release
+    if (!i_rst_n) begin
+      after_reset = 1'b1;
+      after_prog  = 1'b0;
+      after_read  = 1'b0;
+    end
+
     prog_q <= i_prog;
     read_q <= i_read;
     addr_q <= i_addr;
@@ -141,6 +165,12 @@ module kd_efuse_model #(
   // from the instance parameter
   function automatic void set_recover_min(input int unsigned cycles);
     recover_min = cycles;
+  endfunction
+
+  // Idle cycles needed between a reset release and the next access. A bench
+  // that does not check this ties i_rst_n high.
+  function automatic void set_release_min(input int unsigned cycles);
+    release_min = cycles;
   endfunction
 
   function automatic void allow_cut(input bit allowed);

@@ -172,6 +172,7 @@ module kd_tb_rbb;
     // Blank lifecycle: every quadrant unlocks at boot
     kd_efuse_model u_fuse (
       .i_clk   (clk),
+      .i_rst_n (1'b1),
       .i_addr  (fuse_addr),
       .i_bit   (fuse_bit),
       .i_read  (fuse_read & por_n),

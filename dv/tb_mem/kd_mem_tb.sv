@@ -176,6 +176,7 @@ module kd_mem_tb;
   // ===========================================================================
   kd_efuse_model u_efuse (
     .i_clk   (clk),
+    .i_rst_n (1'b1),
     .i_addr  (fuse_addr),
     .i_bit   (fuse_bit),
     .i_read  (fuse_read),

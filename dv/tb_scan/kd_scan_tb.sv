@@ -238,6 +238,7 @@ module kd_scan_tb;
     .RECOVER_MIN   (4)
   ) u_efuse (
     .i_clk   (clk),
+    .i_rst_n (1'b1),
     .i_addr  (fuse_addr),
     .i_bit   (fuse_bit),
     .i_read  (fuse_read),

@@ -267,6 +267,7 @@ module kd_sched_top_tb;
   // ===========================================================================
   kd_efuse_model u_efuse (
     .i_clk   (clk),
+    .i_rst_n (1'b1),
     .i_addr  (fuse_addr),
     .i_bit   (fuse_bit),
     .i_read  (fuse_read),

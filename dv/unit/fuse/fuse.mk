@@ -3,13 +3,13 @@
 # =============================================================================
 
 FUSE_TESTS := boot_apply boot_crc lifecycle program lc_lock lc_lock_fail regs prog_block prog_block_crc \
-              boot_overrun prog_changed prog_void boot_void status_poll
+              boot_overrun prog_changed prog_void boot_void status_poll reset_recover
 FUSE_SEEDS := 1 7
 
 FUSE_BIN := $(BUILD)/fuse/obj/Vtb_fuse
 
-# The 26 runs take about nine seconds in all, so the C++ is compiled
-# unoptimized
+# The 30 runs take about 40 seconds in all, half of it in reset_recover, so
+# the C++ is compiled unoptimized
 FUSE_VFLAGS := $(SIM_FLAGS) $(KD_VFLAGS) -CFLAGS -O0
 
 $(FUSE_BIN): rtl/pkg/kd_pkg.sv rtl/pkg/kd_fuse_pkg.sv $(RTL_COMMON) $(wildcard rtl/fuse/*.sv) dv/ref/kd_fuse_ref_pkg.sv \

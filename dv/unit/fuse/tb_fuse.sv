@@ -81,6 +81,7 @@ module tb_fuse;
     .RECOVER_MIN   (4)
   ) u_efuse (
     .i_clk   (clk),
+    .i_rst_n (rst_n),
     .i_addr  (fuse_addr),
     .i_bit   (fuse_bit),
     .i_read  (fuse_read),
@@ -109,6 +110,11 @@ module tb_fuse;
   int unsigned prog_pulses;
   int unsigned mop_sent;
   logic        fuse_prog_q;
+
+  // Collar population and read-back latency, widened by the reset sweep to
+  // keep its program walks short
+  int unsigned collars_present = COLLARS_PRESENT;
+  int unsigned rb_delay_span   = 5;
 
   function automatic void clear_spares();
     foreach (spares[c, k, s]) begin
@@ -144,7 +150,7 @@ module tb_fuse;
           MCMD_SET_SPARE: begin
             int unsigned slot;
             slot = spare_slot(arg);
-            if (mop.collar < COLLARS_PRESENT && slot < SPARES_PER_MEM) begin
+            if (mop.collar < collars_present && slot < SPARES_PER_MEM) begin
               spares[c][mop.collar][slot].state  = arg.state;
               spares[c][mop.collar][slot].origin = arg.origin;
               spares[c][mop.collar][slot].target = 32'(mop.addr);
@@ -154,7 +160,7 @@ module tb_fuse;
             end
           end
           MCMD_READBACK: begin
-            if (mop.collar < COLLARS_PRESENT) begin
+            if (mop.collar < collars_present) begin
               rb_spare_t w;
               spare_t    sp;
               sp = spares[c][mop.collar][mop.arg - 16'(RB_SPARE_ROW0)];
@@ -164,7 +170,7 @@ module tb_fuse;
               w.state  = sp.state;
               w.target = MEM_ADDR_W'(sp.target);
               rb_word    = 32'(w);
-              rb_delay   = 1 + ($urandom % 5);
+              rb_delay   = 1 + ($urandom % rb_delay_span);
               rb_pending = 1'b1;
             end
           end
@@ -296,7 +302,7 @@ module tb_fuse;
 
   task automatic compare_spares(input string where);
     foreach (spares[c, k, s]) begin
-      if (k < COLLARS_PRESENT) begin
+      if (k < collars_present) begin
         if (spares[c][k][s].state != expect_spares[c][k][s].state
             || (spares[c][k][s].state == SPARE_USED
                 && spares[c][k][s].target != expect_spares[c][k][s].target)
@@ -1105,6 +1111,383 @@ module tb_fuse;
     boot_and_check("wrong marker");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Reset recovery
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SWEEP_T_PULSE = 32;
+
+  bit          strobe_watch;
+  string       placement;
+  int unsigned expect_t_read;
+  int unsigned expect_t_pulse;
+  logic        sampled_rst_n;
+  logic        sampled_read;
+  logic        sampled_prog;
+  int unsigned read_length;
+  int unsigned pulse_length;
+  int unsigned release_cycle;
+  bit          first_read_seen;
+  bit          boot_end_seen;
+  int unsigned boot_cycles_seen;
+  int unsigned boot_reads;
+  int unsigned releases;
+  int unsigned first_read_min;
+  int unsigned first_read_max;
+
+  // Every value is sampled at the edge that ends its cycle
+  always @(posedge clk) begin
+    if (strobe_watch) begin
+      int unsigned gap;
+
+      // Strobe widths
+      if (fuse_read) read_length++;
+      if (fuse_prog) pulse_length++;
+      if (!fuse_read && sampled_read) begin
+        if (rst_n) begin
+          check(read_length == expect_t_read,
+                $sformatf("%s: read of %0d cycles, expected %0d", placement, read_length,
+                          expect_t_read));
+        end else begin
+          check(read_length <= expect_t_read,
+                $sformatf("%s: read of %0d cycles cut by reset, T_READ %0d", placement,
+                          read_length, expect_t_read));
+        end
+        read_length = 0;
+      end
+      if (!fuse_prog && sampled_prog) begin
+        if (rst_n) begin
+          check(pulse_length == expect_t_pulse,
+                $sformatf("%s: pulse of %0d cycles, expected %0d", placement, pulse_length,
+                          expect_t_pulse));
+        end else begin
+          check(pulse_length <= expect_t_pulse,
+                $sformatf("%s: pulse of %0d cycles cut by reset, T_PULSE %0d", placement,
+                          pulse_length, expect_t_pulse));
+        end
+        pulse_length = 0;
+      end
+
+      // Reset and release
+      // o_busy is a flop, so it is checked from the first edge of reset
+      if (!rst_n) begin
+        if (!sampled_rst_n) check(busy, $sformatf("%s: o_busy low in reset", placement));
+        expect_t_read  = T_READ_DEFAULT;
+        expect_t_pulse = T_PULSE_DEFAULT;
+      end else if (!sampled_rst_n) begin
+        release_cycle   = cycle;
+        first_read_seen = 1'b0;
+        boot_end_seen   = 1'b0;
+        boot_reads      = 0;
+        releases++;
+      end
+
+      // Boot after the release
+      if (rst_n && !boot_end_seen) begin
+        if (fuse_read && !sampled_read) begin
+          boot_reads++;
+          if (!first_read_seen) begin
+            first_read_seen = 1'b1;
+            gap = cycle - release_cycle;
+            if (gap < first_read_min) first_read_min = gap;
+            if (gap > first_read_max) first_read_max = gap;
+            check(gap >= T_RECOVER_DEFAULT,
+                  $sformatf("%s: first boot read %0d cycles after the release, expected at least %0d",
+                            placement, gap, T_RECOVER_DEFAULT));
+          end
+        end
+        if (boot_done) begin
+          boot_end_seen    = 1'b1;
+          boot_cycles_seen = cycle - release_cycle;
+        end else begin
+          check(busy, $sformatf("%s: o_busy low during the boot", placement));
+        end
+      end
+    end
+    sampled_rst_n = rst_n;
+    sampled_read  = fuse_read;
+    sampled_prog  = fuse_prog;
+  end
+
+  // Driven after the edge, so the controller and the eFuse model both see
+  // exactly `length` edges in reset
+  task automatic reset_pulse(input int unsigned length);
+    rst_n <= 1'b0;
+    repeat (length) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Reset with the collars, boot, and compare the boot with the reference
+  // walk of the image that the reset left
+  task automatic reset_and_check(input int unsigned length);
+    logic [31:0] image[];
+    ref_boot_t   expected;
+    ref_entry_t  entries[$];
+    logic [31:0] value;
+    int unsigned crc_irqs;
+    int unsigned program_irqs;
+    int unsigned sent;
+    int unsigned lc_results;
+    int unsigned violations;
+    bit          consistent;
+    bit          unlocked;
+
+    // Counted from the end of reset, when nothing of the cut command is left
+    violations = u_efuse.violations;
+    clear_spares();
+    reset_pulse(length);
+    crc_irqs     = irq_crc_count;
+    program_irqs = irq_program_count;
+    sent         = mop_sent;
+    lc_results   = lc_valid_count;
+    repeat (2) @(posedge clk);
+    while (!boot_done) @(posedge clk);
+    repeat (3) @(posedge clk);
+
+    // Reference
+    image = new[FUSE_WORDS];
+    foreach (image[i]) image[i] = u_efuse.peek(i);
+    boot_walk(image, expected, entries);
+    consistent = 1'b1;
+    for (int i = 1; i < LIFECYCLE_COPIES; i++) begin
+      if (image[LC_BASE + i] != image[LC_BASE]) consistent = 1'b0;
+    end
+    unlocked = consistent && (image[LC_BASE] == LC_BLANK);
+
+    // Macro, lifecycle, interrupts and op bus
+    check(u_efuse.violations == violations,
+          $sformatf("%s: %0d eFuse violations", placement, u_efuse.violations - violations));
+    check(first_read_seen && boot_end_seen, $sformatf("%s: boot seen", placement));
+    check(lc_valid_count - lc_results == 1 && last_lc_unlocked == unlocked,
+          $sformatf("%s: %0d lifecycle results, unlocked %0d, expected one, unlocked %0d",
+                    placement, lc_valid_count - lc_results, last_lc_unlocked, unlocked));
+    check(irq_crc_count - crc_irqs == expected.irq_crc,
+          $sformatf("%s: %0d CRC interrupts, expected %0d", placement, irq_crc_count - crc_irqs,
+                    expected.irq_crc));
+    check(irq_program_count == program_irqs, $sformatf("%s: program interrupt", placement));
+    check(mop_sent - sent == entries.size(),
+          $sformatf("%s: %0d SET_SPARE commands, expected %0d", placement, mop_sent - sent,
+                    entries.size()));
+    expect_clear();
+    expect_apply(entries);
+    compare_spares(placement);
+    check(boot_error == (expected.crc_error || expected.region_error),
+          $sformatf("%s: o_boot_error %0d", placement, boot_error));
+
+    // Registers
+    value = 32'(1) << ST_BOOT_DONE_BIT;
+    value[ST_CRC_ERROR_BIT]    = expected.crc_error;
+    value[ST_REGION_ERROR_BIT] = expected.region_error;
+    expect_reg(FUSE_STATUS, value, $sformatf("%s: STATUS", placement));
+    expect_reg(FUSE_BLOCKS, boot_blocks_word(expected), $sformatf("%s: BLOCKS", placement));
+    expect_reg(FUSE_NEXT_FREE, expected.next_free, $sformatf("%s: NEXT_FREE", placement));
+    expect_reg(FUSE_LIFECYCLE, {29'b0, unlocked, consistent, 1'b1},
+               $sformatf("%s: LIFECYCLE", placement));
+    expect_reg(FUSE_T_READ, 32'(T_READ_DEFAULT), $sformatf("%s: T_READ", placement));
+    expect_reg(FUSE_T_PULSE, 32'(T_PULSE_DEFAULT), $sformatf("%s: T_PULSE", placement));
+    expect_reg(FUSE_T_RECOVER, 32'(T_RECOVER_DEFAULT), $sformatf("%s: T_RECOVER", placement));
+    reg_read(FUSE_BOOT_CYCLES, value);
+    check((value + 1 >= boot_cycles_seen) && (value <= boot_cycles_seen + 1),
+          $sformatf("%s: BOOT_CYCLES %0d, boot seen to take %0d", placement, value,
+                    boot_cycles_seen));
+  endtask
+
+  task automatic set_timing(input int unsigned t_read, input int unsigned t_pulse,
+                            input int unsigned t_recover);
+    logic [31:0] value;
+    bit          error;
+    reg_access(1'b1, FUSE_T_READ, t_read, value, error);
+    check(!error, $sformatf("%s: T_READ write", placement));
+    reg_access(1'b1, FUSE_T_PULSE, t_pulse, value, error);
+    check(!error, $sformatf("%s: T_PULSE write", placement));
+    reg_access(1'b1, FUSE_T_RECOVER, t_recover, value, error);
+    check(!error, $sformatf("%s: T_RECOVER write", placement));
+    expect_t_read  = t_read;
+    expect_t_pulse = t_pulse;
+    u_efuse.set_recover_min(t_recover);
+  endtask
+
+  // Wait for cycle `offset` of read `target` of the boot, where cycle
+  // T_READ is the idle cycle after it
+  task automatic wait_read(input int unsigned target, input int unsigned offset);
+    repeat (target + 1) @(posedge fuse_read);
+    if (offset < T_READ_DEFAULT) begin
+      repeat (offset) @(posedge clk);
+    end else begin
+      @(negedge fuse_read);
+      repeat (offset - T_READ_DEFAULT) @(posedge clk);
+    end
+  endtask
+
+  // Wait for cycle `offset` of pulse `target`, or of the recovery after it
+  task automatic wait_pulse(input int unsigned target, input bit in_recovery,
+                            input int unsigned offset);
+    repeat (target + 1) @(posedge fuse_prog);
+    if (in_recovery) @(negedge fuse_prog);
+    repeat (offset) @(posedge clk);
+  endtask
+
+  task automatic cut_command(input int unsigned command, input int unsigned target,
+                             input bit in_recovery, input int unsigned offset,
+                             input int unsigned length);
+    logic [31:0] value;
+    bit          error;
+    fork
+      wait_pulse(target, in_recovery, offset);
+      begin
+        reg_access(1'b1, FUSE_CTRL, 32'h1 << command, value, error);
+        check(!error, $sformatf("%s: command accepted", placement));
+      end
+    join
+    reset_and_check(length);
+  endtask
+
+  function automatic string phase_name(input bit in_recovery);
+    if (in_recovery) return "recovery";
+    return "pulse";
+  endfunction
+
+  task automatic blank_boot(input string where);
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    placement = where;
+    reset_and_check($urandom_range(1, 4));
+  endtask
+
+  // Program command cut at cycle `offset` of pulse `target` or of its
+  // recovery. The block is left as far as its completed pulses.
+  task automatic program_cut(input logic [31:0] block[$], input int unsigned row,
+                             input int unsigned target, input bit in_recovery,
+                             input int unsigned offset, input int unsigned length,
+                             input int unsigned t_recover);
+    int unsigned blown;
+    blank_boot($sformatf("blank boot before program pulse %0d", target));
+    set_timing($urandom_range(3, 8), SWEEP_T_PULSE, t_recover);
+    spares[0][3][0] = '{state: SPARE_USED, origin: ORIGIN_SOFT, dirty: 1'b1, target: row};
+    placement = $sformatf("program pulse %0d %s cycle %0d, reset of %0d, T_RECOVER %0d", target,
+                          phase_name(in_recovery), offset, length, t_recover);
+    cut_command(CTRL_PROGRAM_BIT, target, in_recovery, offset, length);
+    blown = 0;
+    foreach (block[i]) begin
+      logic [31:0] word;
+      word = u_efuse.peek(REPAIR_BASE + i);
+      blown += $countones(word);
+      check((word & ~block[i]) == 0,
+            $sformatf("%s: fuse word %0d is 0x%08h, outside the block word 0x%08h", placement,
+                      REPAIR_BASE + i, word, block[i]));
+    end
+    check(blown == target + 32'(in_recovery),
+          $sformatf("%s: %0d bits blown, expected %0d", placement, blown,
+                    target + 32'(in_recovery)));
+  endtask
+
+  // Resets of one to four cycles at every cycle of a boot read and its idle
+  // cycle, and of a program and a lifecycle lock pulse and their recovery.
+  // T_PULSE is set to the model's shortest pulse, so a cut pulse blows nothing.
+  task automatic test_reset_recover();
+    ref_entry_t  boot_entries[$];
+    ref_entry_t  change[$];
+    logic [31:0] block[$];
+    int unsigned row;
+    int unsigned target;
+    int unsigned t_recover;
+    int unsigned header_ones;
+    int unsigned payload_ones;
+    int unsigned blown;
+
+    collars_present = COLLARS_PER_MBIST;
+    rb_delay_span   = 1;
+    expect_t_read   = T_READ_DEFAULT;
+    expect_t_pulse  = T_PULSE_DEFAULT;
+    read_length     = 0;
+    pulse_length    = 0;
+    sampled_rst_n   = 1'b1;
+    releases        = 0;
+    first_read_min  = '1;
+    first_read_max  = 0;
+    strobe_watch    = 1'b1;
+    u_efuse.allow_cut(1'b1);
+    u_efuse.set_recover_min(T_RECOVER_DEFAULT);
+    u_efuse.set_release_min(T_RECOVER_DEFAULT);
+
+    // Boot reads
+    fuse_blank();
+    fuse_lifecycle(LC_BLANK, LC_BLANK);
+    boot_entries = '{entry(1, 0, 0, 0, 10), entry(40, 1, 1, 0, 7)};
+    fuse_append(boot_entries, 1'b0);
+    placement = "first boot";
+    @(posedge clk);
+    reset_and_check($urandom_range(1, 4));
+    target = $urandom_range(0, boot_reads - 1);
+    for (int length = 1; length <= 4; length++) begin
+      for (int offset = 0; offset <= int'(T_READ_DEFAULT); offset++) begin
+        placement = $sformatf("boot read %0d cycle %0d, reset of %0d", target, offset, length);
+        reset_pulse($urandom_range(1, 4));
+        wait_read(target, offset);
+        reset_and_check(length);
+      end
+    end
+
+    // Program pulses in the payload, the header whole
+    row = $urandom_range(1, (1 << MEM_ADDR_W) - 1);
+    change = '{entry(3, 0, 0, 0, row)};
+    build_block(change, block);
+    header_ones  = $countones(block[0]);
+    payload_ones = 0;
+    for (int i = 1; i < block.size() - 1; i++) payload_ones += $countones(block[i]);
+    for (int length = 1; length <= 4; length++) begin
+      t_recover = (length % 2 == 1) ? $urandom_range(2, 7) : $urandom_range(9, 14);
+      target    = header_ones + $urandom_range(0, payload_ones - 1);
+      for (int slot = 0; slot < int'(SWEEP_T_PULSE + t_recover); slot++) begin
+        bit in_recovery;
+        in_recovery = slot >= int'(SWEEP_T_PULSE);
+        program_cut(block, row, target, in_recovery, in_recovery ? slot - SWEEP_T_PULSE : slot,
+                    length, t_recover);
+        check(u_efuse.peek(REPAIR_BASE) == block[0],
+              $sformatf("%s: header 0x%08h, expected 0x%08h", placement, u_efuse.peek(REPAIR_BASE),
+                        block[0]));
+        check(boot_error, $sformatf("%s: partly programmed block boots without a CRC error",
+                                    placement));
+      end
+    end
+
+    // First header pulse: a blank region, or a header of one bit that closes it
+    for (int length = 1; length <= 4; length++) begin
+      t_recover = $urandom_range(2, 14);
+      program_cut(block, row, 0, 1'b0, $urandom_range(0, SWEEP_T_PULSE - 1), length, t_recover);
+      check(!boot_error, $sformatf("%s: blank region boots with an error", placement));
+      program_cut(block, row, 0, 1'b1, $urandom_range(0, t_recover - 1), length, t_recover);
+      check(boot_error, $sformatf("%s: one-bit header boots without a region error", placement));
+    end
+
+    // Lifecycle lock pulses
+    for (int length = 1; length <= 4; length++) begin
+      t_recover = (length % 2 == 0) ? $urandom_range(2, 7) : $urandom_range(9, 14);
+      target    = $urandom_range(1, 12);
+      for (int slot = 0; slot < int'(SWEEP_T_PULSE + t_recover); slot++) begin
+        bit          in_recovery;
+        int unsigned offset;
+        in_recovery = slot >= int'(SWEEP_T_PULSE);
+        offset      = in_recovery ? slot - SWEEP_T_PULSE : slot;
+        blank_boot($sformatf("blank boot before lock pulse %0d", target));
+        set_timing($urandom_range(3, 8), SWEEP_T_PULSE, t_recover);
+        placement = $sformatf("lock pulse %0d %s cycle %0d, reset of %0d, T_RECOVER %0d", target,
+                              phase_name(in_recovery), offset, length, t_recover);
+        cut_command(CTRL_LC_LOCK_BIT, target, in_recovery, offset, length);
+        blown = 0;
+        for (int i = 0; i < LIFECYCLE_COPIES; i++) blown += $countones(u_efuse.peek(LC_BASE + i));
+        check(blown == target + 32'(in_recovery),
+              $sformatf("%s: %0d lifecycle bits blown, expected %0d", placement, blown,
+                        target + 32'(in_recovery)));
+        check(!last_lc_unlocked, $sformatf("%s: partly locked lifecycle reads unlocked",
+                                           placement));
+      end
+    end
+
+    $display("reset_recover: first boot read %0d to %0d cycles after the release, %0d releases, %0d cut pulses",
+             first_read_min, first_read_max, releases, u_efuse.cut_pulses);
+    strobe_watch = 1'b0;
+  endtask
+
   initial begin
     string test;
     reg_valid = 1'b0;
@@ -1116,6 +1499,7 @@ module tb_fuse;
     cycle     = 0;
     prog_pulses = 0;
     mop_sent    = 0;
+    strobe_watch = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", test)) test = "boot_apply";
@@ -1135,6 +1519,7 @@ module tb_fuse;
       "prog_void":     test_prog_void();
       "boot_void":     test_boot_void();
       "status_poll":   test_status_poll();
+      "reset_recover": test_reset_recover();
       default: begin
         $display("FAIL %s: unknown test", test);
         $fatal(1);
