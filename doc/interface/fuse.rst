@@ -267,7 +267,8 @@ i_prog_block  in      A batch with a March job runs; the program command is
                       refused
 ============  ======  ========================================================
 
-``o_busy`` is high while ``i_rst_n`` is low, from reset release until the
+``o_busy`` is high from the first i_clk edge of a reset while ``i_rst_n``
+is low, from reset release until the
 cycle before ``o_boot_done`` rises, and from the cycle after a program or
 lifecycle lock command is accepted until the cycle before its
 ``o_irq_program`` pulse. A read of ARRAY_DATA does not raise it. Every
