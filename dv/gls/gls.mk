@@ -127,7 +127,7 @@ GLS_FILES_kd_fuse_ctrl   := rtl/pkg/kd_pkg.sv rtl/pkg/kd_fuse_pkg.sv dv/ref/kd_f
                             dv/models/kd_efuse_model.sv dv/unit/fuse/tb_fuse.sv
 GLS_TESTS_kd_fuse_ctrl   := boot_apply boot_crc lifecycle program lc_lock lc_lock_fail regs \
                             prog_block prog_block_crc boot_overrun prog_changed prog_void boot_void \
-                            status_poll
+                            status_poll reset_recover
 GLS_ARGS_kd_fuse_ctrl    := +test=$$t
 
 # The register bus bench takes one netlist at a time, with the APB slave and
