@@ -1376,7 +1376,8 @@ TIMED_OUT. The case now uses a timeout of 158 cycles.
 Each case below reaches a fault in which an abort left state that the next
 run read, an abort discarded work that had already happened, a fuse length
 or NEXT_FREE was wrong, a failed program command left the region unusable,
-or a crossing sampled a pair of bits, or a reset and an edge, apart. Each
+a fuse read followed a pulse cut by a reset before the recovery, or a
+crossing sampled a pair of bits, or a reset and an edge, apart. Each
 failed on the RTL before its fix and passes on the current RTL. The unit
 cases come from the units' own benches and the quadrant cases were written
 from the specification at the ports of ``kd_top``. They are given in the
@@ -1412,6 +1413,15 @@ Target                 Case                  Checks
 ``test-lock``          fuse_len_overrun,     The same at the quadrant, with a weak eFuse bit,
                        fuse_changed_retry,   a collar reset between the walks, BIST_PASS and the
                        fuse_void_recover     TAP's BIST_STATUS after each boot
+``test-fuse``          reset_recover         See 4.2: resets of 1 to 4 cycles over boot reads,
+                                             program and lock pulses and their recovery
+``test-lock``          fuse_reset_recover,   ``i_rst_n`` of 1 to 4 cycles, and ``i_por_n``, at
+                       fuse_por_recover      the first, middle and last cycles of a payload
+                                             pulse and each recovery cycle: strobe widths, 8
+                                             idle cycles after the release, and the boot of the
+                                             partial block
+``formal``             fuse-port             The macro timing rules of the fuse port across any
+                                             reset, by induction (formal proofs, 2.7)
 ``ctl-regbus``         bist_pass             ``o_bist_status`` watched every cycle while the
                                              inputs change every one to three cycles: a done
                                              bit of 1 has its pass bit held the cycle before and
