@@ -1134,6 +1134,18 @@ module tb_fuse;
   int unsigned first_read_min;
   int unsigned first_read_max;
 
+  // A strobe that a reset ends may be shorter than its setting
+  task automatic check_strobe_width(input string kind, input int unsigned length,
+                                    input int unsigned expected);
+    if (rst_n) begin
+      check(length == expected, $sformatf("%s: %s of %0d cycles, expected %0d", placement, kind,
+                                          length, expected));
+    end else begin
+      check(length <= expected, $sformatf("%s: %s of %0d cycles cut by reset, expected at most %0d",
+                                          placement, kind, length, expected));
+    end
+  endtask
+
   // Every value is sampled at the edge that ends its cycle
   always @(posedge clk) begin
     if (strobe_watch) begin
@@ -1143,27 +1155,11 @@ module tb_fuse;
       if (fuse_read) read_length++;
       if (fuse_prog) pulse_length++;
       if (!fuse_read && sampled_read) begin
-        if (rst_n) begin
-          check(read_length == expect_t_read,
-                $sformatf("%s: read of %0d cycles, expected %0d", placement, read_length,
-                          expect_t_read));
-        end else begin
-          check(read_length <= expect_t_read,
-                $sformatf("%s: read of %0d cycles cut by reset, T_READ %0d", placement,
-                          read_length, expect_t_read));
-        end
+        check_strobe_width("read", read_length, expect_t_read);
         read_length = 0;
       end
       if (!fuse_prog && sampled_prog) begin
-        if (rst_n) begin
-          check(pulse_length == expect_t_pulse,
-                $sformatf("%s: pulse of %0d cycles, expected %0d", placement, pulse_length,
-                          expect_t_pulse));
-        end else begin
-          check(pulse_length <= expect_t_pulse,
-                $sformatf("%s: pulse of %0d cycles cut by reset, T_PULSE %0d", placement,
-                          pulse_length, expect_t_pulse));
-        end
+        check_strobe_width("pulse", pulse_length, expect_t_pulse);
         pulse_length = 0;
       end
 
