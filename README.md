@@ -145,12 +145,15 @@ BIST revision is `50a8426`, and the scheduler revision's RTL is that of
 `d16fe44`. The scheduler closure revision differs from `d16fe44` in the
 collar's analyser finish, the eFuse strobes gated by the reset, and the
 scheduler's STOP_TIMEOUT register and clean-up (results document, section
-1). The fixes revision, the current code, differs from the closure revision
-in state that an abort left behind in the interconnect engine and the March
-controller, the processor's SEND and capture word under an abort, the fuse
-boot's length check, NEXT_FREE and void blocks after a failed program
-command, the fuse program busy bit, and the TCK crossings of BIST_STATUS and
-REGACC with their constraints.
+1). The fixes revision differs from the closure revision in state that an
+abort left behind in the interconnect engine and the March controller, the
+processor's SEND and capture word under an abort, the fuse boot's length
+check, NEXT_FREE and void blocks after a failed program command, the fuse
+program busy bit, and the TCK crossings of BIST_STATUS and REGACC with their
+constraints. The fuse recovery revision, the current code, differs from the
+fixes revision in the fuse port, which enters its recovery at every reset, so
+a pulse or read that a reset cuts is followed by the default recovery before
+the next access.
 
 | Figure | Target | Current figure | RTL | Make target | Results section |
 |---|---|---|---|---|---|
@@ -171,9 +174,9 @@ REGACC with their constraints.
 | Quadrant scheduler cases, with the budget monitor charged from the engines' ports | pass, and a budget overrun caught | 18 of 18; the fit compare without job 0's weight (M099, assertions off) fails `release_next` at load 110 of 100 | closure | `test-sched-top` | 1.3, test plan 6.5 |
 | Line and branch coverage | at least 90% each | 99.2% and 98.6%, 239 of 239 cover points | fixes | `ci` (`cov-report`) | 4.3 |
 | Mutants of the CI subset | killed or proved, at most two waived | 38 of 38 (36 killed, 2 proved) | fixes | `mutants-ci` | 1.3, 3.2 |
-| Synthesis of kd_top at 2,604 ps | no negative slack | +873.8 ps, 190,813 cells, every crossing bounded or declared | fixes | `synth` | 6.1, 6.2 |
+| Synthesis of kd_top at 2,604 ps | no negative slack | +919.0 ps, 191,634 cells, every crossing bounded or declared | fuse recovery | `synth` | 6.1, 6.2 |
 | Synthesis of kd_bist_sched at 2,604 ps | no negative slack | +690.2 ps, 33,470 cells | closure | `synth` (`SYNTH_RUNS=kd_bist_sched:kd_bist_sched:`) | 6.1 |
-| Layout at 2,604 ps, WC and BC | routed, no DRC, no negative slack | Every unit the fixes changed passes: kd_tap, kd_tap_bridge, kd_glb_regs, kd_fuse_ctrl, kd_mbist_ctrl, kd_proc_top, kd_ict (second run, hold margin 30 ps; the first ended at -3.6 ps BC hold) and kd_mem_collar 4,096×72; the other runs of the table stand | release, logic BIST, scheduler, closure, fixes | `pnr` | 7.2, 7.4 |
+| Layout at 2,604 ps, WC and BC | routed, no DRC, no negative slack | kd_fuse_ctrl with the fuse recovery passes (+1,143.6/+38.6 ps WC, +1,468.4/+47.0 ps BC). Every unit the fixes changed passes: kd_tap, kd_tap_bridge, kd_glb_regs, kd_mbist_ctrl, kd_proc_top, kd_ict (second run, hold margin 30 ps; the first ended at -3.6 ps BC hold) and kd_mem_collar 4,096×72; the other runs of the table stand | release, logic BIST, scheduler, closure, fixes, fuse recovery | `pnr` | 7.2, 7.4, 7.5 |
 | Gate-level simulation | pass | Fixes revision: `gls-top` and `gls-xcheck` on kd_top, and 96 of 96 unit runs on the kd_ict, kd_fuse_ctrl, kd_proc_top, kd_mbist_ctrl, kd_tap_bridge and kd_glb_regs netlists; earlier runs 21 of 21 | release, logic BIST, scheduler, closure, fixes | `gls` | 8 |
 | CI time on two cores | under 120 minutes, 100 with headroom | The fixes revision, clean clone on this machine, four cores (`taskset -c 0-3`) beside a layout: 27 minutes 14 seconds, 6,156 CPU-seconds in the suites, 753 passed, 0 failed; a two-core run was not made. `c3c1246` on this machine, two cores: 1 hour 54 minutes, 13,471 CPU-seconds (a miss). `f08481c`, four cores: 1 hour 13 minutes, 12,016 CPU-seconds, about 12,370 with the five mutant rows moved after it, peak 2.6 GB against 10.1 GB | fixes, `c3c1246`, `f08481c` | `ci` (`.ci/run`) | 3.2, 3.5 |
 
