@@ -1233,8 +1233,9 @@ failures       Three batches. The first runs at STAGGER 1,023, written as
                selected memories, and a clean March job. The first two end
                FAILED, FAIL_MASK equals the faulty memories, and the monitor
                checks both start gaps. In the second, a failing March job
-               with stop on fail skips an interconnect job that did not fit
-               beside it, and the engine's STATUS is unchanged. In the
+               with stop on fail skips an interconnect job and a logic BIST
+               job that did not fit beside it, and the interconnect engine's
+               STATUS is unchanged. In the
                third, ABORT meets a running interconnect job, which ends
                ABORTED, while a second interconnect job waiting for the
                engine is skipped.

@@ -1275,19 +1275,20 @@
           $sformatf("interconnect STATUS 0x%0h after the failed job", v));
 
     // Batch 2: the failing March job stops the batch on fail, and the
-    // interconnect job that did not fit beside it is skipped
+    // interconnect and logic BIST jobs that did not fit beside it are skipped
     faulty = march_faults(0, '1);
     ict_setup(64);
     rd(ra(BLOCK_ICT, ICT_STATUS), ict_before);
     write_job(0, job(KIND_MARCH, 0, '1, 60, 0, 1'b1, 1'b0, 1'b1));
     write_job(1, job(KIND_ICT, 0, 0, 50));
-    write_job(2, job(KIND_NONE, 0, 0, 0));
+    write_job(2, job(KIND_LBIST, 0, 32'h0000_0003, 50));
     set_limits(100, $urandom % 8);
     run_batch();
     wait_batch(20_000);
     compare_model("stop-on-fail");
     expect_state(0, JS_FAILED, "stop-on-fail");
     expect_state(1, JS_SKIPPED, "stop-on-fail");
+    expect_state(2, JS_SKIPPED, "stop-on-fail");
     rd(sr(SR_STATUS), v);
     check(v[1:0] == BS_DONE && v[2], $sformatf("STATUS 0x%0h after a stop on fail", v));
     rd(mb(0, MB_FAIL_MASK), v);
@@ -1301,6 +1302,7 @@
     ict_setup(512);
     write_job(0, job(KIND_ICT, 0, 0, 20));
     write_job(1, job(KIND_ICT, 0, 0, 20));
+    write_job(2, job(KIND_NONE, 0, 0, 0));
     set_limits(100, 0);
     run_batch();
     t0 = cycle;
