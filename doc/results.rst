@@ -1664,6 +1664,21 @@ Target             Netlist and tests                    Seeds  Result
 ``gls-units``      kd_ict, 15 cases                     1, 2   30 of 30 PASS
 =================  ===================================  =====  ==================
 
+The gate-level runs of the fuse recovery revision use the kd_fuse_ctrl
+netlist of the layout run of section 7.5 and the kd_top netlist of its
+synthesis, and are given in the following table. The fuse list now includes
+``reset_recover``.
+
+=================  ===================================  =====  ==================
+Target             Netlist and tests                    Seeds  Result
+=================  ===================================  =====  ==================
+``gls-top``        kd_top, ``kd_gls_top``               1      PASS, 56 checks in
+                                                               7,891 cycles
+``gls-xcheck``     kd_top from X, every control output  1      PASS
+                   known after reset
+``gls-units``      kd_fuse_ctrl, 15 cases               1, 2   30 of 30 PASS
+=================  ===================================  =====  ==================
+
 9. Formal Proofs
 ================
 
