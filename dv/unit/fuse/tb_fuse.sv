@@ -1189,6 +1189,10 @@ module tb_fuse;
             check(gap >= T_RECOVER_DEFAULT,
                   $sformatf("%s: first boot read %0d cycles after the release, expected at least %0d",
                             placement, gap, T_RECOVER_DEFAULT));
+
+            // The boot's first read rises in the tenth cycle with the reset high
+            check(gap == 9, $sformatf("%s: first boot read in cycle %0d with the reset high, expected 10",
+                                      placement, gap + 1));
           end
         end
         if (boot_done) begin
