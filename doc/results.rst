@@ -605,6 +605,19 @@ run in ``make regress``. They are listed in the following table.
 3.5 CI Headroom Measurement
 ---------------------------
 
+The fuse recovery revision was run on a fresh clone with an empty HOME, as
+``taskset -c 0-3 bash .ci/run``, with one gate-level build on the other
+cores. The first run printed 758 passed, 1 failed: the quadrant scheduler
+cover point ``c_lbist_skipped`` was not reached, because its only hits had
+come from a random batch of ``schedule`` whose timing moved with the boot.
+The stop-on-fail batch of ``failures`` now skips a pending logic BIST job,
+which reaches it. The second run (``6421545``) took 28 minutes 51 s of wall
+time and 6,452 CPU-seconds in the suites, and printed 759 passed, 0 failed,
+with coverage at 99.2% of lines and 98.6% of branches and 239 of 239 cover
+points. After it, only an exact check of the boot's first read cycle in
+``reset_recover`` and documents changed, and ``test-fuse`` passed 30 of 30
+on the final tree. No two-core run of this revision was made.
+
 The fixes revision was run the same way on a fresh clone with an empty HOME,
 as ``taskset -c 0-3 bash .ci/run`` beside a kd_ict layout on the other
 cores. It took 27 minutes 14 s of wall time, 97 minutes 45 s of user and 4

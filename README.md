@@ -172,13 +172,13 @@ the next access.
 | Scheduler budget proof | proved | proved at 4 jobs, sum bound at 16 | scheduler | `formal` | 9.1 |
 | Concurrency, budget 475 of 950 | at most 105,274 cycles | 104,894 cycles | scheduler, before its last fixes | `perf-sched` | 1.3 |
 | Quadrant scheduler cases, with the budget monitor charged from the engines' ports | pass, and a budget overrun caught | 18 of 18; the fit compare without job 0's weight (M099, assertions off) fails `release_next` at load 110 of 100 | closure | `test-sched-top` | 1.3, test plan 6.5 |
-| Line and branch coverage | at least 90% each | 99.2% and 98.6%, 239 of 239 cover points | fixes | `ci` (`cov-report`) | 4.3 |
-| Mutants of the CI subset | killed or proved, at most two waived | 38 of 38 (36 killed, 2 proved) | fixes | `mutants-ci` | 1.3, 3.2 |
+| Line and branch coverage | at least 90% each | 99.2% and 98.6%, 239 of 239 cover points | fuse recovery | `ci` (`cov-report`) | 3.5, 4.3 |
+| Mutants of the CI subset | killed or proved, at most two waived | 39 of 39 (37 killed, 2 proved) | fuse recovery | `mutants-ci` | 1.3, 3.2, 5 |
 | Synthesis of kd_top at 2,604 ps | no negative slack | +919.0 ps, 191,634 cells, every crossing bounded or declared | fuse recovery | `synth` | 6.1, 6.2 |
 | Synthesis of kd_bist_sched at 2,604 ps | no negative slack | +690.2 ps, 33,470 cells | closure | `synth` (`SYNTH_RUNS=kd_bist_sched:kd_bist_sched:`) | 6.1 |
 | Layout at 2,604 ps, WC and BC | routed, no DRC, no negative slack | kd_fuse_ctrl with the fuse recovery passes (+1,143.6/+38.6 ps WC, +1,468.4/+47.0 ps BC). Every unit the fixes changed passes: kd_tap, kd_tap_bridge, kd_glb_regs, kd_mbist_ctrl, kd_proc_top, kd_ict (second run, hold margin 30 ps; the first ended at -3.6 ps BC hold) and kd_mem_collar 4,096×72; the other runs of the table stand | release, logic BIST, scheduler, closure, fixes, fuse recovery | `pnr` | 7.2, 7.4, 7.5 |
 | Gate-level simulation | pass | Fuse recovery revision: `gls-top` and `gls-xcheck` on kd_top, and 30 of 30 unit runs on the kd_fuse_ctrl netlist. Fixes revision: 68 of 68 unit runs on the kd_ict, kd_proc_top, kd_mbist_ctrl, kd_tap_bridge and kd_glb_regs netlists; earlier runs 21 of 21 | release, logic BIST, scheduler, closure, fixes, fuse recovery | `gls` | 8 |
-| CI time on two cores | under 120 minutes, 100 with headroom | The fixes revision, clean clone on this machine, four cores (`taskset -c 0-3`) beside a layout: 27 minutes 14 seconds, 6,156 CPU-seconds in the suites, 753 passed, 0 failed; a two-core run was not made. `c3c1246` on this machine, two cores: 1 hour 54 minutes, 13,471 CPU-seconds (a miss). `f08481c`, four cores: 1 hour 13 minutes, 12,016 CPU-seconds, about 12,370 with the five mutant rows moved after it, peak 2.6 GB against 10.1 GB | fixes, `c3c1246`, `f08481c` | `ci` (`.ci/run`) | 3.2, 3.5 |
+| CI time on two cores | under 120 minutes, 100 with headroom | The fuse recovery revision, clean clone on this machine, four cores (`taskset -c 0-3`): 28 minutes 51 seconds, 6,452 CPU-seconds in the suites, 759 passed, 0 failed; a two-core run was not made. The fixes revision, four cores beside a layout: 27 minutes 14 seconds, 6,156 CPU-seconds, 753 passed. `c3c1246` on this machine, two cores: 1 hour 54 minutes, 13,471 CPU-seconds (a miss). `f08481c`, four cores: 1 hour 13 minutes, 12,016 CPU-seconds, about 12,370 with the five mutant rows moved after it, peak 2.6 GB against 10.1 GB | fuse recovery, fixes, `c3c1246`, `f08481c` | `ci` (`.ci/run`) | 3.2, 3.5 |
 
 ## Known issues
 
