@@ -1186,13 +1186,11 @@ module tb_fuse;
             gap = cycle - release_cycle;
             if (gap < first_read_min) first_read_min = gap;
             if (gap > first_read_max) first_read_max = gap;
-            check(gap >= T_RECOVER_DEFAULT,
-                  $sformatf("%s: first boot read %0d cycles after the release, expected at least %0d",
-                            placement, gap, T_RECOVER_DEFAULT));
-
-            // The boot's first read rises in the tenth cycle with the reset high
-            check(gap == 9, $sformatf("%s: first boot read in cycle %0d with the reset high, expected 10",
-                                      placement, gap + 1));
+            // The boot's first read rises in the tenth cycle with the reset
+            // high, after the default recovery
+            check(gap == 9,
+                  $sformatf("%s: first boot read in cycle %0d with the reset high, expected 10",
+                            placement, gap + 1));
           end
         end
         if (boot_done) begin
